@@ -1,0 +1,35 @@
+// ============================================================================
+// bsk_ram_1r1w.sv : one-read one-write RAM wrapper
+// ============================================================================
+
+module bsk_ram_1r1w #(
+  parameter int unsigned WIDTH = 64,
+  parameter int unsigned DEPTH = 128,
+  parameter int unsigned ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              clk,
+  input  logic              wr_en,
+  input  logic [ADDR_W-1:0] wr_addr,
+  input  logic [WIDTH-1:0]  wr_data,
+  input  logic              rd_en,
+  input  logic [ADDR_W-1:0] rd_addr,
+  output logic [WIDTH-1:0]  rd_data
+);
+
+  // Behavioral array; read data is registered, one cycle after rd_en.
+  // A read of the address written in the same cycle returns the old word.
+  logic [WIDTH-1:0] mem [DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= mem[rd_addr];
+    end
+  end
+
+endmodule

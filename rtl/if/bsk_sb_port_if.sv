@@ -1,0 +1,37 @@
+// ============================================================================
+// bsk_sb_port_if.sv : lane pipeline access to the scoreboard RAM
+// ============================================================================
+
+interface bsk_sb_port_if
+  import bsk_pkg::*;
+#(
+  parameter int unsigned NLANES = LANES
+) ();
+
+  // Read data returns SB_RD_LATENCY cycles after rd_valid
+  logic                                     rd_valid;
+  logic [SB_SLOT_W-1:0]                     rd_slot;
+  logic signed [NLANES-1:0][SCORE_W-1:0]    rd_scores;
+  logic [NLANES-1:0]                        rd_live;
+
+  logic                                     wr_valid;
+  logic [SB_SLOT_W-1:0]                     wr_slot;
+  logic signed [NLANES-1:0][SCORE_W-1:0]    wr_scores;
+  logic [NLANES-1:0]                        wr_live;
+
+  // Retirement takes a bank for one cycle
+  logic                                     stall;
+
+  modport lanes(
+    output rd_valid, output rd_slot, input rd_scores, input rd_live,
+    output wr_valid, output wr_slot, output wr_scores, output wr_live,
+    input stall
+  );
+
+  modport sb(
+    input rd_valid, input rd_slot, output rd_scores, output rd_live,
+    input wr_valid, input wr_slot, input wr_scores, input wr_live,
+    output stall
+  );
+
+endinterface
