@@ -1,0 +1,454 @@
+..
+   ============================================================================
+   architecture.rst : Bisoke-ATTN microarchitecture
+   ============================================================================
+
+##############################
+Bisoke-ATTN Microarchitecture
+##############################
+
+.. sectnum::
+   :suffix: .
+
+.. contents:: Contents
+   :depth: 2
+   :local:
+
+==========
+Design
+==========
+
+Bisoke-ATTN is built around lane clusters that each run one attention job. A
+cluster scores the key planes of one job against its query group, keeps the
+scores and live bits of its open tiles in a scoreboard, and turns the
+survivors of each retired tile into softmax weights and value accumulations.
+Shared units around the clusters take descriptors from the host, translate
+block-table pages, schedule every read of the block, append new rows to the
+cache and write results back. The behaviour seen at the ports is specified in
+the interface specification. This document describes how the block is built.
+
+The block diagram below shows one cluster and the shared units.
+
+.. code-block:: text
+
+                  +---------------------------------------------+
+   AXI4-Lite ---->|                  cmd_proc                   |----> irq
+                  +---------------------------------------------+
+                       | job start, stop                  | records
+                       v                                  v
+   +------------------ cluster c -------------+     +-----------+
+   |                                          |     |           |
+   |  query_loader                            |     | writeback |----> AXI4 write
+   |       |                                  |     |           |
+   |       v                                  |     +-----------+
+   |  lane_array <----> scoreboard            |        ^     ^
+   |    |    ^              |                 |        |     | append writes
+   |    v    |              v                 |        |     |
+   |  threshold          softmax              |        |  +-----------+
+   |                        |                 |        |  | kv_append |<---- AXI4-Stream
+   |                        v                 |        |  +-----------+
+   |                      v_unit ---- acc ----+--------+        |
+   |                                          |                 | in-flight table
+   +------------------------------------------+                 v
+         ^                                               +-------------+
+         | query rows, key beats, value beats            | fetch_sched |<---> AXI4 read
+         +-----------------------------------------------|             |
+                                                         +-------------+
+                                                                ^
+                                                                | lookups
+                                                         +-------------+
+                                                         |  bt_xlate   |
+                                                         +-------------+
+
+=========================
+Builds, Clusters, Ports
+=========================
+
+The top level ``bsk_attn_top`` takes one parameter, BUILD, and derives every
+size from it. The two builds are compared in the following table.
+
+=================================== =============== ===============
+Item                                Small build     Large build
+=================================== =============== ===============
+BUILD                               0               1
+Query group, GROUP                  8               16
+Clusters                            1               4
+Lanes                               32              128
+Tokens per scoreboard slot          4               2
+Value MACs                          128             512
+Read ports                          1               2
+Clusters per read port              1               2
+Write ports                         1               1
+=================================== =============== ===============
+
+Cluster c is bound to read port (c mod 2). The command processor, translator,
+append unit, fetch scheduler and writeback are instantiated once. The query
+loader, lane array, scoreboard, threshold unit, softmax and V unit are
+instantiated once per cluster inside ``bsk_cluster``. Every unit takes its sizes
+as parameters, so that the formal proofs can run at H = 4, 4-bit keys and 8
+tokens.
+
+=======
+Units
+=======
+
+The units and what each holds are listed in the following table.
+
+=============================== =================== =========== ==============================================================
+Unit                            Module              Instances   Holds
+=============================== =================== =========== ==============================================================
+Command processor and CSRs      bsk_cmd_proc        shared      Registers, 8 queues, arbiter, dispatch, settings, interrupt,
+                                                                fault ring, performance counters
+Block-table translator          bsk_bt_xlate        shared      64-entry translation cache, checks, fills, invalidate, epochs
+KV append unit                  bsk_kv_append       shared      Stream parser, row-to-plane transpose, strobed writes,
+                                                                in-flight packet table
+Plane fetch scheduler           bsk_fetch_sched     shared      Run engines per cluster, read client arbiter, AR issue,
+                                                                reorder buffer per port, append hazard check
+Query loader                    bsk_query_loader    per cluster Query rows, sums P and N, margin table, visible ends
+Lane array                      bsk_lane_array      per cluster 32 masked adder trees, score accumulate, bounds, prune compare
+Scoreboard                      bsk_scoreboard      per cluster Score and live RAM, slot pool, tile retirement, final filter
+Threshold unit                  bsk_threshold       per cluster Tile lower-bound maxima per query, committed maximum,
+                                                                threshold broadcast
+Online softmax                  bsk_softmax         per cluster exp2 table and interpolation, weights, rescale factors
+V unit                          bsk_v_unit          per cluster Value run requests, staging, row reassembly, MACs,
+                                                                accumulators and denominators
+Writeback                       bsk_writeback       shared      Reciprocal, normalization, BF16 rounding, write master,
+                                                                record writes
+=============================== =================== =========== ==============================================================
+
+The command processor is split into register file, queue control, arbiter,
+descriptor fetch, dispatch, fault ring and counter modules, and the fetch
+scheduler into run engine, burst translation, burst split, read arbiter and AR
+issue modules, to keep each file within its size limit.
+
+=====================
+Unit Interfaces
+=====================
+
+Units meet through SystemVerilog interfaces with modports. A transfer takes
+place in a cycle where valid and ready are both high. An event interface has
+no ready, and its receiver takes one transfer every cycle. The interfaces are
+listed in the following table.
+
+======================= =============================== ===============================================================
+Interface               From, to                        Carries
+======================= =============================== ===============================================================
+bsk_job_if              cmd_proc, every cluster unit    Start pulse with the job context, stop pulse
+bsk_rd_if               read clients, fetch_sched       Read request (address, beats, tag) and routed response beats
+bsk_query_if            query_loader, lanes and others  Query rows, margin tables, visible ends, H select
+bsk_key_beat_if         fetch_sched, lane_array         One key plane sector with its plane, tile, slots and run
+bsk_sb_port_if          lane_array, scoreboard          Slot read and write, retirement stall
+bsk_beat_result_if      lane_array, fetch_sched         Event per scored slot: live, finished, lookahead
+bsk_lb_if               lane_array, threshold           Lower bounds per query, thresholds per open tile and query
+bsk_tile_ctrl_if        fetch_sched, scoreboard,        Tile open, tile commit with M(t) and the old maximum
+                        threshold
+bsk_slot_if             fetch_sched, scoreboard         Slot reservation, allocation and release
+bsk_retire_if           fetch_sched, scoreboard         Finished slots of the oldest tile, in token order
+bsk_surv_if             scoreboard, softmax             Tile start, slot scores with keep bits, tile end
+bsk_weight_if           softmax, v_unit                 Rescale factors per query, weight mantissa and exponent per lane
+bsk_vrun_if             v_unit, fetch_sched             Value run requests and value beats with staging index
+bsk_acc_if              v_unit, writeback               Accumulator chunks of 32 elements with the row's denominator
+bsk_xlate_if            fetch_sched, bt_xlate           Lookup, translation with epoch, epoch release
+bsk_append_table_if     kv_append, fetch_sched          In-flight packets, translated flag and physical sector
+bsk_fault_if            fetch, xlate, append, writeback Fault records to the command processor
+bsk_job_err_if          fetch_sched, bt_xlate           Event: a cluster's job failed, with its status
+bsk_rec_if              cmd_proc, writeback             Completion and fault record writes and their responses
+bsk_wb_done_if          writeback, cmd_proc             Writeback entry per cluster, output rows written
+======================= =============================== ===============================================================
+
+A job is started with a one-cycle ``start`` pulse and its context, which the
+command processor holds until the next start. ``stop`` tells every unit of a
+cluster to drop its job. Each unit then discards its state, returns its
+credits and raises its ``idle`` output. The command processor waits for every
+idle of the cluster, including the per-cluster idles of the shared units,
+before it writes the stopped job's record or dispatches again.
+
+===========
+Pipelines
+===========
+
+Key Path
+========
+
+The fetch scheduler opens tiles of 256 tokens in token order, up to 16 per
+cluster. A tile opens only when free scoreboard slots cover every sector of it
+that holds a visible token, and those slots are reserved at open, so an open
+tile never waits for slots held by a younger tile. Each page's live sectors at
+a plane form runs of adjacent sectors, and each run is one burst, capped by
+the active burst cap.
+
+A key beat carries one 64-byte plane sector. The lane array spends one cycle
+per scoreboard slot of the beat, which is one cycle at H = 128 in the small
+build and two cycles at H = 64 or in the large build. Lane n of a slot scores
+query (n mod GROUP) against token (n / GROUP) of the slot. The lane pipeline
+has six stages:
+
+1. to 3. a three-stage masked adder tree that forms D_k, 19 bits wide,
+4. a shift and accumulate into the 31-bit score read from the scoreboard,
+5. the upper and lower bounds from the margin table,
+6. the strict prune compare against the threshold and the scoreboard write.
+
+Plane 0 takes no score from the scoreboard, and its live bits come from the
+visible ends. With lookahead a slot can have two beats in the pipeline, so the
+accumulate stage forwards the pipeline's own writes. After each slot the lane
+array reports whether any pair of the slot is still live, and the scheduler
+combines the slots of a sector. A sector with no live pair releases its slot
+once no beat for it is in flight.
+
+Threshold
+=========
+
+The threshold unit keeps a maximum lower bound T(t) per open tile and query,
+and the committed maximum G per query. Each cycle it takes the lower bounds of
+the scored slot, and it broadcasts a registered threshold per open tile and
+query. The broadcast can lag the bounds by a few cycles, which is safe because
+thresholds only rise. When the oldest tile retires, the scoreboard asks for
+M(t) = max(G, T(t)) and the old G, and the threshold unit updates G.
+
+Retirement and Final Filter
+===========================
+
+The oldest open tile retires when every sector of it has finished plane 11 or
+died. The scheduler lists the tile's finished slots in token order, and the
+scoreboard reads each slot, applies the final filter S ≥ M(t) − offset and
+sends the slot to the softmax with its keep bits. The scoreboard is two banks
+split by slot parity. Retirement reads use the bank the lane pipeline is not
+using that cycle. A retirement read that has waited a set number of cycles
+takes its bank and stalls the lane pipeline for one cycle, so retirement
+cannot starve.
+
+Softmax
+=======
+
+The softmax turns each kept pair into a weight carried as a 16-bit mantissa
+and a 6-bit exponent, and computes one rescale factor per query and tile in
+the same form. The exp2 path has five stages: subtract and clamp, scale
+multiply, table lookup, interpolation multiply, and add and shift. It
+evaluates about eight weights a cycle, so a tile's weights take less time than
+its key phase. A weight is never rounded to zero and no pair is dropped for a
+small weight. Pairs whose weight exponent is 28 or more are counted for the
+completion record.
+
+V Unit
+======
+
+The V unit requests value runs of adjacent sectors in one page that hold a
+kept pair. Staging is allocated per sector and holds 20 sectors, one round
+trip of value traffic at full rate. A weight buffer holds two tiles of
+weights, so the softmax can work ahead by one tile. The V unit reassembles each
+token's INT12 row from its 12 value planes, and its 128 MACs process one
+(query, token) pair a cycle at H = 128 and two at H = 64. Each product is
+shifted by its weight exponent into a 58-bit accumulator with 12 fraction bits
+below the mantissa, and the denominator is a 46-bit sum built the same way.
+Before a tile's pairs are added, each query's accumulators and denominator are
+multiplied by the tile's rescale factor, and the rescale is skipped when the
+maximum is unchanged.
+
+Writeback
+=========
+
+Writeback takes each query's accumulator row in chunks of 32 elements,
+computes the reciprocal of the denominator from a table and one Newton step,
+multiplies, rounds to BF16 to nearest even and writes full 64-byte lines.
+A job has entered writeback when its first accumulator chunk is accepted. The
+write master carries output rows, completion and fault records and append
+writes, arbitrated by burst. Record writes report their response to the
+command processor, and the end of a job's output rows is reported with its
+write error flag.
+
+========================
+Control and Ordering
+========================
+
+Queues and Dispatch
+===================
+
+Each queue owns a submission ring and a completion ring. A queue is eligible
+when it is enabled, not stopped, not busy, holds a descriptor, has completion
+space and has no quiesce or abort request. The arbiter serves eligible queues
+by weighted round robin. The busy bit of a queue is set at descriptor fetch
+and clears after the job's completion record has been written, or when the job
+returns to its ring. It therefore keeps one job in flight per queue and tells
+the host when the queue's buffers are free. An interrupt cause reports a busy
+bit that falls on a queue that cannot start another job by itself.
+
+A job whose append fence is not yet met is parked in its queue. It holds no
+cluster and does not hold the arbiter, so other queues keep running, and the
+job whose output produces the awaited append is never blocked behind it. A
+parked job is not in flight for a settings commit, and a quiesce or abort
+removes it. It is dispatched when the append count reaches the fence.
+
+A settings commit stops dispatch, waits until no cluster runs a job, and
+copies the shadow settings to the active set in one cycle, so no job sees a
+mix of the two.
+
+Translator
+==========
+
+The translator caches 64 block-table entries. A miss issues a fill of the
+64-byte line that holds the entry. Every translation carries a one-bit epoch,
+and the translator counts per epoch the translated reads and append writes
+still outstanding. A lookup takes its epoch and increments that epoch's count
+in the cycle it reads the cache, so no translation slips between an epoch flip
+and its count.
+
+An invalidate drops the matching cache entries, marks fills in flight as
+stale, flips the epoch and waits for the old epoch's count to reach zero. A
+stale fill is not installed. The lookups waiting on it are replayed as new
+lookups in the current epoch, and their counts move to the current epoch, so
+a lookup that missed just before the flip is served with the new entry rather
+than left waiting. Each fill is counted in its own epoch until it returns.
+Aborts, quiesces and fences remove their job's waiting lookups, so a fill
+error reaches only jobs still waiting. One invalidate runs and one more may
+be pending.
+
+Append Unit
+===========
+
+The append unit parses packets from the stream, transposes each K and V row
+into 12 plane sectors and writes only the token's bytes with strobes. A packet
+is registered in the in-flight table in the cycle its header is accepted,
+before it is translated. The header acceptance is the ordering point for
+attention reads.
+
+The fetch scheduler checks every key and value run against the table after
+translation. It holds every run while any registered packet is still
+untranslated, and it holds a run whose physical sector (kv_base, ppn, sector)
+matches a translated packet. Comparing physical sectors catches a run that
+reaches the same page through another block table, as after a fork or a table
+copy. A held run releases its translation and repeats the lookup. A packet's
+entry clears when all of its issued writes have responded. A dropped packet,
+after a format error or a translation fault, clears as soon as the writes it
+already issued have responded, and at once when it issued none, so a fault
+never leaves a sector locked. The unit counts accepted headers for the append
+fence and backpressures the stream while the table is full.
+
+The ordering of append, translation and invalidate is model-checked in Murphi
+before the RTL that implements it. The models run with ``make model``.
+
+Quiesce, Abort and Fence
+========================
+
+A quiesce, abort or cluster fence stops a job at a run boundary unless the job
+has entered writeback. The run engine issues no more runs and drops its queued
+runs, every issued read returns and is dropped at the reorder buffer, and the
+job's slots, tiles, staging sectors, epoch counts and read IDs are released. A
+quiesced or fenced job returns to its ring and is fetched again later. An
+aborted job gets an ABORTED record. A job already in writeback retires with
+its own record, so write latency never delays the stop. Exactly one record is
+written per retired job, and when an error and an abort meet, the first to
+reach the command processor decides the status.
+
+=========
+Credits
+=========
+
+Every resource that can run out is a credit counted by its owner. The credits
+are listed in the following table.
+
+=============================== =============== ================== ====================================================
+Credit                          Owner           Count              Taken, returned
+=============================== =============== ================== ====================================================
+Read IDs                        fetch_sched     64 per port        At AR issue, at the last beat
+Reorder buffer beats            fetch_sched     256 per port       At AR issue, as beats leave in order
+Scoreboard slots                scoreboard      256 per cluster    Reserved at tile open, released at sector death
+                                                                   or retirement
+Open tiles                      fetch_sched     16 per cluster     At tile open, at retirement
+Value staging sectors           v_unit          20 per cluster     At value run request, when the MACs finish
+Weight buffer tiles             v_unit          2 per cluster      At tile start from the softmax, after accumulation
+Write IDs                       writeback       16                 At AW issue, at the B response
+Append packets                  kv_append       8                  At header acceptance, when the entry clears
+Epoch counts                    bt_xlate        one per epoch      At lookup, at the last beat or write response
+Completion ring space           cmd_proc        CQ_SIZE − 1        Checked at eligibility, one job per queue
+Fault ring space                cmd_proc        FAULT_SIZE − 1     Counted, a record that finds it full is dropped
+Clusters                        cmd_proc        1 or 4             At dispatch, when every unit of it is idle
+=============================== =============== ================== ====================================================
+
+Nothing waits for fault ring space, because a stalled record write would block
+every queue.
+
+======
+RAMs
+======
+
+RAMs are instantiated only through the wrappers ``bsk_ram_1r1w`` and
+``bsk_ram_1rw``. The wrapper maps an array of more than 4,096 bits onto ASAP7
+fakeregfile_128x64 macros (128 words of 64 bits, one read and one write port)
+in synthesis and uses a behavioural model in simulation. Read data is
+registered and returns one cycle after the read. The large RAMs are listed in
+the following table.
+
+======================= =============== =============================== =============== ======================================
+RAM                     Instances       Size                            Ports           ASAP7 mapping
+======================= =============== =============================== =============== ======================================
+Scoreboard              per cluster     2 banks × 128 × 1,024 bits      1R1W per bank   32 macros, 16 per bank
+Reorder buffer          per port        256 × 512 bits                  1R1W            16 macros, 2 deep by 8 wide
+Value staging           per cluster     240 × 512 bits (20 sectors)     1R1W            16 macros, 2 deep by 8 wide
+Weight buffer           per cluster     2 tiles of 32-lane slot         1R1W            12 macros (small), 24 macros (large)
+                                        records, 736 bits each
+======================= =============== =============================== =============== ======================================
+
+A scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
+bits. A weight buffer record holds a 16-bit mantissa, a 6-bit exponent and a
+keep bit for each of 32 lanes, and a tile is 64 records in the small build and
+128 in the large build. Smaller arrays, such as the run engines' sector tables,
+the descriptor buffer and the writeback line buffer, use the same wrappers.
+Query rows, accumulators, the translation cache and the in-flight append table
+are flip-flops.
+
+=====================
+Bandwidth Budget
+=====================
+
+A small-build port moves one 64-byte beat a cycle, 24.6 GB/s at 384 MHz. At
+H = 128 a beat is one plane of 4 tokens, which is exactly one slot of 32 lanes
+for a group of 8, so one cluster consumes one beat a cycle. At H = 64 a beat is
+8 tokens, the lane array needs two cycles for it, and the key phase is bound by
+the lanes. In the large build a slot holds 2 tokens for a group of 16, so each
+cluster consumes half a beat a cycle and two clusters share one port.
+
+With 200 cycles of memory latency and about 20 cycles inside the block, about
+220 beats must be in flight to keep a port busy, which the 256-beat reorder
+buffer covers. A read holds its ID for the latency plus its length, so 64 IDs
+carry one beat a cycle only when reads average at least 220 / 63, about 3.5
+beats. Plane-0 runs are whole page planes of 16 sectors, while later planes
+fragment as sectors die. When IDs are scarce the scheduler prefers the longest
+ready run of the oldest tile.
+
+A sector's next plane is requested only after its current plane is scored, so
+each live sector has at most one beat in flight and about 220 live sectors must
+be held in the scoreboard. That sets the 256 slots. A token that survives every
+plane needs 12 round trips, about 2,600 cycles, and tiles retire in order, so
+up to 16 tiles are open at once and sectors that die early free their slots for
+younger tiles. Near the end of a job too few runs remain to fill the port, and
+the lookahead setting, on by default, then lets the scheduler request plane
+k + 1 of a run whose plane k is still in flight. The lane array discards that
+beat for pairs that plane k prunes.
+
+Values are stored sector-major, so one burst fetches all 12 planes of a run of
+surviving sectors rather than 12 single-beat reads per sector. With the offset
+at its maximum every pair survives. A tile then needs 2,048 MAC cycles against
+1,536 port cycles of keys and values, and the required 128 MACs cap port use
+near 75%. The bandwidth target is therefore measured with the adaptive
+threshold pruning, and the figure at the maximum offset is reported beside it.
+
+=========
+Timing
+=========
+
+At the slow corner a 32-bit add takes about 1.1 ns and a 16 × 16 multiply
+about 1.5 ns against the 2.604 ns clock, so each stage holds about one add and
+its muxing. The stage counts of the main paths are given in the following
+table.
+
+======================= ======= ===========================================================
+Path                    Stages  Content
+======================= ======= ===========================================================
+Lane                    6       Three tree stages, accumulate, bounds, compare and write
+Threshold               2       Per-query maximum of the slot's bounds, registered broadcast
+exp2                    5       Subtract and clamp, scale multiply, table, interpolation
+                                multiply, add and shift
+MAC                     2       Multiply, shift and accumulate
+======================= ======= ===========================================================
+
+Every timing exception has a written reason in the constraints.
