@@ -1,12 +1,29 @@
 # ============================================================================
-# tools.mk : commands of the simulator, synthesis, router and equivalence
+# tools.mk : commands of the simulator, synthesis and equivalence checker
 # ============================================================================
 
 SIM            := poppy
-SIM_SEED       ?= 1
+SYN            := gatesyn
+EQ             := eqcheck
+PNR            := laypnr
+
+ASAP7_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS = $(foreach group,AO INVBUF OA SIMPLE SEQ, \
+                    $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+ASAP7_MACRO_LIB = $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 
 # sim_run(file list, top, seed, extra options)
 sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
 
 # Random start state for the design under test
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
+
+# elab_run(top, file list, log prefix): refuse latches, loops, undriven and
+# multiply driven nets
+elab_run = $(SYN) lint --top $(1) --rules chip --no-latches -f $(2) > $(3).log 2>&1 \
+           || { tail -40 $(3).log; exit 1; }
+
+# synth_run(top, file list, constraints, output prefix)
+synth_run = $(SYN) tools/synth.tcl $(1) $(2) $(3) $(4) \
+            "$(ASAP7_SLOW_LIBS)" "$(ASAP7_MACRO_LIB)" > $(4).log 2>&1 \
+            || { tail -40 $(4).log; exit 1; }
