@@ -1,20 +1,51 @@
 # ============================================================================
-# Makefile : Bisoke-ATTN build, lint, test and implementation targets
+# Makefile : Bisoke-ATTN lint, test, elaboration and implementation
 # ============================================================================
 
 include tools/tools.mk
 
-BUILD_DIR   ?= build
-SEEDS       ?= 1 2 3
-UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
+BUILD_DIR    ?= build
+SEEDS        ?= 1 2 3
+BUILDS       := small large
+TOP          := bsk_attn_top
+KNOWN_ISSUES := doc/known_issues.rst
 
-.PHONY: all lint test elab synth model unit $(addprefix unit-,$(UNIT_TESTS))
+UNIT_TESTS   := $(sort $(notdir $(wildcard dv/unit/*)))
+TOP_TESTS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/tests/tests.txt 2>/dev/null)
+
+.PHONY: all lint test elab synth model perf mutants unit top \
+        $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
+        $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
 all: lint test elab
 
 # ----------------------------------------------------------------------------
-# Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
+# Lint: Verilator and slang on each shipped build
 # ----------------------------------------------------------------------------
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) lint/verilator_waivers.vlt -f rtl/bsk_$*.f
+	slang --quiet --top $(TOP) -f rtl/bsk_$*.f
+
+# ----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(call elab_run,$(TOP),rtl/bsk_$*.f,$(BUILD_DIR)/elab/$*)
+
+# ----------------------------------------------------------------------------
+# Tests: unit benches and top-level cases, judged against known issues
+# ----------------------------------------------------------------------------
+
+test:
+	dv/bin/run_suite.sh $(BUILD_DIR)/suite $(KNOWN_ISSUES) \
+	  $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -22,6 +53,45 @@ unit-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	@for seed in $(SEEDS); do \
 	  echo "unit $* seed $$seed"; \
-	  $(call sim_run,dv/unit/$*/tb.f,tb_$*,$$seed,$(call sim_random_state,$$seed,tb_$*)) \
-	    > $(BUILD_DIR)/unit/$*/seed$$seed.log 2>&1 || { tail -30 $(BUILD_DIR)/unit/$*/seed$$seed.log; exit 1; }; \
+	  $(call sim_run,dv/unit/$*/tb.f,tb_$*,$$seed,$(call sim_random_state,$$seed,bsk_$*)) \
+	    > $(BUILD_DIR)/unit/$*/seed$$seed.log 2>&1 \
+	    || { tail -30 $(BUILD_DIR)/unit/$*/seed$$seed.log; exit 1; }; \
+	done
+
+top: $(addprefix top-,$(TOP_TESTS))
+
+top-%:
+	@mkdir -p $(BUILD_DIR)/top/$*
+	@line="$$(awk -v name=$* '$$1 == name' dv/tests/tests.txt)"; \
+	seed=$$(echo "$$line" | awk '{print $$2}'); \
+	args=$$(echo "$$line" | cut -d' ' -f3- | sed 's/^[^+]*//'); \
+	$(call sim_run,dv/tb/tb_top_small.f,tb_top,$$seed,$(call sim_random_state,$$seed,$(TOP)) +case=dv/tests/cases/$* $$args) \
+	  > $(BUILD_DIR)/top/$*/sim.log 2>&1 \
+	  || { tail -30 $(BUILD_DIR)/top/$*/sim.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing of the full-size small build
+# ----------------------------------------------------------------------------
+
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	$(call synth_run,$(TOP),rtl/bsk_small.f,syn/bsk_attn.sdc,$(BUILD_DIR)/synth/small)
+
+# ----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# ----------------------------------------------------------------------------
+
+model:
+	@echo "model: not yet available"; exit 1
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults of the units whose own tests pass
+# ----------------------------------------------------------------------------
+
+MUTANT_UNITS ?=
+
+mutants:
+	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit has joined"; exit 1; }
+	@for unit in $(MUTANT_UNITS); do \
+	  python3 dv/mutants/mutate.py run --unit $$unit || exit 1; \
 	done

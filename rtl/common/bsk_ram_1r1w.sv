@@ -3,8 +3,8 @@
 // ============================================================================
 
 module bsk_ram_1r1w #(
-  parameter int unsigned WIDTH = 64,
-  parameter int unsigned DEPTH = 128,
+  parameter int unsigned WIDTH  = 64,
+  parameter int unsigned DEPTH  = 128,
   parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk,
@@ -16,20 +16,95 @@ module bsk_ram_1r1w #(
   output logic [WIDTH-1:0]  rd_data
 );
 
-  // Behavioral array; read data is registered, one cycle after rd_en.
-  // A read of the address written in the same cycle returns the old word.
-  logic [WIDTH-1:0] mem [DEPTH];
+  // Read data is registered, one cycle after rd_en. A read of the word written
+  // in the same cycle returns the old word.
 
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
-    end
-  end
+`ifdef BSK_ASAP7_MACROS
+  localparam bit USE_MACRO = (WIDTH * DEPTH) > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= mem[rd_addr];
+  if (USE_MACRO) begin : g_macro
+
+    // ========================================================================
+    // ASAP7 fakeregfile_128x64 tiles
+    // ========================================================================
+
+    localparam int unsigned MACRO_DEPTH  = 128;
+    localparam int unsigned MACRO_WIDTH  = 64;
+    localparam int unsigned MACRO_ADDR_W = 7;
+    localparam int unsigned ROWS         = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLUMNS      = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W        = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PADDED_W     = COLUMNS * MACRO_WIDTH;
+
+    logic [PADDED_W-1:0]               write_word;
+    logic [ROWS-1:0][PADDED_W-1:0]     read_words;
+    logic [ROW_W-1:0]                  write_row;
+    logic [ROW_W-1:0]                  read_row;
+    logic [ROW_W-1:0]                  read_row_q;
+
+    assign write_word = PADDED_W'(wr_data);
+
+    if (ROWS > 1) begin : g_rows
+      assign write_row = wr_addr[ADDR_W-1:MACRO_ADDR_W];
+      assign read_row  = rd_addr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_one_row
+      assign write_row = '0;
+      assign read_row  = '0;
     end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        logic [MACRO_ADDR_W-1:0] macro_write_addr;
+        logic [MACRO_ADDR_W-1:0] macro_read_addr;
+
+        assign macro_write_addr = MACRO_ADDR_W'(wr_addr);
+        assign macro_read_addr  = MACRO_ADDR_W'(rd_addr);
+
+        fakeregfile_128x64 u_macro (
+          .rclk     (clk),
+          .wclk     (clk),
+          .ren_in   (rd_en && (read_row == ROW_W'(row))),
+          .raddr_in (macro_read_addr),
+          .rdata_out(read_words[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wen_in   (wr_en && (write_row == ROW_W'(row))),
+          .waddr_in (macro_write_addr),
+          .wdata_in (write_word[column*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wmask_in ({MACRO_WIDTH{1'b1}})
+        );
+      end
+    end
+
+    assign rd_data = WIDTH'(read_words[read_row_q]);
+
+  end else begin : g_array
+
+    // ========================================================================
+    // Behavioral array
+    // ========================================================================
+
+    logic [WIDTH-1:0] mem [DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem[rd_addr];
+      end
+    end
+
   end
 
 endmodule

@@ -3,8 +3,8 @@
 // ============================================================================
 
 module bsk_ram_1rw #(
-  parameter int unsigned WIDTH = 64,
-  parameter int unsigned DEPTH = 128,
+  parameter int unsigned WIDTH  = 64,
+  parameter int unsigned DEPTH  = 128,
   parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk,
@@ -15,15 +15,19 @@ module bsk_ram_1rw #(
   output logic [WIDTH-1:0]  rd_data
 );
 
-  logic [WIDTH-1:0] mem [DEPTH];
-
-  always_ff @(posedge clk) begin
-    if (en && wr_en) begin
-      mem[addr] <= wr_data;
-    end
-    if (en && !wr_en) begin
-      rd_data <= mem[addr];
-    end
-  end
+  // One access a cycle; the two-port wrapper carries the macro mapping
+  bsk_ram_1r1w #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+  ) u_ram (
+    .clk    (clk),
+    .wr_en  (en && wr_en),
+    .wr_addr(addr),
+    .wr_data(wr_data),
+    .rd_en  (en && !wr_en),
+    .rd_addr(addr),
+    .rd_data(rd_data)
+  );
 
 endmodule

@@ -1,0 +1,5 @@
+// ============================================================================
+// verilator_waivers.vlt : reasoned lint waivers for the shipped builds
+// ============================================================================
+
+`verilator_config

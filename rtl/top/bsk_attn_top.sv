@@ -1,0 +1,384 @@
+// ============================================================================
+// bsk_attn_top.sv : Bisoke-ATTN top level with flat ports
+// ============================================================================
+
+module bsk_attn_top
+  import bsk_pkg::*;
+#(
+  parameter int unsigned BUILD    = BUILD_SMALL,
+  parameter int unsigned RD_PORTS = build_rd_ports(BUILD)
+) (
+  input  logic                             clk,
+  input  logic                             rst_n,
+
+  // ==========================================================================
+  // AXI4-Lite register slave
+  // ==========================================================================
+  input  logic                             s_axil_awvalid,
+  output logic                             s_axil_awready,
+  input  logic [AXIL_ADDR_W-1:0]           s_axil_awaddr,
+  input  logic [2:0]                       s_axil_awprot,
+  input  logic                             s_axil_wvalid,
+  output logic                             s_axil_wready,
+  input  logic [AXIL_DATA_W-1:0]           s_axil_wdata,
+  input  logic [AXIL_DATA_W/8-1:0]         s_axil_wstrb,
+  output logic                             s_axil_bvalid,
+  input  logic                             s_axil_bready,
+  output logic [1:0]                       s_axil_bresp,
+  input  logic                             s_axil_arvalid,
+  output logic                             s_axil_arready,
+  input  logic [AXIL_ADDR_W-1:0]           s_axil_araddr,
+  input  logic [2:0]                       s_axil_arprot,
+  output logic                             s_axil_rvalid,
+  input  logic                             s_axil_rready,
+  output logic [AXIL_DATA_W-1:0]           s_axil_rdata,
+  output logic [1:0]                       s_axil_rresp,
+
+  // ==========================================================================
+  // AXI4 read masters
+  // ==========================================================================
+  output logic [RD_PORTS-1:0]              m_axi_arvalid,
+  input  logic [RD_PORTS-1:0]              m_axi_arready,
+  output logic [RD_PORTS-1:0][RD_ID_W-1:0] m_axi_arid,
+  output logic [RD_PORTS-1:0][ADDR_W-1:0]  m_axi_araddr,
+  output logic [RD_PORTS-1:0][LEN_W-1:0]   m_axi_arlen,
+  output logic [RD_PORTS-1:0][2:0]         m_axi_arsize,
+  output logic [RD_PORTS-1:0][1:0]         m_axi_arburst,
+  output logic [RD_PORTS-1:0][3:0]         m_axi_arcache,
+  output logic [RD_PORTS-1:0][2:0]         m_axi_arprot,
+  input  logic [RD_PORTS-1:0]              m_axi_rvalid,
+  output logic [RD_PORTS-1:0]              m_axi_rready,
+  input  logic [RD_PORTS-1:0][RD_ID_W-1:0] m_axi_rid,
+  input  logic [RD_PORTS-1:0][DATA_W-1:0]  m_axi_rdata,
+  input  logic [RD_PORTS-1:0][1:0]         m_axi_rresp,
+  input  logic [RD_PORTS-1:0]              m_axi_rlast,
+
+  // ==========================================================================
+  // AXI4 write master
+  // ==========================================================================
+  output logic                             m_axi_awvalid,
+  input  logic                             m_axi_awready,
+  output logic [WR_ID_W-1:0]               m_axi_awid,
+  output logic [ADDR_W-1:0]                m_axi_awaddr,
+  output logic [LEN_W-1:0]                 m_axi_awlen,
+  output logic [2:0]                       m_axi_awsize,
+  output logic [1:0]                       m_axi_awburst,
+  output logic [3:0]                       m_axi_awcache,
+  output logic [2:0]                       m_axi_awprot,
+  output logic                             m_axi_wvalid,
+  input  logic                             m_axi_wready,
+  output logic [DATA_W-1:0]                m_axi_wdata,
+  output logic [STRB_W-1:0]                m_axi_wstrb,
+  output logic                             m_axi_wlast,
+  input  logic                             m_axi_bvalid,
+  output logic                             m_axi_bready,
+  input  logic [WR_ID_W-1:0]               m_axi_bid,
+  input  logic [1:0]                       m_axi_bresp,
+
+  // ==========================================================================
+  // AXI4-Stream append slave
+  // ==========================================================================
+  input  logic                             s_axis_tvalid,
+  output logic                             s_axis_tready,
+  input  logic [DATA_W-1:0]                s_axis_tdata,
+  input  logic                             s_axis_tlast,
+
+  output logic                             irq
+);
+
+  localparam int unsigned GROUP    = build_group(BUILD);
+  localparam int unsigned CLUSTERS = build_clusters(BUILD);
+
+  // Only the two released builds elaborate
+  if (build_valid(BUILD) == 0) begin : g_bad_build
+    $error("BUILD must be BUILD_SMALL or BUILD_LARGE");
+  end
+  if (RD_PORTS != build_rd_ports(BUILD)) begin : g_bad_ports
+    $error("RD_PORTS is set by BUILD");
+  end
+
+  // ==========================================================================
+  // Links between units
+  // ==========================================================================
+
+  settings_t settings;
+
+  bsk_job_if         job         [CLUSTERS] ();
+  bsk_rd_if          query_rd    [CLUSTERS] ();
+  bsk_query_if #(.GROUP(GROUP)) query [CLUSTERS] ();
+  bsk_key_beat_if    key_beat    [CLUSTERS] ();
+  bsk_beat_result_if beat_result [CLUSTERS] ();
+  bsk_slot_if        slot        [CLUSTERS] ();
+  bsk_retire_if      retire      [CLUSTERS] ();
+  bsk_tile_ctrl_if #(.GROUP(GROUP)) tile_ctrl [CLUSTERS] ();
+  bsk_vrun_if        vrun        [CLUSTERS] ();
+  bsk_acc_if         acc         [CLUSTERS] ();
+  bsk_xlate_if       xlate       [RD_PORTS] ();
+
+  bsk_rd_if           desc_rd ();
+  bsk_rd_if           fill_rd ();
+  bsk_append_table_if append_table ();
+  bsk_rec_if          rec ();
+  bsk_wb_done_if      wb_done ();
+
+  // Fault sources: scheduler, translator, writeback
+  localparam int unsigned FAULT_SOURCES = 3;
+  bsk_fault_if   fault_source [FAULT_SOURCES] ();
+  bsk_fault_if   fault ();
+
+  // Job error sources: scheduler, translator
+  localparam int unsigned ERROR_SOURCES = 2;
+  bsk_job_err_if job_err_source [ERROR_SOURCES] ();
+  bsk_job_err_if job_err ();
+
+  logic       [CLUSTERS-1:0]       cluster_idle;
+  logic       [CLUSTERS-1:0]       local_idle;
+  logic       [CLUSTERS-1:0]       fetch_idle;
+  logic       [CLUSTERS-1:0]       xlate_idle;
+  logic       [CLUSTERS-1:0]       writeback_idle;
+  logic       [CLUSTERS-1:0][31:0] key_beats;
+  logic       [CLUSTERS-1:0][31:0] value_beats;
+  logic       [CLUSTERS-1:0][31:0] survivors;
+  logic       [CLUSTERS-1:0][31:0] weight_underflow;
+  logic       [CLUSTERS-1:0]       value_stall;
+  job_stats_t                      stats [CLUSTERS];
+
+  logic [RD_PORTS-1:0] perf_key_phase;
+  logic [RD_PORTS-1:0] perf_beat;
+  logic                perf_key_beat;
+  logic                perf_value_beat;
+
+  logic [1:0][15:0]    epoch_count;
+  logic                epoch;
+  logic                inv_start;
+  logic                inv_all;
+  logic [ADDR_W-1:0]   inv_base;
+  logic [31:0]         inv_count;
+  logic [3:0]          fence;
+
+  // ==========================================================================
+  // Command processor
+  // ==========================================================================
+
+  bsk_cmd_proc #(
+    .CLUSTERS(CLUSTERS),
+    .RD_PORTS(RD_PORTS),
+    .BUILD   (BUILD)
+  ) u_cmd_proc (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axil_awvalid    (s_axil_awvalid),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_awaddr     (s_axil_awaddr),
+    .s_axil_awprot     (s_axil_awprot),
+    .s_axil_wvalid     (s_axil_wvalid),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_wdata      (s_axil_wdata),
+    .s_axil_wstrb      (s_axil_wstrb),
+    .s_axil_bvalid     (s_axil_bvalid),
+    .s_axil_bready     (s_axil_bready),
+    .s_axil_bresp      (s_axil_bresp),
+    .s_axil_arvalid    (s_axil_arvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_araddr     (s_axil_araddr),
+    .s_axil_arprot     (s_axil_arprot),
+    .s_axil_rvalid     (s_axil_rvalid),
+    .s_axil_rready     (s_axil_rready),
+    .s_axil_rdata      (s_axil_rdata),
+    .s_axil_rresp      (s_axil_rresp),
+    .irq               (irq),
+    .settings          (settings),
+    .desc_rd           (desc_rd),
+    .job               (job),
+    .cluster_idle      (cluster_idle),
+    .stats             (stats),
+    .job_err           (job_err),
+    .fault             (fault),
+    .rec               (rec),
+    .wb_done           (wb_done),
+    .append_count      (32'd0),
+    .perf_key_phase    (perf_key_phase),
+    .perf_beat         (perf_beat),
+    .perf_key_beat     (perf_key_beat),
+    .perf_value_beat   (perf_value_beat),
+    .perf_value_stall  (|value_stall),
+    .perf_underflow_add(32'd0),
+    .inv_start         (inv_start),
+    .inv_all           (inv_all),
+    .inv_base          (inv_base),
+    .inv_count         (inv_count),
+    .inv_busy          (1'b0),
+    .inv_done          (1'b0),
+    .fence             (fence)
+  );
+
+  bsk_fault_merge #(
+    .SOURCES(FAULT_SOURCES)
+  ) u_fault_merge (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .in   (fault_source),
+    .out  (fault)
+  );
+
+  bsk_job_err_merge #(
+    .SOURCES (ERROR_SOURCES),
+    .CLUSTERS(CLUSTERS)
+  ) u_job_err_merge (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .in   (job_err_source),
+    .out  (job_err)
+  );
+
+  // ==========================================================================
+  // Shared fetch, translation and writeback
+  // ==========================================================================
+
+  bsk_fetch_sched #(
+    .CLUSTERS(CLUSTERS),
+    .RD_PORTS(RD_PORTS),
+    .GROUP   (GROUP)
+  ) u_fetch_sched (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .settings       (settings),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_arid     (m_axi_arid),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_arsize   (m_axi_arsize),
+    .m_axi_arburst  (m_axi_arburst),
+    .m_axi_arcache  (m_axi_arcache),
+    .m_axi_arprot   (m_axi_arprot),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rid      (m_axi_rid),
+    .m_axi_rdata    (m_axi_rdata),
+    .m_axi_rresp    (m_axi_rresp),
+    .m_axi_rlast    (m_axi_rlast),
+    .desc_rd        (desc_rd),
+    .fill_rd        (fill_rd),
+    .query_rd       (query_rd),
+    .job            (job),
+    .query          (query),
+    .key_beat       (key_beat),
+    .beat_result    (beat_result),
+    .slot           (slot),
+    .retire         (retire),
+    .tile_ctrl      (tile_ctrl),
+    .vrun           (vrun),
+    .xlate          (xlate),
+    .append_table   (append_table),
+    .job_err        (job_err_source[0]),
+    .fault          (fault_source[0]),
+    .idle           (fetch_idle),
+    .key_beats      (key_beats),
+    .value_beats    (value_beats),
+    .perf_key_phase (perf_key_phase),
+    .perf_beat      (perf_beat),
+    .perf_key_beat  (perf_key_beat),
+    .perf_value_beat(perf_value_beat)
+  );
+
+  bsk_bt_xlate #(
+    .CLUSTERS(CLUSTERS),
+    .RD_PORTS(RD_PORTS)
+  ) u_bt_xlate (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .settings   (settings),
+    .xlate      (xlate),
+    .fill_rd    (fill_rd),
+    .job        (job),
+    .fault      (fault_source[1]),
+    .job_err    (job_err_source[1]),
+    .idle       (xlate_idle),
+    .epoch_count(epoch_count),
+    .epoch      (epoch)
+  );
+
+  bsk_writeback #(
+    .CLUSTERS(CLUSTERS)
+  ) u_writeback (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .job          (job),
+    .acc          (acc),
+    .rec          (rec),
+    .wb_done      (wb_done),
+    .fault        (fault_source[2]),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
+    .idle         (writeback_idle)
+  );
+
+  // ==========================================================================
+  // Append stream
+  // ==========================================================================
+
+  // The append unit is not part of this release: the stream is never
+  // accepted and the in-flight table is empty.
+  assign s_axis_tready = 1'b0;
+  assign append_table.valid      = '0;
+  assign append_table.translated = '0;
+  assign append_table.kv_base    = '0;
+  assign append_table.ppn        = '0;
+  assign append_table.sector     = '0;
+
+  // ==========================================================================
+  // Clusters
+  // ==========================================================================
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
+    bsk_cluster #(
+      .CLUSTER(c),
+      .GROUP  (GROUP)
+    ) u_cluster (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job             (job[c]),
+      .query_rd        (query_rd[c]),
+      .query           (query[c]),
+      .key_beat        (key_beat[c]),
+      .beat_result     (beat_result[c]),
+      .slot            (slot[c]),
+      .retire          (retire[c]),
+      .tile_ctrl       (tile_ctrl[c]),
+      .vrun            (vrun[c]),
+      .acc             (acc[c]),
+      .survivors       (survivors[c]),
+      .weight_underflow(weight_underflow[c]),
+      .value_stall     (value_stall[c]),
+      .idle            (local_idle[c])
+    );
+
+    assign cluster_idle[c] = local_idle[c] && fetch_idle[c] && xlate_idle[c]
+        && writeback_idle[c];
+
+    assign stats[c] = '{
+      survivors:        survivors[c],
+      key_beats:        key_beats[c],
+      value_beats:      value_beats[c],
+      weight_underflow: weight_underflow[c]
+    };
+  end
+
+endmodule
