@@ -47,10 +47,10 @@ foreach param $params {
   lappend options -parameter $param
 }
 read_rtl {*}$options {*}$files rtl/common/macros/fakeregfile_128x64.sv
+set_design_rules -same_polarity
 link_design $top
 read_sdc $constraints
 
-set_design_rules -same_polarity
 synthesize -effort medium -goal speed
 
 write_verilog $prefix.v
