@@ -25,7 +25,7 @@ all: lint test elab
 
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) lint/verilator_waivers.vlt -f rtl/bsk_$*.f
 	slang --quiet --top $(TOP) -f rtl/bsk_$*.f
 
@@ -35,7 +35,7 @@ lint-%:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	$(call elab_run,$(TOP),rtl/bsk_$*.f,$(BUILD_DIR)/elab/$*)
 
@@ -49,7 +49,7 @@ test:
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
-unit-%:
+$(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	@for seed in $(SEEDS); do \
 	  echo "unit $* seed $$seed"; \
@@ -60,7 +60,7 @@ unit-%:
 
 top: $(addprefix top-,$(TOP_TESTS))
 
-top-%:
+$(addprefix top-,$(TOP_TESTS)): top-%:
 	@mkdir -p $(BUILD_DIR)/top/$*
 	@line="$$(awk -v name=$* '$$1 == name' dv/tests/tests.txt)"; \
 	seed=$$(echo "$$line" | awk '{print $$2}'); \

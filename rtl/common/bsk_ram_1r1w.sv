@@ -83,7 +83,11 @@ module bsk_ram_1r1w #(
       end
     end
 
-    assign rd_data = WIDTH'(read_words[read_row_q]);
+    if (ROWS > 1) begin : g_read_mux
+      assign rd_data = WIDTH'(read_words[read_row_q]);
+    end else begin : g_read_direct
+      assign rd_data = WIDTH'(read_words[0]);
+    end
 
   end else begin : g_array
 
