@@ -11,7 +11,9 @@ TOP          := bsk_attn_top
 KNOWN_ISSUES := doc/known_issues.rst
 
 UNIT_TESTS   := $(sort $(notdir $(wildcard dv/unit/*)))
-TOP_TESTS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/tests/tests.txt 2>/dev/null)
+TOP_TESTS    := $(shell awk '!/^\#/ && NF && $$3 == "pass" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
+PERF_TESTS   := $(shell awk '!/^\#/ && NF && $$3 == "perf" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
+TOP_FILES    := rtl/bsk_small.f -f dv/tb/tb_top.f
 
 .PHONY: all lint test elab synth model perf mutants unit top \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
@@ -26,7 +28,7 @@ all: lint test elab
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
-	verilator --lint-only -Wall --top-module $(TOP) lint/verilator_waivers.vlt -f rtl/bsk_$*.f
+	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f rtl/bsk_$*.f
 	slang --quiet --top $(TOP) -f rtl/bsk_$*.f
 
 # ----------------------------------------------------------------------------
@@ -60,14 +62,19 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 
 top: $(addprefix top-,$(TOP_TESTS))
 
-$(addprefix top-,$(TOP_TESTS)): top-%:
+$(addprefix top-,$(TOP_TESTS) $(PERF_TESTS)): top-%:
 	@mkdir -p $(BUILD_DIR)/top/$*
-	@line="$$(awk -v name=$* '$$1 == name' dv/tests/tests.txt)"; \
-	seed=$$(echo "$$line" | awk '{print $$2}'); \
-	args=$$(echo "$$line" | cut -d' ' -f3- | sed 's/^[^+]*//'); \
-	$(call sim_run,dv/tb/tb_top_small.f,tb_top,$$seed,$(call sim_random_state,$$seed,$(TOP)) +case=dv/tests/cases/$* $$args) \
-	  > $(BUILD_DIR)/top/$*/sim.log 2>&1 \
-	  || { tail -30 $(BUILD_DIR)/top/$*/sim.log; exit 1; }
+	@awk -v name=$* '!/^#/ && $$1 == name' dv/tests/tests.txt | \
+	while read -r name seeds outcome args; do \
+	  for seed in $$(echo $$seeds | tr , ' '); do \
+	    echo "top $$name seed $$seed $$args"; \
+	    log=$(BUILD_DIR)/top/$$name/seed$$seed.log; \
+	    $(call sim_run,$(TOP_FILES),tb_top,$$seed,$(call sim_random_state,$$seed,$(TOP)) +case=dv/tests/cases/$$name $$args) \
+	      > $$log 2>&1 || { tail -30 $$log; exit 1; }; \
+	  done; \
+	done
+
+perf: $(addprefix top-,$(PERF_TESTS))
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing of the full-size small build

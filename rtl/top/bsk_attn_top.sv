@@ -103,7 +103,7 @@ module bsk_attn_top
 
   settings_t settings;
 
-  bsk_job_if         job         [CLUSTERS] ();
+  bsk_job_if         job_ctl     [CLUSTERS] ();
   bsk_rd_if          query_rd    [CLUSTERS] ();
   bsk_query_if #(.GROUP(GROUP)) query [CLUSTERS] ();
   bsk_key_beat_if    key_beat    [CLUSTERS] ();
@@ -112,7 +112,7 @@ module bsk_attn_top
   bsk_retire_if      retire      [CLUSTERS] ();
   bsk_tile_ctrl_if #(.GROUP(GROUP)) tile_ctrl [CLUSTERS] ();
   bsk_vrun_if        vrun        [CLUSTERS] ();
-  bsk_acc_if         acc         [CLUSTERS] ();
+  bsk_acc_if         acc_rows    [CLUSTERS] ();
   bsk_xlate_if       xlate       [RD_PORTS] ();
 
   bsk_rd_if           desc_rd ();
@@ -189,7 +189,7 @@ module bsk_attn_top
     .irq               (irq),
     .settings          (settings),
     .desc_rd           (desc_rd),
-    .job               (job),
+    .job               (job_ctl),
     .cluster_idle      (cluster_idle),
     .stats             (stats),
     .job_err           (job_err),
@@ -261,7 +261,7 @@ module bsk_attn_top
     .desc_rd        (desc_rd),
     .fill_rd        (fill_rd),
     .query_rd       (query_rd),
-    .job            (job),
+    .job            (job_ctl),
     .query          (query),
     .key_beat       (key_beat),
     .beat_result    (beat_result),
@@ -291,7 +291,7 @@ module bsk_attn_top
     .settings   (settings),
     .xlate      (xlate),
     .fill_rd    (fill_rd),
-    .job        (job),
+    .job        (job_ctl),
     .fault      (fault_source[1]),
     .job_err    (job_err_source[1]),
     .idle       (xlate_idle),
@@ -304,8 +304,8 @@ module bsk_attn_top
   ) u_writeback (
     .clk          (clk),
     .rst_n        (rst_n),
-    .job          (job),
-    .acc          (acc),
+    .job          (job_ctl),
+    .acc          (acc_rows),
     .rec          (rec),
     .wb_done      (wb_done),
     .fault        (fault_source[2]),
@@ -354,7 +354,7 @@ module bsk_attn_top
     ) u_cluster (
       .clk             (clk),
       .rst_n           (rst_n),
-      .job             (job[c]),
+      .job             (job_ctl[c]),
       .query_rd        (query_rd[c]),
       .query           (query[c]),
       .key_beat        (key_beat[c]),
@@ -363,7 +363,7 @@ module bsk_attn_top
       .retire          (retire[c]),
       .tile_ctrl       (tile_ctrl[c]),
       .vrun            (vrun[c]),
-      .acc             (acc[c]),
+      .acc             (acc_rows[c]),
       .survivors       (survivors[c]),
       .weight_underflow(weight_underflow[c]),
       .value_stall     (value_stall[c]),

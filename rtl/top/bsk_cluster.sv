@@ -37,7 +37,7 @@ module bsk_cluster
   // ==========================================================================
 
   bsk_sb_port_if sb_port ();
-  bsk_lb_if #(.GROUP(GROUP)) lb ();
+  bsk_lb_if #(.GROUP(GROUP)) bounds ();
   bsk_surv_if #(.GROUP(GROUP)) surv ();
   bsk_weight_if #(.GROUP(GROUP)) weight ();
 
@@ -76,7 +76,7 @@ module bsk_cluster
     .query      (query),
     .key_beat   (key_beat),
     .sb         (sb_port),
-    .lb         (lb),
+    .lb         (bounds),
     .beat_result(beat_result),
     .idle       (lanes_idle)
   );
@@ -87,7 +87,7 @@ module bsk_cluster
     .clk      (clk),
     .rst_n    (rst_n),
     .job      (job),
-    .lb       (lb),
+    .lb       (bounds),
     .tile_ctrl(tile_ctrl),
     .idle     (threshold_idle)
   );

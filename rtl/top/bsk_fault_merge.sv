@@ -31,12 +31,13 @@ module bsk_fault_merge
   // Rotating priority; a granted source keeps the grant until the sink
   // accepts, so the record on the output never changes while valid is high.
   always_comb begin
-    grant = '0;
+    int unsigned candidate;
+    candidate = 0;
+    grant     = '0;
     if (holding) begin
       grant[held_source] = 1'b1;
     end else begin
       for (int step = 1; step <= SOURCES; step++) begin
-        int unsigned candidate;
         candidate = int'(last_grant) + step;
         if (candidate >= SOURCES) begin
           candidate = candidate - SOURCES;

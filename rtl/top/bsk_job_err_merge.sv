@@ -18,6 +18,16 @@ module bsk_job_err_merge
   status_e                pending_status [CLUSTERS];
   logic    [CLUSTERS-1:0] issue;
 
+  logic    [SOURCES-1:0]                source_valid;
+  logic    [SOURCES-1:0][CLUSTER_W-1:0] source_cluster;
+  status_e                              source_status [SOURCES];
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_unpack
+    assign source_valid[s]   = in[s].valid;
+    assign source_cluster[s] = in[s].cluster;
+    assign source_status[s]  = in[s].status;
+  end
+
   // Lowest pending cluster goes first; a cluster reports at most once per job
   // because the command processor stops it on the first report.
   always_comb begin
@@ -57,9 +67,9 @@ module bsk_job_err_merge
       end
       for (int c = 0; c < CLUSTERS; c++) begin
         for (int s = SOURCES - 1; s >= 0; s--) begin
-          if (in[s].valid && (int'(in[s].cluster) == c) && !pending[c]) begin
+          if (source_valid[s] && (int'(source_cluster[s]) == c) && !pending[c]) begin
             pending[c]        <= 1'b1;
-            pending_status[c] <= in[s].status;
+            pending_status[c] <= source_status[s];
           end
         end
       end
