@@ -1,0 +1,200 @@
+// ============================================================================
+// bsk_lane_array_chk.sv : lane array handshake and liveness assertions
+// ============================================================================
+
+module bsk_lane_array_chk
+  import bsk_pkg::*;
+#(
+    parameter int unsigned KBITS = KEY_BITS,
+    parameter int unsigned RUN_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic idle,
+    input logic job_stop,
+
+    input logic                                         key_valid,
+    input logic                                         key_ready,
+    input logic [            DATA_W-1:0]                key_data,
+    input logic [           PLANE_W-1:0]                key_plane,
+    input logic [       OPEN_TILE_W-1:0]                key_tile,
+    input logic [           TOKEN_W-1:0]                key_token_base,
+    input logic [SLOTS_PER_BEAT_MAX-1:0][SB_SLOT_W-1:0] key_slots,
+    input logic [                   2:0]                key_slot_count,
+    input logic [             RUN_W-1:0]                key_run,
+
+    input logic                 sb_stall,
+    input logic                 sb_rd_valid,
+    input logic                 sb_wr_valid,
+    input logic [SB_SLOT_W-1:0] sb_wr_slot,
+    input logic [    LANES-1:0] sb_wr_live,
+
+    input logic               lb_valid,
+    input logic               result_valid,
+    input logic               result_live,
+    input logic               result_finished,
+    input logic [PLANE_W-1:0] result_plane,
+
+    input logic [        8:1]                stage_valid,
+    input logic [        8:1][SB_SLOT_W-1:0] stage_slot,
+    input logic [PLANE_W-1:0]                write_plane,
+    input logic [  LANES-1:0]                write_live_in
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Disable conditions are not sampled, so a one-cycle reset pulse is
+  // stretched by a cycle here to cover attempts that straddle it.
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
+  default disable iff (!rst_n || reset_seen);
+
+  // ==========================================================================
+  // Key beat handshake
+  // ==========================================================================
+
+  a_key_hold :
+  assert property (key_valid && !key_ready && !job_stop |=> key_valid);
+
+  a_key_stable :
+  assert property (key_valid && !key_ready && !job_stop |=> $stable(
+      key_data
+  ) && $stable(
+      key_plane
+  ) && $stable(
+      key_tile
+  ) && $stable(
+      key_token_base
+  ) && $stable(
+      key_slots
+  ) && $stable(
+      key_slot_count
+  ) && $stable(
+      key_run
+  ));
+
+  a_key_count :
+  assert property (key_valid |-> key_slot_count != '0 && key_slot_count <= 3'(SLOTS_PER_BEAT_MAX));
+
+  a_key_plane :
+  assert property (key_valid |-> key_plane < PLANE_W'(KBITS));
+
+  // ==========================================================================
+  // Scoreboard port
+  // ==========================================================================
+
+  a_no_read_in_stall :
+  assert property (sb_stall |-> !sb_rd_valid);
+
+  a_no_write_in_stall :
+  assert property (sb_stall |-> !sb_wr_valid);
+
+  a_quiet_in_stop :
+  assert property (job_stop |-> !sb_rd_valid && !sb_wr_valid && !lb_valid && !result_valid);
+
+  a_idle_after_stop :
+  assert property (job_stop |=> idle);
+
+  a_idle_quiet :
+  assert property (idle |-> !sb_rd_valid && !sb_wr_valid && !lb_valid);
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+
+  a_result_with_bound :
+  assert property (result_valid == lb_valid);
+
+  a_finished_rule :
+  assert property (
+    result_valid |-> result_finished == (result_live && result_plane == PLANE_W'(KBITS - 1)));
+
+  // A written live bit must already have been live on the way in
+  a_live_never_revives :
+  assert property (sb_wr_valid |-> (sb_wr_live & ~write_live_in) == '0);
+
+  // ==========================================================================
+  // Slot occupancy
+  // ==========================================================================
+
+  // At most two beats of one slot may be in flight (plane k and its lookahead)
+  for (genvar stage = 1; stage <= 8; stage++) begin : g_occupancy
+    logic [3:0] same_count;
+    always_comb begin
+      same_count = '0;
+      for (int other = 1; other <= 8; other++) begin
+        if (stage_valid[other] && stage_slot[other] == stage_slot[stage]) begin
+          same_count = same_count + 1'b1;
+        end
+      end
+    end
+    a_two_beats_per_slot :
+    assert property (stage_valid[stage] |-> same_count <= 4'd2);
+  end
+
+  // Live bits of every slot written since the last plane-0 write
+  logic [LANES-1:0] shadow_live[SB_SLOTS];
+  logic [SB_SLOTS-1:0] shadow_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_stop) begin
+      shadow_known <= '0;
+    end else if (sb_wr_valid) begin
+      shadow_live[sb_wr_slot]  <= sb_wr_live;
+      shadow_known[sb_wr_slot] <= 1'b1;
+    end
+  end
+
+  a_dead_stays_dead :
+  assert property (
+    sb_wr_valid && write_plane != '0 && shadow_known[sb_wr_slot]
+      |-> (sb_wr_live & ~shadow_live[sb_wr_slot]) == '0);
+
+endmodule
+
+bind bsk_lane_array bsk_lane_array_chk #(
+    .KBITS(KBITS),
+    .RUN_W(RUN_W)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .idle(idle),
+    .job_stop(job.stop),
+    .key_valid(key_beat.valid),
+    .key_ready(key_beat.ready),
+    .key_data(key_beat.data),
+    .key_plane(key_beat.plane),
+    .key_tile(key_beat.tile),
+    .key_token_base(key_beat.token_base),
+    .key_slots(key_beat.slots),
+    .key_slot_count(key_beat.slot_count),
+    .key_run(key_beat.run),
+    .sb_stall(sb.stall),
+    .sb_rd_valid(sb.rd_valid),
+    .sb_wr_valid(sb.wr_valid),
+    .sb_wr_slot(sb.wr_slot),
+    .sb_wr_live(sb.wr_live),
+    .lb_valid(lb.lb_valid),
+    .result_valid(beat_result.valid),
+    .result_live(beat_result.live),
+    .result_finished(beat_result.finished),
+    .result_plane(beat_result.plane),
+    .stage_valid(stage_valid),
+    .stage_slot({
+      stage_item[8].slot,
+      stage_item[7].slot,
+      stage_item[6].slot,
+      stage_item[5].slot,
+      stage_item[4].slot,
+      stage_item[3].slot,
+      stage_item[2].slot,
+      stage_item[1].slot
+    }),
+    .write_plane(stage_item[6].plane),
+    .write_live_in(live_in_6)
+);

@@ -1,0 +1,243 @@
+// ============================================================================
+// bsk_threshold.sv : per-tile lower-bound maxima and threshold broadcast
+// ============================================================================
+
+module bsk_threshold
+  import bsk_pkg::BOUND_W;
+  import bsk_pkg::OFFSET_W;
+  import bsk_pkg::OPEN_TILES;
+  import bsk_pkg::OPEN_TILE_W;
+  import bsk_pkg::SCORE_W;
+  import bsk_pkg::THR_W;
+#(
+    parameter int unsigned GROUP = 8
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+           bsk_job_if.unit      job,
+           bsk_lb_if.thr        lb,
+           bsk_tile_ctrl_if.thr tile_ctrl,
+    output logic                idle
+);
+
+  // ==========================================================================
+  // Value encoding
+  // ==========================================================================
+
+  // Maxima carry one extra bit so that minus infinity is the smallest code
+  // and every maximum is a plain signed compare.
+  localparam int unsigned MAX_W = BOUND_W + 1;
+  localparam int unsigned COUNT_W = OPEN_TILE_W + 1;
+  localparam logic signed [MAX_W-1:0] MINUS_INF = {1'b1, {BOUND_W{1'b0}}};
+
+  typedef logic signed [MAX_W-1:0] max_t;
+
+  function automatic max_t max2(input max_t left, input max_t right);
+    return (right > left) ? right : left;
+  endfunction
+
+  // Three compares side by side, so the stage holds one compare level
+  function automatic max_t max3(input max_t first, input max_t second, input max_t third);
+    logic second_over_first;
+    logic third_over_first;
+    logic third_over_second;
+    second_over_first = second > first;
+    third_over_first  = third > first;
+    third_over_second = third > second;
+    if (third_over_first && third_over_second) begin
+      return third;
+    end else if (second_over_first) begin
+      return second;
+    end
+    return first;
+  endfunction
+
+  logic clear;
+
+  assign clear = !rst_n || job.start || job.stop;
+
+  // ==========================================================================
+  // Lower-bound input register
+  // ==========================================================================
+
+  logic                   bound_valid;
+  logic [OPEN_TILE_W-1:0] bound_tile;
+  logic [      GROUP-1:0] bound_present;
+  max_t                   bound_value   [GROUP];
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      bound_valid <= 1'b0;
+    end else begin
+      bound_valid <= lb.lb_valid && (lb.lb_present != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bound_tile    <= lb.lb_tile;
+    bound_present <= lb.lb_present;
+    for (int query_index = 0; query_index < GROUP; query_index++) begin
+      bound_value[query_index] <= MAX_W'($signed(lb.lb[query_index]));
+    end
+  end
+
+  // ==========================================================================
+  // Open tiles
+  // ==========================================================================
+
+  logic [ OPEN_TILES-1:0] open_mask;
+  logic [OPEN_TILE_W-1:0] oldest;
+  logic [    COUNT_W-1:0] open_count;
+  logic                   commit_take;
+  logic [    COUNT_W-1:0] count_after_commit;
+
+  assign count_after_commit = open_count - COUNT_W'(commit_take);
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      open_mask  <= '0;
+      oldest     <= '0;
+      open_count <= '0;
+    end else begin
+      if (commit_take) begin
+        open_mask[tile_ctrl.commit_tile] <= 1'b0;
+        oldest                           <= oldest + 1'b1;
+      end
+      if (tile_ctrl.open_valid) begin
+        open_mask[tile_ctrl.open_tile] <= 1'b1;
+        if (count_after_commit == '0) begin
+          oldest <= tile_ctrl.open_tile;
+        end
+      end
+      open_count <= count_after_commit + COUNT_W'(tile_ctrl.open_valid);
+    end
+  end
+
+  assign idle = (open_count == '0) && !bound_valid;
+
+  // ==========================================================================
+  // Largest lower bound per open tile
+  // ==========================================================================
+
+  max_t tile_max[OPEN_TILES][GROUP];
+  max_t bound_merged[GROUP];
+
+  // Addressed tile read, merged and written back
+  always_comb begin
+    for (int query_index = 0; query_index < GROUP; query_index++) begin
+      bound_merged[query_index] = max2(tile_max[bound_tile][query_index], bound_value[query_index]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int tile = 0; tile < OPEN_TILES; tile++) begin
+      for (int query_index = 0; query_index < GROUP; query_index++) begin
+        if (clear) begin
+          tile_max[tile][query_index] <= MINUS_INF;
+        end else if (tile_ctrl.open_valid && tile_ctrl.open_tile == OPEN_TILE_W'(tile)) begin
+          tile_max[tile][query_index] <= MINUS_INF;
+        end else if (bound_valid && bound_present[query_index]
+                     && bound_tile == OPEN_TILE_W'(tile)) begin
+          tile_max[tile][query_index] <= bound_merged[query_index];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Commit of the oldest tile
+  // ==========================================================================
+
+  max_t committed[GROUP];
+  max_t commit_tile_max[GROUP];
+  logic bound_hazard;
+
+  // A lower bound of the committing tile still in the input register or on
+  // the bus would be missed, so the commit waits for it.
+  assign bound_hazard = (bound_valid && bound_tile == tile_ctrl.commit_tile)
+                        || (lb.lb_valid && lb.lb_present != '0 && lb.lb_tile == tile_ctrl.commit_tile);
+  assign commit_take = tile_ctrl.commit_valid && !tile_ctrl.commit_done && !bound_hazard && !clear;
+
+  always_comb begin
+    for (int query_index = 0; query_index < GROUP; query_index++) begin
+      commit_tile_max[query_index] = tile_max[tile_ctrl.commit_tile][query_index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      tile_ctrl.commit_done <= 1'b0;
+      for (int query_index = 0; query_index < GROUP; query_index++) begin
+        committed[query_index] <= MINUS_INF;
+      end
+    end else begin
+      tile_ctrl.commit_done <= commit_take;
+      if (commit_take) begin
+        for (int query_index = 0; query_index < GROUP; query_index++) begin
+          committed[query_index] <= max2(committed[query_index], commit_tile_max[query_index]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_take) begin
+      for (int query_index = 0; query_index < GROUP; query_index++) begin
+        max_t merged;
+        merged = max2(committed[query_index], commit_tile_max[query_index]);
+        tile_ctrl.m_tile[query_index]      <= SCORE_W'(merged);
+        tile_ctrl.m_valid[query_index]     <= (merged != MINUS_INF);
+        tile_ctrl.g_old[query_index]       <= SCORE_W'(committed[query_index]);
+        tile_ctrl.g_old_valid[query_index] <= (committed[query_index] != MINUS_INF);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Running maxima along the ring
+  // ==========================================================================
+
+  // Each tile index takes the maximum of its older neighbour (or G at the
+  // oldest), its own tile and its previous value, one hop a cycle. Every
+  // value is at or below the exact threshold, so the lag is safe, and the
+  // own term keeps a reopened index from falling.
+  max_t ring_max[OPEN_TILES][GROUP];
+
+  always_ff @(posedge clk) begin
+    for (int tile = 0; tile < OPEN_TILES; tile++) begin
+      for (int query_index = 0; query_index < GROUP; query_index++) begin
+        max_t older;
+        older = (OPEN_TILE_W'(tile) == oldest) ? committed[query_index]
+                                               : ring_max[(tile+OPEN_TILES-1)%OPEN_TILES][query_index];
+        if (clear) begin
+          ring_max[tile][query_index] <= MINUS_INF;
+        end else begin
+          ring_max[tile][query_index] <= max3(
+              ring_max[tile][query_index],
+              older,
+              open_mask[tile] ? tile_max[tile][query_index] : MINUS_INF
+          );
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Threshold broadcast
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    for (int tile = 0; tile < OPEN_TILES; tile++) begin
+      for (int query_index = 0; query_index < GROUP; query_index++) begin
+        lb.eta[tile][query_index] <= THR_W'(ring_max[tile][query_index])
+                                     - THR_W'({1'b0, job.job.desc.offset[OFFSET_W-1:0]});
+        if (clear) begin
+          lb.eta_valid[tile][query_index] <= 1'b0;
+        end else begin
+          lb.eta_valid[tile][query_index] <= (ring_max[tile][query_index] != MINUS_INF);
+        end
+      end
+    end
+  end
+
+endmodule
