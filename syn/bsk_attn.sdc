@@ -17,9 +17,10 @@ set_input_delay  -min $input_min  -clock clk [all_inputs -no_clocks]
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# The reset tree is built after placement, so before that the reset input is
-# given a half-period budget instead of the data ports' budget.
-set_input_delay -max [expr {0.50 * $clock_period}] -clock clk [get_ports rst_n]
+# The reset comes from the system's reset synchronizer flop beside the block,
+# so it gets a quarter period. That leaves room for the reset term that keeps
+# every valid and ready output low while rst_n is low.
+set_input_delay -max [expr {0.25 * $clock_period}] -clock clk [get_ports rst_n]
 set_input_delay -min $input_min -clock clk [get_ports rst_n]
 
 set_load 2.0 [all_outputs]
