@@ -1,0 +1,342 @@
+// ============================================================================
+// bsk_cmd_proc_chk.sv : command processor handshake and credit assertions
+// ============================================================================
+
+module bsk_cmd_proc_chk
+  import bsk_pkg::*;
+#(
+    parameter int unsigned CLUSTERS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic [AXIL_ADDR_W-1:0] awaddr,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic [AXIL_DATA_W-1:0] wdata,
+    input logic [            3:0] wstrb,
+    input logic                   bvalid,
+    input logic                   bready,
+    input logic [            1:0] bresp,
+    input logic                   arvalid,
+    input logic                   arready,
+    input logic [AXIL_ADDR_W-1:0] araddr,
+    input logic                   rvalid,
+    input logic                   rready,
+    input logic [AXIL_DATA_W-1:0] rdata,
+    input logic [            1:0] rresp,
+
+    // Descriptor reads
+    input logic              desc_req_valid,
+    input logic              desc_req_ready,
+    input logic [ADDR_W-1:0] desc_req_addr,
+    input logic [       8:0] desc_req_beats,
+    input logic              desc_rsp_valid,
+
+    // Record writes
+    input logic               rec_req_valid,
+    input logic               rec_req_ready,
+    input logic [ ADDR_W-1:0] rec_req_addr,
+    input logic [      255:0] rec_req_data,
+    input logic               rec_req_fault,
+    input logic [QUEUE_W-1:0] rec_req_queue,
+    input logic               rec_rsp_valid,
+    input logic               rec_rsp_fault,
+    input logic [QUEUE_W-1:0] rec_rsp_queue,
+
+    // Fault records and writeback done
+    input logic                       fault_valid,
+    input logic                       fault_ready,
+    input fault_rec_t                 fault_rec,
+    input logic                       wb_valid,
+    input logic                       wb_ready,
+    input logic       [CLUSTER_W-1:0] wb_cluster,
+    input logic                       wb_write_error,
+
+    // Jobs
+    input logic [CLUSTERS-1:0] start,
+    input logic [CLUSTERS-1:0] stop,
+    input job_t                job         [CLUSTERS],
+    input logic [CLUSTERS-1:0] cluster_idle,
+
+    // Interrupt and settings
+    input logic             irq,
+    input logic      [31:0] irq_cause,
+    input logic      [31:0] irq_enable,
+    input settings_t        settings,
+    input logic             commit_allowed
+);
+
+  localparam int unsigned DESC_BEATS = 2;
+
+  // Checks start a cycle after reset, because a reset released at the clock
+  // edge would otherwise enable them while the sampled values are in reset.
+  logic active;
+
+  always_ff @(posedge clk) begin
+    active <= rst_n;
+  end
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
+  else $error("AXI4-Lite ready or valid while in reset");
+
+  // Internal handshakes are registered and quiet from the second reset cycle
+  a_reset_internal :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !desc_req_valid && !rec_req_valid &&
+                   !fault_ready && !wb_ready && !irq)
+  else $error("internal ready or valid while in reset");
+
+  // ==========================================================================
+  // AXI4-Lite
+  // ==========================================================================
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!active) awvalid && !awready |=> awvalid && $stable(
+      awaddr
+  ))
+  else $error("AW dropped or changed before awready");
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!active) wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wstrb
+  ))
+  else $error("W dropped or changed before wready");
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!active) arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ))
+  else $error("AR dropped or changed before arready");
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!active) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ))
+  else $error("B dropped or changed before bready");
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!active) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ))
+  else $error("R dropped or changed before rready");
+
+  // ==========================================================================
+  // Descriptor reads: one request of two beats at a time
+  // ==========================================================================
+
+  logic [2:0] desc_beats_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_beats_due <= '0;
+    end else begin
+      desc_beats_due <= desc_beats_due + ((desc_req_valid && desc_req_ready) ? 3'(DESC_BEATS) : 3'd0) -
+                        (desc_rsp_valid ? 3'd1 : 3'd0);
+    end
+  end
+
+  a_desc_hold :
+  assert property (@(posedge clk) disable iff (!active)
+                   desc_req_valid && !desc_req_ready |=>
+                   desc_req_valid && $stable(
+      desc_req_addr
+  ) && $stable(
+      desc_req_beats
+  ))
+  else $error("descriptor request dropped or changed before ready");
+
+  a_desc_one :
+  assert property (@(posedge clk) disable iff (!active) desc_req_valid |-> desc_beats_due == '0)
+  else $error("descriptor request while another is outstanding");
+
+  a_desc_rsp :
+  assert property (@(posedge clk) disable iff (!active) desc_rsp_valid |-> desc_beats_due != '0)
+  else $error("descriptor beat without a request");
+
+  // ==========================================================================
+  // Record writes: one completion record per queue in flight
+  // ==========================================================================
+
+  logic [QUEUES-1:0] cpl_due;
+  logic [       3:0] fault_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_due   <= '0;
+      fault_due <= '0;
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (rec_req_valid && rec_req_ready && !rec_req_fault && rec_req_queue == QUEUE_W'(q)) begin
+          cpl_due[q] <= 1'b1;
+        end else if (rec_rsp_valid && !rec_rsp_fault && rec_rsp_queue == QUEUE_W'(q)) begin
+          cpl_due[q] <= 1'b0;
+        end
+      end
+      fault_due <= fault_due + 4'(rec_req_valid && rec_req_ready && rec_req_fault) -
+                   4'(rec_rsp_valid && rec_rsp_fault);
+    end
+  end
+
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!active)
+                   rec_req_valid && !rec_req_ready |=>
+                   rec_req_valid && $stable(
+      rec_req_addr
+  ) && $stable(
+      rec_req_data
+  ) && $stable(
+      rec_req_fault
+  ) && $stable(
+      rec_req_queue
+  ))
+  else $error("record request dropped or changed before ready");
+
+  a_rec_one_per_queue :
+  assert property (@(posedge clk) disable iff (!active)
+                   rec_req_valid && !rec_req_fault |-> !cpl_due[rec_req_queue])
+  else $error("second completion record of a queue in flight");
+
+  a_rec_rsp :
+  assert property (@(posedge clk) disable iff (!active)
+                   rec_rsp_valid && !rec_rsp_fault |-> cpl_due[rec_rsp_queue])
+  else $error("completion response without a record in flight");
+
+  a_fault_rsp :
+  assert property (@(posedge clk) disable iff (!active)
+                   rec_rsp_valid && rec_rsp_fault |-> fault_due != '0)
+  else $error("fault record response without a record in flight");
+
+  a_cpl_aligned :
+  assert property (@(posedge clk) disable iff (!active) rec_req_valid |-> rec_req_addr[4:0] == 5'd0)
+  else $error("record address not 32-byte aligned");
+
+  // ==========================================================================
+  // Sources into the block
+  // ==========================================================================
+
+  a_fault_hold :
+  assert property (@(posedge clk) disable iff (!active)
+                   fault_valid && !fault_ready |=> fault_valid && $stable(
+      fault_rec
+  ))
+  else $error("fault record dropped or changed before ready");
+
+  a_wb_hold :
+  assert property (@(posedge clk) disable iff (!active)
+                   wb_valid && !wb_ready |=> wb_valid && $stable(
+      wb_cluster
+  ) && $stable(
+      wb_write_error
+  ))
+  else $error("writeback done dropped or changed before ready");
+
+  // ==========================================================================
+  // Jobs
+  // ==========================================================================
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
+    job_t given;
+    job_t held;
+
+    assign given = job[c];
+
+    always_ff @(posedge clk) begin
+      held <= given;
+    end
+
+    a_start_stop :
+    assert property (@(posedge clk) disable iff (!active) !(start[c] && stop[c]))
+    else $error("start and stop together on cluster %0d", c);
+
+    a_start_idle :
+    assert property (@(posedge clk) disable iff (!active) start[c] |-> cluster_idle[c])
+    else $error("start to cluster %0d while it is not idle", c);
+
+    a_job_stable :
+    assert property (@(posedge clk) disable iff (!active) !start[c] |-> given == held)
+    else $error("job of cluster %0d changed without a start", c);
+  end
+
+  // ==========================================================================
+  // Interrupt and settings
+  // ==========================================================================
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!active) ##1 irq == $past(|(irq_cause & irq_enable)))
+  else $error("irq does not follow the enabled causes");
+
+  a_settings_between_jobs :
+  assert property (@(posedge clk) disable iff (!active) !$stable(
+      settings
+  ) |-> $past(
+      commit_allowed
+  ))
+  else $error("settings changed while a cluster holds a job");
+
+endmodule
+
+bind bsk_cmd_proc bsk_cmd_proc_chk #(
+    .CLUSTERS(CLUSTERS)
+) u_bsk_cmd_proc_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .awvalid       (s_axil_awvalid),
+    .awready       (s_axil_awready),
+    .awaddr        (s_axil_awaddr),
+    .wvalid        (s_axil_wvalid),
+    .wready        (s_axil_wready),
+    .wdata         (s_axil_wdata),
+    .wstrb         (s_axil_wstrb),
+    .bvalid        (s_axil_bvalid),
+    .bready        (s_axil_bready),
+    .bresp         (s_axil_bresp),
+    .arvalid       (s_axil_arvalid),
+    .arready       (s_axil_arready),
+    .araddr        (s_axil_araddr),
+    .rvalid        (s_axil_rvalid),
+    .rready        (s_axil_rready),
+    .rdata         (s_axil_rdata),
+    .rresp         (s_axil_rresp),
+    .desc_req_valid(desc_rd.req_valid),
+    .desc_req_ready(desc_rd.req_ready),
+    .desc_req_addr (desc_rd.req_addr),
+    .desc_req_beats(desc_rd.req_beats),
+    .desc_rsp_valid(desc_rd.rsp_valid),
+    .rec_req_valid (rec.req_valid),
+    .rec_req_ready (rec.req_ready),
+    .rec_req_addr  (rec.req_addr),
+    .rec_req_data  (rec.req_data),
+    .rec_req_fault (rec.req_fault),
+    .rec_req_queue (rec.req_queue),
+    .rec_rsp_valid (rec.rsp_valid),
+    .rec_rsp_fault (rec.rsp_fault),
+    .rec_rsp_queue (rec.rsp_queue),
+    .fault_valid   (fault.valid),
+    .fault_ready   (fault.ready),
+    .fault_rec     (fault.rec),
+    .wb_valid      (wb_done.valid),
+    .wb_ready      (wb_done.ready),
+    .wb_cluster    (wb_done.cluster),
+    .wb_write_error(wb_done.write_error),
+    .start         (u_dispatch.start_reg),
+    .stop          (u_dispatch.stop_reg),
+    .job           (u_dispatch.job_reg),
+    .cluster_idle  (cluster_idle),
+    .irq           (irq),
+    .irq_cause     (u_csr.irq_cause),
+    .irq_enable    (u_csr.irq_enable),
+    .settings      (settings),
+    .commit_allowed(commit_allowed)
+);

@@ -1,0 +1,2020 @@
+// ============================================================================
+// tb_cmd_proc_bench.sv : command processor stimulus, models and checks
+// ============================================================================
+
+module tb_cmd_proc_bench
+  import bsk_pkg::*;
+#(
+    parameter int unsigned BUILD = 0
+) (
+    input  logic        clk,
+    output logic        done,
+    output int unsigned errors
+);
+
+  localparam int unsigned CLUSTERS = build_clusters(BUILD);
+  localparam int unsigned RD_PORTS = build_rd_ports(BUILD);
+  localparam int unsigned GROUP = build_group(BUILD);
+  localparam string NAME = (BUILD == BUILD_LARGE) ? "large" : "small";
+
+  localparam logic [63:0] SQ_REGION = 64'h0000_0010_0000_0000;
+  localparam logic [63:0] CQ_REGION = 64'h0000_0020_0000_0000;
+  localparam logic [63:0] FAULT_REGION = 64'h0000_0030_0000_0000;
+  localparam int unsigned QUEUE_SPAN = 32'h0010_0000;
+  localparam int unsigned WAIT_LIMIT = 200_000;
+
+  // Specification values, written independently of the design
+  localparam logic [31:0] SPEC_ID = 32'h4253_4B41;
+  localparam logic [31:0] SPEC_BUILD = (BUILD == BUILD_LARGE) ? 32'h0001_2410 : 32'h0001_1108;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic                      rst_n;
+  logic                      awvalid;
+  logic                      awready;
+  logic       [        11:0] awaddr;
+  logic                      wvalid;
+  logic                      wready;
+  logic       [        31:0] wdata;
+  logic       [         3:0] wstrb;
+  logic                      bvalid;
+  logic                      bready;
+  logic       [         1:0] bresp;
+  logic                      arvalid;
+  logic                      arready;
+  logic       [        11:0] araddr;
+  logic                      rvalid;
+  logic                      rready;
+  logic       [        31:0] rdata;
+  logic       [         1:0] rresp;
+  logic                      irq;
+  settings_t                 settings;
+  logic       [CLUSTERS-1:0] cluster_idle;
+  job_stats_t                stats              [CLUSTERS];
+  logic       [        31:0] append_count;
+  logic       [RD_PORTS-1:0] perf_key_phase;
+  logic       [RD_PORTS-1:0] perf_beat;
+  logic                      perf_key_beat;
+  logic                      perf_value_beat;
+  logic                      perf_value_stall;
+  logic       [        31:0] perf_underflow_add;
+  logic                      inv_start;
+  logic                      inv_all;
+  logic       [        63:0] inv_base;
+  logic       [        31:0] inv_count;
+  logic                      inv_busy;
+  logic                      inv_done;
+  logic       [         3:0] fence;
+
+  bsk_rd_if desc_rd ();
+  bsk_job_if job[CLUSTERS] ();
+  bsk_job_err_if job_err ();
+  bsk_fault_if fault ();
+  bsk_rec_if rec ();
+  bsk_wb_done_if wb_done ();
+
+  bsk_cmd_proc #(
+      .CLUSTERS(CLUSTERS),
+      .RD_PORTS(RD_PORTS),
+      .BUILD   (BUILD)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awvalid    (awvalid),
+      .s_axil_awready    (awready),
+      .s_axil_awaddr     (awaddr),
+      .s_axil_awprot     (3'b000),
+      .s_axil_wvalid     (wvalid),
+      .s_axil_wready     (wready),
+      .s_axil_wdata      (wdata),
+      .s_axil_wstrb      (wstrb),
+      .s_axil_bvalid     (bvalid),
+      .s_axil_bready     (bready),
+      .s_axil_bresp      (bresp),
+      .s_axil_arvalid    (arvalid),
+      .s_axil_arready    (arready),
+      .s_axil_araddr     (araddr),
+      .s_axil_arprot     (3'b000),
+      .s_axil_rvalid     (rvalid),
+      .s_axil_rready     (rready),
+      .s_axil_rdata      (rdata),
+      .s_axil_rresp      (rresp),
+      .irq               (irq),
+      .settings          (settings),
+      .desc_rd           (desc_rd),
+      .job               (job),
+      .cluster_idle      (cluster_idle),
+      .stats             (stats),
+      .job_err           (job_err),
+      .fault             (fault),
+      .rec               (rec),
+      .wb_done           (wb_done),
+      .append_count      (append_count),
+      .perf_key_phase    (perf_key_phase),
+      .perf_beat         (perf_beat),
+      .perf_key_beat     (perf_key_beat),
+      .perf_value_beat   (perf_value_beat),
+      .perf_value_stall  (perf_value_stall),
+      .perf_underflow_add(perf_underflow_add),
+      .inv_start         (inv_start),
+      .inv_all           (inv_all),
+      .inv_base          (inv_base),
+      .inv_count         (inv_count),
+      .inv_busy          (inv_busy),
+      .inv_done          (inv_done),
+      .fence             (fence)
+  );
+
+  // ==========================================================================
+  // Reporting
+  // ==========================================================================
+
+  int unsigned now;
+
+  always @(posedge clk) now <= now + 1;
+
+  function automatic void fail(input string text);
+    errors++;
+    $error("[%s %0d] %s", NAME, now, text);
+  endfunction
+
+  function automatic void expect_eq(input string what, input longint unsigned got,
+                                    input longint unsigned want);
+    if (got !== want) begin
+      fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, want));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Memory model: 64-byte lines
+  // ==========================================================================
+
+  logic [511:0] memory    [longint unsigned];
+  bit           read_error[longint unsigned];
+
+  function automatic logic [511:0] line_read(input logic [63:0] addr);
+    longint unsigned key = addr >> 6;
+    return memory.exists(key) ? memory[key] : '0;
+  endfunction
+
+  function automatic void line_write(input logic [63:0] addr, input logic [511:0] data);
+    memory[addr>>6] = data;
+  endfunction
+
+  function automatic void write_bytes(input logic [63:0] addr, input logic [255:0] data,
+                                      input int unsigned count);
+    for (int unsigned b = 0; b < count; b++) begin
+      logic [ 63:0] byte_addr = addr + 64'(b);
+      logic [511:0] line = line_read(byte_addr);
+      line[8*byte_addr[5:0]+:8] = data[8*b+:8];
+      line_write(byte_addr, line);
+    end
+  endfunction
+
+  function automatic logic [255:0] read_record(input logic [63:0] addr);
+    logic [511:0] line = line_read(addr);
+    return addr[5] ? line[511:256] : line[255:0];
+  endfunction
+
+  // ==========================================================================
+  // Descriptor read server
+  // ==========================================================================
+
+  typedef struct {
+    logic [63:0] addr;
+    int unsigned beats;
+    int unsigned due;
+  } read_req_t;
+
+  read_req_t read_queue[$];
+  int unsigned read_beat;
+  int unsigned read_ready_pct;
+  int unsigned read_requests;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_queue.delete();
+      read_beat <= 0;
+      desc_rd.req_ready <= 1'b0;
+      desc_rd.rsp_valid <= 1'b0;
+    end else begin
+      if (desc_rd.req_valid && desc_rd.req_ready) begin
+        read_req_t request;
+        request.addr  = desc_rd.req_addr;
+        request.beats = desc_rd.req_beats;
+        request.due   = now + $urandom_range(4, 40);
+        if (desc_rd.req_beats != 9'd2) fail("descriptor read is not two beats");
+        if (desc_rd.req_addr[6:0] != 7'd0) fail("descriptor read not 128-byte aligned");
+        read_queue.push_back(request);
+        read_requests++;
+      end
+      desc_rd.req_ready <= ($urandom_range(1, 100) <= read_ready_pct);
+
+      desc_rd.rsp_valid <= 1'b0;
+      desc_rd.rsp_last  <= 1'b0;
+      desc_rd.rsp_err   <= 1'b0;
+      if (read_queue.size() != 0 && read_queue[0].due <= now && $urandom_range(0, 3) != 0) begin
+        automatic logic [63:0] beat_addr = read_queue[0].addr + 64'(64 * read_beat);
+        desc_rd.rsp_valid <= 1'b1;
+        desc_rd.rsp_data  <= line_read(beat_addr);
+        desc_rd.rsp_err   <= read_error.exists(beat_addr >> 6);
+        desc_rd.rsp_tag   <= '0;
+        if (read_beat + 1 == read_queue[0].beats) begin
+          desc_rd.rsp_last <= 1'b1;
+          read_beat = 0;
+          void'(read_queue.pop_front());
+        end else begin
+          read_beat = read_beat + 1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Job plans, keyed by tag
+  // ==========================================================================
+
+  typedef enum int {
+    PLAN_OK,
+    PLAN_WRITE_ERROR,
+    PLAN_READ_ERROR,
+    PLAN_FAULT,
+    PLAN_DESC_ERROR,
+    PLAN_LONG
+  } plan_e;
+
+  typedef struct {
+    plan_e       plan;
+    int unsigned queue;
+    int unsigned sq_index;
+    int unsigned run_cycles;
+    int unsigned write_cycles;
+    bit          enter_on_write;
+    bit          retired;
+    bit          stop_seen;
+    bit          idle_after_stop;
+    bit          allow_aborted;
+    bit          allow_requeue;
+    int unsigned starts;
+    int unsigned cluster;
+    job_stats_t  stats;
+    status_e     status;
+  } job_entry_t;
+
+  job_entry_t  jobs   [int unsigned];
+  int unsigned serial;
+
+  // ==========================================================================
+  // Behavioral clusters
+  // ==========================================================================
+
+  typedef enum int {
+    CL_IDLE,
+    CL_RUN,
+    CL_ENTER,
+    CL_WRITE,
+    CL_DONE,
+    CL_ERROR,
+    CL_STOPPING,
+    CL_SETTLE
+  } cluster_mode_e;
+
+  cluster_mode_e cl_mode      [CLUSTERS];
+  int unsigned   cl_timer     [CLUSTERS];
+  int unsigned   cl_tag       [CLUSTERS];
+  bit            cl_entered   [CLUSTERS];
+  bit            cl_hold      [CLUSTERS];
+  int unsigned   starts_total;
+  int unsigned   start_log    [       $];
+
+  function automatic void check_job(input int c, input job_t given);
+    logic [ 63:0] desc_addr;
+    logic [511:0] beat0;
+    logic [511:0] beat1;
+    desc_addr = sq_base_of(given.qid) + 64'(128 * given.sq_index);
+    beat0     = line_read(desc_addr);
+    beat1     = line_read(desc_addr + 64);
+    if (given.desc !== desc_beat0_t'(beat0))
+      fail($sformatf("cluster %0d job descriptor differs", c));
+    if (given.positions !== desc_beat1_t'(beat1))
+      fail($sformatf("cluster %0d positions differ", c));
+    if (!jobs.exists(given.desc.tag)) begin
+      fail($sformatf("cluster %0d started unknown tag 0x%0h", c, given.desc.tag));
+    end else begin
+      expect_eq("started job queue", given.qid, jobs[given.desc.tag].queue);
+      expect_eq("started job index", given.sq_index, jobs[given.desc.tag].sq_index);
+      if (jobs[given.desc.tag].plan == PLAN_DESC_ERROR) fail("job with a bad descriptor started");
+      if (jobs[given.desc.tag].retired) fail("retired job started again");
+    end
+  endfunction
+
+  function automatic logic [63:0] sq_base_of(input int unsigned q);
+    return SQ_REGION + 64'(QUEUE_SPAN * q);
+  endfunction
+
+  function automatic logic [63:0] cq_base_of(input int unsigned q);
+    return CQ_REGION + 64'(QUEUE_SPAN * q);
+  endfunction
+
+  logic                entered_busy;
+  logic                error_busy;
+  logic                done_busy;
+
+  // Interface arrays take constant indices only
+  logic [CLUSTERS-1:0] job_start;
+  logic [CLUSTERS-1:0] job_stop;
+  job_t                job_given    [CLUSTERS];
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_job
+    assign job_start[c] = job[c].start;
+    assign job_stop[c]  = job[c].stop;
+    assign job_given[c] = job[c].job;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        cl_mode[c]    = CL_IDLE;
+        cl_timer[c]   = 0;
+        cl_entered[c] = 1'b0;
+        cluster_idle[c] <= 1'b1;
+        stats[c]        <= '0;
+      end
+      wb_done.entered <= 1'b0;
+      wb_done.valid   <= 1'b0;
+      job_err.valid   <= 1'b0;
+    end else begin
+      wb_done.entered <= 1'b0;
+      job_err.valid   <= 1'b0;
+      entered_busy = 1'b0;
+      error_busy   = 1'b0;
+      done_busy    = wb_done.valid && !wb_done.ready;
+      if (wb_done.valid && wb_done.ready) begin
+        wb_done.valid <= 1'b0;
+      end
+
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (job_start[c]) begin
+          if (cl_mode[c] != CL_IDLE || !cluster_idle[c])
+            fail($sformatf("start to busy cluster %0d", c));
+          check_job(c, job_given[c]);
+          cl_tag[c]     = job_given[c].desc.tag;
+          cl_entered[c] = 1'b0;
+          cl_mode[c]    = CL_RUN;
+          cluster_idle[c] <= 1'b0;
+          starts_total++;
+          start_log.push_back(job_given[c].qid);
+          if (jobs.exists(cl_tag[c])) begin
+            job_stats_t drawn;
+            drawn = {$urandom(), $urandom(), $urandom(), $urandom()};
+            jobs[cl_tag[c]].starts++;
+            jobs[cl_tag[c]].cluster = c;
+            jobs[cl_tag[c]].stats   = drawn;
+            stats[c] <= drawn;
+            cl_timer[c] = jobs[cl_tag[c]].run_cycles;
+          end
+        end
+
+        if (job_stop[c]) begin
+          if (cl_entered[c]) fail($sformatf("stop after writeback entry on cluster %0d", c));
+          if (jobs.exists(cl_tag[c])) jobs[cl_tag[c]].stop_seen = 1'b1;
+          if (cl_mode[c] == CL_RUN || cl_mode[c] == CL_ERROR) begin
+            cl_mode[c]  = CL_STOPPING;
+            cl_timer[c] = $urandom_range(1, 30);
+          end else if (cl_mode[c] != CL_STOPPING) begin
+            fail($sformatf("stop to cluster %0d without a running job", c));
+          end
+        end
+
+        case (cl_mode[c])
+          CL_RUN: begin
+            if (cl_timer[c] != 0) begin
+              cl_timer[c]--;
+            end else if (!cl_hold[c] && !(jobs.exists(
+                    cl_tag[c]
+                ) && jobs[cl_tag[c]].enter_on_write &&
+                    !(u_dut.reg_wr && u_dut.reg_waddr[5:0] == 6'h28))) begin
+              automatic plan_e plan = jobs.exists(cl_tag[c]) ? jobs[cl_tag[c]].plan : PLAN_OK;
+              if (plan == PLAN_READ_ERROR || plan == PLAN_FAULT) begin
+                if (!error_busy) begin
+                  error_busy = 1'b1;
+                  job_err.valid   <= 1'b1;
+                  job_err.cluster <= CLUSTER_W'(c);
+                  job_err.status  <= (plan == PLAN_FAULT) ? ST_FAULT : ST_READ_ERROR;
+                  cl_mode[c] = CL_ERROR;
+                end
+              end else if (!entered_busy) begin
+                entered_busy = 1'b1;
+                wb_done.entered         <= 1'b1;
+                wb_done.entered_cluster <= CLUSTER_W'(c);
+                cl_entered[c] = 1'b1;
+                cl_mode[c]    = CL_WRITE;
+                cl_timer[c]   = $urandom_range(1, 30);
+                if (jobs.exists(cl_tag[c]) && jobs[cl_tag[c]].write_cycles != 0) begin
+                  cl_timer[c] = jobs[cl_tag[c]].write_cycles;
+                end
+              end
+            end
+          end
+          CL_WRITE: begin
+            if (cl_timer[c] != 0) begin
+              cl_timer[c]--;
+            end else if (!done_busy && !(wb_done.valid && !wb_done.ready)) begin
+              done_busy = 1'b1;
+              wb_done.valid <= 1'b1;
+              wb_done.cluster <= CLUSTER_W'(c);
+              wb_done.write_error <= jobs.exists(
+                  cl_tag[c]
+              ) && jobs[cl_tag[c]].plan == PLAN_WRITE_ERROR;
+              cl_mode[c] = CL_DONE;
+            end
+          end
+          CL_DONE: begin
+            if (wb_done.valid && wb_done.ready && wb_done.cluster == CLUSTER_W'(c)) begin
+              cl_mode[c]  = CL_SETTLE;
+              cl_timer[c] = $urandom_range(0, 3);
+            end
+          end
+          CL_STOPPING, CL_SETTLE: begin
+            if (cl_timer[c] != 0) begin
+              cl_timer[c]--;
+            end else begin
+              if (cl_mode[c] == CL_STOPPING && jobs.exists(cl_tag[c])) begin
+                jobs[cl_tag[c]].idle_after_stop = 1'b1;
+              end
+              cl_mode[c]    = CL_IDLE;
+              cl_entered[c] = 1'b0;
+              cluster_idle[c] <= 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Writeback model for records
+  // ==========================================================================
+
+  typedef struct {
+    logic [63:0]  addr;
+    logic [255:0] data;
+    bit           is_fault;
+    int unsigned  queue;
+    bit           error;
+    int unsigned  due;
+  } record_req_t;
+
+  record_req_t record_queue[$];
+  int unsigned rec_ready_pct;
+  int unsigned cpl_error_next;
+  int unsigned fault_error_next;
+  int unsigned cq_expect_tail[QUEUES];
+  int unsigned cq_size_shadow[QUEUES];
+  fault_rec_t fault_written[$];
+  int unsigned records_total;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_queue.delete();
+      rec.req_ready <= 1'b0;
+      rec.rsp_valid <= 1'b0;
+    end else begin
+      if (rec.req_valid && rec.req_ready) begin
+        record_req_t request;
+        request.addr     = rec.req_addr;
+        request.data     = rec.req_data;
+        request.is_fault = rec.req_fault;
+        request.queue    = rec.req_queue;
+        request.due      = now + $urandom_range(2, 40);
+        request.error    = 1'b0;
+        if (rec.req_fault && fault_error_next != 0) begin
+          request.error = 1'b1;
+          fault_error_next--;
+        end
+        if (!rec.req_fault && cpl_error_next != 0) begin
+          request.error = 1'b1;
+          cpl_error_next--;
+        end
+        if (!rec.req_fault) begin
+          check_completion(request.queue, request.addr, cpl_rec_t'(request.data));
+        end else begin
+          fault_written.push_back(fault_rec_t'(request.data));
+        end
+        record_queue.push_back(request);
+      end
+      rec.req_ready <= ($urandom_range(1, 100) <= rec_ready_pct);
+
+      rec.rsp_valid <= 1'b0;
+      if (record_queue.size() != 0 && record_queue[0].due <= now) begin
+        automatic record_req_t answer = record_queue.pop_front();
+        rec.rsp_valid <= 1'b1;
+        rec.rsp_fault <= answer.is_fault;
+        rec.rsp_queue <= QUEUE_W'(answer.queue);
+        rec.rsp_err   <= answer.error;
+        if (!answer.error) write_bytes(answer.addr, answer.data, 32);
+      end
+    end
+  end
+
+  // Record checks against the job table and the bench's own ring pointers
+  function automatic void check_completion(input int unsigned q, input logic [63:0] addr,
+                                           input cpl_rec_t record);
+    logic [63:0] want_addr;
+    records_total++;
+    want_addr = cq_base_of(q) + 64'(32 * cq_expect_tail[q]);
+    expect_eq("completion record address", addr, want_addr);
+    cq_expect_tail[q] = (cq_expect_tail[q] + 1 == cq_size_shadow[q]) ? 0 : cq_expect_tail[q] + 1;
+    expect_eq("record queue field", record.qid, q);
+    expect_eq("record reserved word", record.reserved, 0);
+    if (!jobs.exists(record.tag)) begin
+      fail($sformatf("record for unknown tag 0x%0h", record.tag));
+      return;
+    end
+    if (jobs[record.tag].retired) fail($sformatf("second record for tag 0x%0h", record.tag));
+    jobs[record.tag].retired = 1'b1;
+    jobs[record.tag].status  = record.status;
+    expect_eq("record sq_index", record.sq_index, jobs[record.tag].sq_index);
+    expect_eq("record queue", q, jobs[record.tag].queue);
+    if ((record.status == ST_READ_ERROR || record.status == ST_FAULT ||
+         (record.status == ST_ABORTED && jobs[record.tag].starts != 0)) &&
+        !jobs[record.tag].idle_after_stop) begin
+      fail($sformatf("record for tag 0x%0h before its cluster was stopped and idle", record.tag));
+    end
+    if (record.status == ST_ABORTED && jobs[record.tag].allow_aborted) begin
+      return;
+    end
+    case (jobs[record.tag].plan)
+      PLAN_OK, PLAN_LONG: begin
+        expect_eq("record status", record.status, ST_OK);
+      end
+      PLAN_WRITE_ERROR: expect_eq("record status", record.status, ST_WRITE_ERROR);
+      PLAN_READ_ERROR:  expect_eq("record status", record.status, ST_READ_ERROR);
+      PLAN_FAULT:       expect_eq("record status", record.status, ST_FAULT);
+      PLAN_DESC_ERROR: begin
+        expect_eq("record status", record.status, ST_DESC_ERROR);
+        expect_eq(
+            "DESC_ERROR counters",
+            {record.survivors, record.key_beats, record.value_beats, record.weight_underflow} == '0,
+            1);
+      end
+      default:          fail("record for a job without a plan");
+    endcase
+    if (record.status == ST_OK || record.status == ST_WRITE_ERROR) begin
+      expect_eq("record cluster", record.cluster, jobs[record.tag].cluster);
+      expect_eq("record survivors", record.survivors, jobs[record.tag].stats.survivors);
+      expect_eq("record key_beats", record.key_beats, jobs[record.tag].stats.key_beats);
+      expect_eq("record value_beats", record.value_beats, jobs[record.tag].stats.value_beats);
+      expect_eq("record underflow", record.weight_underflow,
+                jobs[record.tag].stats.weight_underflow);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Fault sources
+  // ==========================================================================
+
+  fault_rec_t fault_send[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_send.delete();
+      fault.valid <= 1'b0;
+    end else begin
+      if (fault.valid && fault.ready) begin
+        void'(fault_send.pop_front());
+      end
+      if (fault_send.size() != 0) begin
+        fault.valid <= 1'b1;
+        fault.rec   <= fault_send[0];
+      end else begin
+        fault.valid <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // AXI4-Lite host
+  // ==========================================================================
+
+  int unsigned host_delay_max;
+
+  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp);
+    int unsigned timeout;
+    fork
+      begin
+        repeat ($urandom_range(0, host_delay_max)) @(posedge clk);
+        awvalid <= 1'b1;
+        awaddr  <= addr;
+        do @(posedge clk); while (!(awvalid && awready));
+        awvalid <= 1'b0;
+        awaddr  <= $urandom();
+      end
+      begin
+        repeat ($urandom_range(0, host_delay_max)) @(posedge clk);
+        wvalid <= 1'b1;
+        wdata  <= data;
+        wstrb  <= strb;
+        do @(posedge clk); while (!(wvalid && wready));
+        wvalid <= 1'b0;
+        wdata  <= $urandom();
+      end
+    join
+    repeat ($urandom_range(0, host_delay_max)) @(posedge clk);
+    bready <= 1'b1;
+    timeout = 0;
+    do begin
+      @(posedge clk);
+      timeout++;
+    end while (!(bvalid && bready) && timeout < 1000);
+    if (timeout >= 1000) fail("write response timeout");
+    resp = bresp;
+    bready <= 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    int unsigned timeout;
+    repeat ($urandom_range(0, host_delay_max)) @(posedge clk);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    do @(posedge clk); while (!(arvalid && arready));
+    arvalid <= 1'b0;
+    araddr  <= $urandom();
+    repeat ($urandom_range(0, host_delay_max)) @(posedge clk);
+    rready <= 1'b1;
+    timeout = 0;
+    do begin
+      @(posedge clk);
+      timeout++;
+    end while (!(rvalid && rready) && timeout < 1000);
+    if (timeout >= 1000) fail("read response timeout");
+    data = rdata;
+    resp = rresp;
+    rready <= 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    axil_write(addr, data, 4'hF, resp);
+    if (resp != AXI_OKAY) fail($sformatf("write 0x%03h answered 0x%0h", addr, resp));
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axil_read(addr, data, resp);
+    if (resp != AXI_OKAY) fail($sformatf("read 0x%03h answered 0x%0h", addr, resp));
+  endtask
+
+  task automatic check_reg(input logic [11:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] data;
+    read_reg(addr, data);
+    expect_eq($sformatf("%s (0x%03h)", what, addr), data, want);
+  endtask
+
+  function automatic logic [11:0] qreg(input int unsigned q, input logic [5:0] offset);
+    return 12'h400 + 12'(q * 12'h40) + 12'(offset);
+  endfunction
+
+  // ==========================================================================
+  // Host queue handling
+  // ==========================================================================
+
+  int unsigned sq_tail_shadow[QUEUES];
+  int unsigned sq_size_shadow[QUEUES];
+  int unsigned cq_head_shadow[QUEUES];
+  int unsigned pending_tags  [QUEUES] [$];
+
+  task automatic setup_queue(input int unsigned q, input int unsigned sq_size,
+                             input int unsigned cq_size);
+    write_reg(qreg(q, 6'h28), 32'h0);
+    write_reg(qreg(q, 6'h00), sq_base_of(q) [31:0]);
+    write_reg(qreg(q, 6'h04), sq_base_of(q) [63:32]);
+    write_reg(qreg(q, 6'h08), sq_size);
+    write_reg(qreg(q, 6'h14), cq_base_of(q) [31:0]);
+    write_reg(qreg(q, 6'h18), cq_base_of(q) [63:32]);
+    write_reg(qreg(q, 6'h1C), cq_size);
+    sq_size_shadow[q] = sq_size;
+    cq_size_shadow[q] = cq_size;
+    write_reg(qreg(q, 6'h28), 32'h1);
+  endtask
+
+  function automatic desc_beat0_t good_desc(input int unsigned tag);
+    desc_beat0_t desc;
+    desc                 = '0;
+    desc.tag             = tag;
+    desc.head_dim        = ($urandom_range(0, 1) != 0) ? 8'd128 : 8'd64;
+    desc.group_size      = 8'($urandom_range(1, GROUP));
+    desc.context_length  = $urandom_range(1, 131072);
+    desc.tenant          = 8'($urandom());
+    desc.offset          = $urandom();
+    desc.ls_mant         = 16'($urandom());
+    desc.ls_shift        = 6'($urandom());
+    desc.q_base          = {32'h0000_0005, $urandom()} & ~64'h3F;
+    desc.out_base        = {32'h0000_0006, $urandom()} & ~64'h3F;
+    desc.bt_base         = {32'h0000_0007, $urandom()} & ~64'h3F;
+    desc.kv_base         = {32'h0000_0008, $urandom()} & ~64'hFFF;
+    desc.bt_length       = (desc.context_length + 63) / 64 + $urandom_range(0, 3);
+    desc.append_fence_en = 1'b0;
+    desc.append_fence    = $urandom();
+    desc.flags_reserved  = 15'($urandom());
+    return desc;
+  endfunction
+
+  function automatic desc_beat1_t good_positions(input desc_beat0_t desc);
+    desc_beat1_t positions;
+    for (int slot = 0; slot < GROUP_MAX; slot++) begin
+      positions[slot] = (slot < desc.group_size) ? $urandom_range(0, desc.context_length - 1) :
+          $urandom();
+    end
+    return positions;
+  endfunction
+
+  function automatic int unsigned new_tag(input int unsigned q, input plan_e plan,
+                                          input int unsigned run_cycles);
+    job_entry_t  entry;
+    int unsigned tag;
+    serial++;
+    tag              = {8'(BUILD), 4'(q), 20'(serial)};
+    entry            = '{plan: PLAN_OK, status: ST_OK, stats: '0, default: 0};
+    entry.plan       = plan;
+    entry.queue      = q;
+    entry.run_cycles = run_cycles;
+    jobs[tag]        = entry;
+    return tag;
+  endfunction
+
+  // Writes one descriptor at the host's tail; the doorbell is separate
+  function automatic int unsigned place_desc(input int unsigned q, input desc_beat0_t desc,
+                                             input desc_beat1_t positions);
+    logic [63:0] addr = sq_base_of(q) + 64'(128 * sq_tail_shadow[q]);
+    int unsigned index = sq_tail_shadow[q];
+    line_write(addr, desc);
+    line_write(addr + 64, positions);
+    jobs[desc.tag].sq_index = index;
+    pending_tags[q].push_back(desc.tag);
+    sq_tail_shadow[q] = (sq_tail_shadow[q] + 1 == sq_size_shadow[q]) ? 0 : sq_tail_shadow[q] + 1;
+    return index;
+  endfunction
+
+  task automatic ring_doorbell(input int unsigned q);
+    write_reg(qreg(q, 6'h0C), sq_tail_shadow[q]);
+  endtask
+
+  task automatic submit(input int unsigned q, input plan_e plan, input int unsigned run_cycles,
+                        output int unsigned tag);
+    desc_beat0_t desc;
+    tag  = new_tag(q, plan, run_cycles);
+    desc = good_desc(tag);
+    void'(place_desc(q, desc, good_positions(desc)));
+    ring_doorbell(q);
+  endtask
+
+  // Host reads the completion ring through CQ_TAIL and frees it
+  task automatic drain_completions(input int unsigned q);
+    logic [31:0] tail;
+    read_reg(qreg(q, 6'h24), tail);
+    while (cq_head_shadow[q] != tail) begin
+      cpl_rec_t record = cpl_rec_t'(read_record(cq_base_of(q) + 64'(32 * cq_head_shadow[q])));
+      if (!jobs.exists(record.tag) || !jobs[record.tag].retired) begin
+        fail($sformatf("queue %0d ring entry %0d holds no retired job", q, cq_head_shadow[q]));
+      end
+      cq_head_shadow[q] = (cq_head_shadow[q] + 1 == cq_size_shadow[q]) ? 0 : cq_head_shadow[q] + 1;
+    end
+    write_reg(qreg(q, 6'h20), cq_head_shadow[q]);
+  endtask
+
+  task automatic wait_retired(input int unsigned tag, input string what);
+    int unsigned waited = 0;
+    while (!jobs[tag].retired && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!jobs[tag].retired) fail($sformatf("%s: tag 0x%0h never retired", what, tag));
+  endtask
+
+  task automatic wait_started(input int unsigned tag, input string what);
+    int unsigned waited = 0;
+    while (jobs[tag].starts == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (jobs[tag].starts == 0) begin
+      logic [31:0] status;
+      logic [31:0] head;
+      logic [31:0] tail;
+      read_reg(qreg(jobs[tag].queue, 6'h2C), status);
+      read_reg(qreg(jobs[tag].queue, 6'h10), head);
+      read_reg(qreg(jobs[tag].queue, 6'h0C), tail);
+      fail($sformatf(
+           "%s: tag 0x%0h never started (QSTATUS 0x%0h, SQ_HEAD %0d, SQ_TAIL %0d)",
+           what,
+           tag,
+           status,
+           head,
+           tail
+           ));
+    end
+  endtask
+
+  task automatic wait_not_busy(input int unsigned q, input string what);
+    logic [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      repeat (20) @(posedge clk);
+      read_reg(qreg(q, 6'h2C), status);
+      polls++;
+    end while (status[1] && polls < WAIT_LIMIT / 20);
+    if (status[1]) fail($sformatf("%s: queue %0d stays busy", what, q));
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_all_retired(input string what);
+    foreach (jobs[tag]) begin
+      if (!jobs[tag].allow_requeue) wait_retired(tag, what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  task automatic apply_reset(input int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    jobs.delete();
+    start_log.delete();
+    fault_written.delete();
+    for (int q = 0; q < QUEUES; q++) begin
+      sq_tail_shadow[q] = 0;
+      sq_size_shadow[q] = 0;
+      cq_head_shadow[q] = 0;
+      cq_expect_tail[q] = 0;
+      cq_size_shadow[q] = 0;
+      pending_tags[q].delete();
+    end
+    memory.delete();
+    read_error.delete();
+    cpl_error_next   = 0;
+    fault_error_next = 0;
+    append_count <= '0;
+  endtask
+
+  // ==========================================================================
+  // Register table, from the register map
+  // ==========================================================================
+
+  typedef enum int {
+    ACC_RO,
+    ACC_RW,
+    ACC_W1C,
+    ACC_WO,
+    ACC_CMD
+  } access_e;
+
+  typedef struct {
+    logic [11:0]     addr;
+    access_e access;
+    logic [31:0]     reset;
+    logic [31:0]     mask;
+  } reg_entry_t;
+
+  reg_entry_t register_table[$];
+
+  function automatic void add_reg(input logic [11:0] addr, input access_e access,
+                                  input logic [31:0] reset, input logic [31:0] mask);
+    reg_entry_t entry;
+    entry.addr   = addr;
+    entry.access = access;
+    entry.reset  = reset;
+    entry.mask   = mask;
+    register_table.push_back(entry);
+  endfunction
+
+  function automatic void build_register_table();
+    register_table.delete();
+    add_reg(12'h000, ACC_RO, SPEC_ID, 0);
+    add_reg(12'h004, ACC_RO, SPEC_BUILD, 0);
+    add_reg(12'h010, ACC_W1C, 0, 0);
+    add_reg(12'h014, ACC_RW, 0, 32'h0003_FFFF);
+    add_reg(12'h018, ACC_W1C, 0, 0);
+    add_reg(12'h020, ACC_RW, 64, 32'h7F);
+    add_reg(12'h024, ACC_RW, 16, 32'h1F);
+    add_reg(12'h028, ACC_RW, 3, 32'h3);
+    add_reg(12'h02C, ACC_RW, 32'h0080_0000, 32'h00FF_FFFF);
+    add_reg(12'h030, ACC_RW, 32'h1111_1111, 32'hFFFF_FFFF);
+    add_reg(12'h034, ACC_CMD, 0, 0);
+    add_reg(12'h040, ACC_RO, 64, 0);
+    add_reg(12'h044, ACC_RO, 16, 0);
+    add_reg(12'h048, ACC_RO, 3, 0);
+    add_reg(12'h04C, ACC_RO, 32'h0080_0000, 0);
+    add_reg(12'h050, ACC_RO, 32'h1111_1111, 0);
+    add_reg(12'h060, ACC_RW, 0, 32'hFFFF_FFFF);
+    add_reg(12'h064, ACC_RW, 0, 32'hFFFF_FFFF);
+    add_reg(12'h068, ACC_RW, 0, 32'hFFFF_FFFF);
+    add_reg(12'h06C, ACC_CMD, 0, 0);
+    add_reg(12'h070, ACC_RW, 0, (BUILD == BUILD_LARGE) ? 32'hF : 32'h0);
+    add_reg(12'h074, ACC_RO, 0, 0);
+    add_reg(12'h080, ACC_RW, 0, 32'hFFFF_FFFF);
+    add_reg(12'h084, ACC_RW, 0, 32'hFFFF_FFFF);
+    add_reg(12'h088, ACC_RW, 0, 32'hFFFF_FFFF);
+    add_reg(12'h08C, ACC_RO, 0, 0);
+    add_reg(12'h090, ACC_RW, 0, 32'hFFFF_FFFF);
+    add_reg(12'h094, ACC_W1C, 0, 0);
+    for (int word = 0; word < 8; word++) add_reg(12'h0A0 + 12'(4 * word), ACC_RO, 0, 0);
+    add_reg(12'h0C0, ACC_RO, 0, 0);
+    add_reg(12'h0FC, ACC_WO, 0, 0);
+    for (int n = 0; n < 10; n++) add_reg(12'h100 + 12'(4 * n), ACC_RO, 0, 0);
+    for (int q = 0; q < QUEUES; q++) begin
+      add_reg(qreg(q, 6'h00), ACC_RW, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h04), ACC_RW, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h08), ACC_RW, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h0C), ACC_RW, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h10), ACC_RO, 0, 0);
+      add_reg(qreg(q, 6'h14), ACC_RW, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h18), ACC_RW, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h1C), ACC_RW, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h20), ACC_RW, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h24), ACC_RO, 0, 0);
+      add_reg(qreg(q, 6'h28), ACC_RW, 0, 32'h7);
+      add_reg(qreg(q, 6'h2C), ACC_W1C, 0, 0);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Register tests
+  // ==========================================================================
+
+  task automatic test_reset_values();
+    $display("[%s %0d] %s", NAME, now, "test_reset_values");
+    apply_reset(5);
+    build_register_table();
+    foreach (register_table[i]) begin
+      check_reg(register_table[i].addr, register_table[i].reset, "reset value");
+    end
+    expect_eq("settings port at reset", settings, SETTINGS_RESET);
+    expect_eq("irq at reset", irq, 0);
+  endtask
+
+  task automatic test_access_types();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [31:0] want;
+    $display("[%s %0d] %s", NAME, now, "test_access_types");
+    apply_reset(3);
+    build_register_table();
+    foreach (register_table[i]) begin
+      reg_entry_t entry = register_table[i];
+      case (entry.access)
+        ACC_RW: begin
+          write_reg(entry.addr, 32'hFFFF_FFFF);
+          check_reg(entry.addr, entry.mask, "all ones written");
+          write_reg(entry.addr, 32'h0);
+          check_reg(entry.addr, 32'h0, "zero written");
+          if (entry.addr[5:0] != 6'h28 || entry.addr < 12'h400) begin
+            write_reg(entry.addr, 32'hA5A5_A5A5);
+            axil_write(entry.addr, 32'h5A5A_5A5A, 4'b0110, resp);
+            expect_eq("strobed write response", resp, AXI_OKAY);
+            check_reg(entry.addr, 32'hA55A_5AA5 & entry.mask, "strobed write");
+            axil_write(entry.addr, 32'h0000_0000, 4'b0000, resp);
+            check_reg(entry.addr, 32'hA55A_5AA5 & entry.mask, "write without strobes");
+          end
+          write_reg(entry.addr, entry.reset);
+        end
+        ACC_RO, ACC_W1C: begin
+          write_reg(entry.addr, 32'hFFFF_FFFF);
+          read_reg(entry.addr, data);
+          want = entry.reset;
+          // A queue's QCTRL test above has set its quiesce and abort done bits
+          if (entry.addr >= 12'h400 && entry.addr[5:0] == 6'h2C) want = 0;
+          expect_eq($sformatf("read-only or W1C 0x%03h", entry.addr), data, want);
+        end
+        ACC_WO: begin
+          write_reg(entry.addr, 32'hFFFF_FFFF);
+          check_reg(entry.addr, 0, "write-only reads zero");
+        end
+        default: ;
+      endcase
+    end
+    // QCTRL set both done bits on every queue with an empty ring
+    for (int q = 0; q < QUEUES; q++) begin
+      read_reg(qreg(q, 6'h2C), data);
+      expect_eq("QSTATUS after W1C", data, 0);
+    end
+    check_reg(12'h010, (BUILD == BUILD_LARGE) ? 32'h0000_0E00 : 32'h0000_0600,
+              "causes of quiesce, abort and fence");
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] holes[$] = '{
+        12'h008,
+        12'h00C,
+        12'h01C,
+        12'h038,
+        12'h03C,
+        12'h054,
+        12'h05C,
+        12'h078,
+        12'h07C,
+        12'h098,
+        12'h09C,
+        12'h0C4,
+        12'h0F8,
+        12'h128,
+        12'h200,
+        12'h3FC,
+        12'h430,
+        12'h43C,
+        12'h5F0,
+        12'h600,
+        12'h800,
+        12'hFFC
+    };
+    logic [31:0] data;
+    logic [1:0] resp;
+    apply_reset(2);
+    foreach (holes[i]) begin
+      axil_read(holes[i], data, resp);
+      expect_eq($sformatf("unmapped read 0x%03h response", holes[i]), resp, AXI_SLVERR);
+      expect_eq($sformatf("unmapped read 0x%03h data", holes[i]), data, 0);
+      axil_write(holes[i], 32'hFFFF_FFFF, 4'hF, resp);
+      expect_eq($sformatf("unmapped write 0x%03h response", holes[i]), resp, AXI_SLVERR);
+    end
+    check_reg(12'h014, 0, "IRQ_ENABLE after unmapped writes");
+    check_reg(qreg(0, 6'h00), 0, "SQ_BASE_LO after unmapped writes");
+  endtask
+
+  // An access in the first cycle after reset, on both channels
+  task automatic test_first_cycle();
+    logic [31:0] data;
+    logic        took_read;
+    logic        took_address;
+    logic        took_data;
+    rst_n   <= 1'b0;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+    repeat (4) @(posedge clk);
+    if (awready || wready || arready || bvalid || rvalid) fail("AXI4-Lite ready or valid in reset");
+    $display("[%s %0d] %s", NAME, now, "test_first_cycle");
+    apply_reset(0);
+    arvalid <= 1'b1;
+    araddr  <= 12'h000;
+    awvalid <= 1'b1;
+    awaddr  <= 12'h014;
+    wvalid  <= 1'b1;
+    wdata   <= 32'h0000_0123;
+    wstrb   <= 4'hF;
+    @(posedge clk);
+    took_read    = arvalid && arready;
+    took_address = awvalid && awready;
+    took_data    = wvalid && wready;
+    if (!(took_read && took_address && took_data)) begin
+      fail("access in the first cycle after reset not accepted at once");
+    end
+    while (!(arvalid && arready)) @(posedge clk);
+    arvalid <= 1'b0;
+    fork
+      begin
+        while (!(awvalid && awready)) @(posedge clk);
+        awvalid <= 1'b0;
+      end
+      begin
+        while (!(wvalid && wready)) @(posedge clk);
+        wvalid <= 1'b0;
+      end
+    join
+    rready <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    expect_eq("first-cycle read data", rdata, SPEC_ID);
+    expect_eq("first-cycle read response", rresp, AXI_OKAY);
+    rready <= 1'b0;
+    bready <= 1'b1;
+    while (!bvalid) @(posedge clk);
+    @(posedge clk);
+    bready <= 1'b0;
+    read_reg(12'h014, data);
+    expect_eq("first-cycle write", data, 32'h123);
+  endtask
+
+  // ==========================================================================
+  // Ring tests
+  // ==========================================================================
+
+  task automatic run_batches(input int unsigned q, input int unsigned total,
+                             input int unsigned batch);
+    int unsigned tag;
+    int unsigned submitted = 0;
+    while (submitted < total) begin
+      int unsigned count = (total - submitted < batch) ? total - submitted : batch;
+      int unsigned last;
+      for (int n = 0; n < count; n++) begin
+        tag = new_tag(q, PLAN_OK, $urandom_range(5, 60));
+        begin
+          desc_beat0_t desc = good_desc(tag);
+          void'(place_desc(q, desc, good_positions(desc)));
+        end
+        last = tag;
+      end
+      ring_doorbell(q);
+      submitted += count;
+      wait_retired(last, "ring batch");
+      wait_not_busy(q, "ring batch");
+      drain_completions(q);
+    end
+  endtask
+
+  task automatic test_ring_wrap();
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_ring_wrap");
+    apply_reset(2);
+    setup_queue(0, 4, 4);
+    run_batches(0, 11, 3);
+    check_reg(qreg(0, 6'h10), sq_tail_shadow[0], "SQ_HEAD after wrap");
+    check_reg(qreg(0, 6'h24), cq_expect_tail[0], "CQ_TAIL after wrap");
+    expect_eq("SQ_HEAD value", sq_tail_shadow[0], 11 % 4);
+    read_reg(12'h010, data);
+    expect_eq("completion cause of queue 0", data[0], 1);
+
+    // Ring base writes while enabled are ignored
+    write_reg(qreg(0, 6'h00), 32'h0000_1000);
+    check_reg(qreg(0, 6'h00), sq_base_of(0) [31:0], "SQ_BASE_LO written while enabled");
+    write_reg(qreg(0, 6'h08), 32'd9);
+    check_reg(qreg(0, 6'h08), 32'd4, "SQ_SIZE written while enabled");
+    write_reg(12'h010, 32'h1);
+    read_reg(12'h010, data);
+    expect_eq("completion cause cleared", data[0], 0);
+    wait_all_retired("ring wrap");
+  endtask
+
+  task automatic test_desc_errors();
+    int unsigned starts_before;
+    desc_beat0_t desc;
+    desc_beat1_t positions;
+    int unsigned tag;
+    int unsigned last;
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_desc_errors");
+    apply_reset(2);
+    starts_before = starts_total;
+    setup_queue(1, 32, 32);
+    for (int check = 0; check < 16; check++) begin
+      plan_e plan = (check < 12) ? PLAN_DESC_ERROR : PLAN_OK;
+      tag       = new_tag(1, plan, 10);
+      desc      = good_desc(tag);
+      positions = good_positions(desc);
+      case (check)
+        0:       desc.head_dim = 8'd32;
+        1:       desc.head_dim = 8'd0;
+        2:       desc.group_size = 8'd0;
+        3:       desc.group_size = 8'(GROUP + 1);
+        4:       desc.context_length = 32'd0;
+        5:       desc.context_length = 32'd131073;
+        6:       positions[desc.group_size-1] = desc.context_length;
+        7:       desc.kv_base[11] = 1'b1;
+        8:       desc.q_base[5] = 1'b1;
+        9:       desc.out_base[3] = 1'b1;
+        10:      desc.bt_base[2] = 1'b1;
+        11:      desc.bt_length = (desc.context_length + 63) / 64 - 1;
+        12:      desc.bt_length = (desc.context_length + 63) / 64;
+        13: begin
+          desc.group_size     = 8'(GROUP);
+          desc.context_length = 32'd131072;
+          desc.bt_length      = 32'd2048;
+          positions           = good_positions(desc);
+        end
+        14: begin
+          desc.group_size = 8'd1;
+          positions       = good_positions(desc);
+          positions[1]    = 32'hFFFF_FFFF;
+        end
+        default: desc.context_length = 32'd1;
+      endcase
+      if (check == 15) positions = good_positions(desc);
+      void'(place_desc(1, desc, positions));
+      ring_doorbell(1);
+      last = tag;
+    end
+    wait_retired(last, "descriptor checks");
+    wait_all_retired("descriptor checks");
+    wait_not_busy(1, "descriptor checks");
+    check_reg(qreg(1, 6'h10), 32'd16, "SQ_HEAD after descriptor errors");
+    expect_eq("jobs started", starts_total - starts_before, 4);
+    read_reg(qreg(1, 6'h2C), data);
+    expect_eq("queue not stopped by DESC_ERROR", data[4], 0);
+  endtask
+
+  // ==========================================================================
+  // Weighted round robin
+  // ==========================================================================
+
+  task automatic test_wrr();
+    int unsigned weight [4] = '{3, 1, 2, 0};
+    int unsigned counted[4];
+    int unsigned per_round = 0;
+    int unsigned rounds    = 4;
+    int unsigned tag;
+    $display("[%s %0d] %s", NAME, now, "test_wrr");
+    apply_reset(2);
+    if (BUILD == BUILD_LARGE) begin
+      // One cluster in service, so queues compete
+      write_reg(12'h070, 32'hE);
+    end
+    write_reg(12'h030, {16'h1111, 4'(weight[3]), 4'(weight[2]), 4'(weight[1]), 4'(weight[0])});
+    write_reg(12'h034, 32'h1);
+    repeat (20) @(posedge clk);
+    check_reg(12'h050, {16'h1111, 4'(weight[3]), 4'(weight[2]), 4'(weight[1]), 4'(weight[0])},
+              "active weights");
+    for (int q = 0; q < 4; q++) begin
+      per_round += (weight[q] == 0) ? 1 : weight[q];
+      counted[q] = 0;
+    end
+    // Descriptors first, doorbells together, so every queue has work from the start
+    for (int q = 0; q < 4; q++) begin
+      setup_queue(q, 32, 32);
+      write_reg(qreg(q, 6'h28), 32'h0);
+      for (int n = 0; n < 20; n++) begin
+        desc_beat0_t desc;
+        tag  = new_tag(q, PLAN_OK, 30);
+        desc = good_desc(tag);
+        void'(place_desc(q, desc, good_positions(desc)));
+      end
+    end
+    start_log.delete();
+    for (int q = 0; q < 4; q++) ring_doorbell(q);
+    for (int q = 0; q < 4; q++) write_reg(qreg(q, 6'h28), 32'h1);
+    for (
+        int waited = 0; waited < WAIT_LIMIT && start_log.size() < per_round * rounds; waited++
+    ) begin
+      @(posedge clk);
+    end
+    for (int n = 0; n < per_round * rounds; n++) counted[start_log[n]]++;
+    for (int q = 0; q < 4; q++) begin
+      int unsigned want = rounds * ((weight[q] == 0) ? 1 : weight[q]);
+      if (counted[q] + 1 < want || counted[q] > want + 1) begin
+        fail($sformatf(
+             "WRR: queue %0d started %0d of %0d jobs, expected %0d",
+             q,
+             counted[q],
+             per_round * rounds,
+             want
+             ));
+      end
+    end
+    wait_all_retired("WRR");
+  endtask
+
+  // A long job of a heavily weighted queue must not leave clusters idle
+  task automatic test_wrr_long_job();
+    int unsigned long_tag;
+    int unsigned tag;
+    int unsigned short_tags[$];
+    $display("[%s %0d] %s", NAME, now, "test_wrr_long_job");
+    apply_reset(2);
+    write_reg(12'h030, 32'h1111_111F);
+    write_reg(12'h034, 32'h1);
+    setup_queue(0, 16, 16);
+    setup_queue(1, 16, 16);
+    submit(0, PLAN_LONG, 4000, long_tag);
+    for (int n = 0; n < 3; n++) submit(0, PLAN_OK, 30, tag);
+    for (int n = 0; n < 6; n++) begin
+      submit(1, PLAN_OK, 30, tag);
+      short_tags.push_back(tag);
+    end
+    foreach (short_tags[n]) wait_retired(short_tags[n], "short jobs beside a long one");
+    if (jobs[long_tag].retired) fail("short jobs waited for the long job of a weighted queue");
+    wait_all_retired("long job of a weighted queue");
+  endtask
+
+  // ==========================================================================
+  // Descriptor read error
+  // ==========================================================================
+
+  task automatic test_read_error();
+    int unsigned tags[3];
+    int unsigned other;
+    logic [31:0] data;
+    logic [63:0] bad_line;
+    $display("[%s %0d] %s", NAME, now, "test_read_error");
+    apply_reset(2);
+    write_reg(12'h080, FAULT_REGION[31:0]);
+    write_reg(12'h084, FAULT_REGION[63:32]);
+    write_reg(12'h088, 32'd8);
+    setup_queue(0, 8, 8);
+    setup_queue(1, 8, 8);
+    bad_line = sq_base_of(0) + 64'(128 * 1) + 64;
+    read_error[bad_line>>6] = 1'b1;
+    for (int n = 0; n < 3; n++) begin
+      desc_beat0_t desc;
+      tags[n] = new_tag(0, PLAN_OK, 20);
+      desc    = good_desc(tags[n]);
+      void'(place_desc(0, desc, good_positions(desc)));
+    end
+    ring_doorbell(0);
+    for (int n = 0; n < 3; n++) submit(1, PLAN_OK, 20, other);
+    wait_retired(tags[0], "before the read error");
+    wait_retired(other, "other queue during a read error");
+    repeat (200) @(posedge clk);
+    read_reg(qreg(0, 6'h2C), data);
+    expect_eq("QSTATUS.stopped after read error", data[4], 1);
+    expect_eq("QSTATUS.busy after read error", data[1], 0);
+    check_reg(qreg(0, 6'h10), 32'd1, "SQ_HEAD held at the failing descriptor");
+    check_reg(12'h018, 32'h0000_0100, "ERROR bit of queue 0");
+    read_reg(12'h010, data);
+    expect_eq("IRQ queue stop cause", data[15], 1);
+    expect_eq("IRQ fault cause", data[8], 1);
+    read_reg(12'h0A4, data);
+    expect_eq("FAULT_LAST cause", data[7:0], FC_DESC_READ);
+    expect_eq("FAULT_LAST queue", data[11:8], 0);
+    expect_eq("FAULT_LAST source", data[15:12], FS_CMD);
+    check_reg(12'h0A8, bad_line[31:0], "FAULT_LAST address low");
+    check_reg(12'h0AC, bad_line[63:32], "FAULT_LAST address high");
+    check_reg(12'h08C, 32'd1, "FAULT_TAIL after descriptor fault");
+    if (jobs[tags[1]].retired) fail("job with a failed descriptor read retired");
+
+    // Clear, re-enable and finish
+    read_error.delete();
+    write_reg(12'h018, 32'h0000_0100);
+    check_reg(12'h018, 32'h0, "ERROR cleared");
+    write_reg(qreg(0, 6'h28), 32'h1);
+    read_reg(qreg(0, 6'h2C), data);
+    expect_eq("still stopped without a disable", data[4], 1);
+    write_reg(qreg(0, 6'h28), 32'h0);
+    write_reg(qreg(0, 6'h28), 32'h1);
+    read_reg(qreg(0, 6'h2C), data);
+    expect_eq("stopped cleared by enable", data[4], 0);
+    wait_all_retired("after read error");
+    expect_eq("fault records written", fault_written.size(), 1);
+  endtask
+
+  // ==========================================================================
+  // Append fence
+  // ==========================================================================
+
+  task automatic park_job(input int unsigned q, input int unsigned fence_count,
+                          output int unsigned tag);
+    desc_beat0_t desc;
+    tag                  = new_tag(q, PLAN_OK, 20);
+    desc                 = good_desc(tag);
+    desc.append_fence_en = 1'b1;
+    desc.append_fence    = fence_count;
+    void'(place_desc(q, desc, good_positions(desc)));
+    ring_doorbell(q);
+  endtask
+
+  task automatic wait_status_bit(input int unsigned q, input int unsigned bit_index,
+                                 input logic value, input string what);
+    logic [31:0] data;
+    int unsigned polls = 0;
+    do begin
+      repeat (10) @(posedge clk);
+      read_reg(qreg(q, 6'h2C), data);
+      polls++;
+    end while (data[bit_index] != value && polls < 2000);
+    if (data[bit_index] != value)
+      fail($sformatf("%s: QSTATUS[%0d] of queue %0d never %0b", what, bit_index, q, value));
+  endtask
+
+  task automatic test_fence_park();
+    int unsigned parked;
+    int unsigned other;
+    int unsigned starts_before;
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_fence_park");
+    apply_reset(2);
+    append_count <= 32'd2;
+    setup_queue(0, 8, 8);
+    setup_queue(1, 8, 8);
+    park_job(0, 5, parked);
+    wait_status_bit(0, 5, 1'b1, "fence wait");
+    for (int n = 0; n < 3; n++) submit(1, PLAN_OK, 20, other);
+    wait_retired(other, "other queue while a job is parked");
+    if (jobs[parked].starts != 0) fail("parked job started before its fence");
+
+    // A commit does not wait for the parked job
+    write_reg(12'h024, 32'd9);
+    write_reg(12'h034, 32'd1);
+    repeat (30) @(posedge clk);
+    check_reg(12'h044, 32'd9, "commit with a parked job");
+    check_reg(12'h034, 32'd0, "commit not pending");
+    read_reg(qreg(0, 6'h2C), data);
+    expect_eq("still parked", data[5], 1);
+    append_count <= 32'd4;
+    repeat (40) @(posedge clk);
+    if (jobs[parked].starts != 0) fail("parked job started below its fence");
+    append_count <= 32'd5;
+    wait_retired(parked, "fence met");
+
+    // Abort removes a parked job with ABORTED
+    park_job(0, 100, parked);
+    jobs[parked].allow_aborted = 1'b1;
+    wait_status_bit(0, 5, 1'b1, "second park");
+    write_reg(qreg(0, 6'h28), 32'h5);
+    wait_retired(parked, "abort of a parked job");
+    expect_eq("parked abort status", jobs[parked].status, ST_ABORTED);
+    wait_status_bit(0, 3, 1'b1, "abort done");
+    write_reg(qreg(0, 6'h28), 32'h1);
+
+    // Quiesce leaves it in its ring
+    park_job(0, 100, parked);
+    jobs[parked].allow_requeue = 1'b1;
+    wait_status_bit(0, 5, 1'b1, "third park");
+    starts_before = starts_total;
+    write_reg(qreg(0, 6'h28), 32'h3);
+    wait_status_bit(0, 2, 1'b1, "quiesce done");
+    read_reg(qreg(0, 6'h2C), data);
+    expect_eq("busy after quiesce of a parked job", data[1], 0);
+    check_reg(qreg(0, 6'h10), jobs[parked].sq_index, "SQ_HEAD after quiesce");
+    if (jobs[parked].retired) fail("quiesced parked job got a record");
+    write_reg(qreg(0, 6'h28), 32'h1);
+    wait_status_bit(0, 5, 1'b1, "parked again");
+    append_count <= 32'd100;
+    wait_retired(parked, "requeued parked job");
+    expect_eq("no other start", starts_total, starts_before + 1);
+    jobs[parked].allow_requeue = 1'b0;
+    wait_all_retired("fence");
+  endtask
+
+  // ==========================================================================
+  // Settings commit
+  // ==========================================================================
+
+  task automatic test_commit();
+    int unsigned long_tag;
+    int unsigned next_tag;
+    int unsigned starts_before;
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_commit");
+    apply_reset(2);
+    setup_queue(0, 8, 8);
+    setup_queue(1, 8, 8);
+    submit(0, PLAN_LONG, 3000, long_tag);
+    wait_started(long_tag, "long job start");
+    write_reg(12'h030, 32'h1234_5678);
+    write_reg(12'h020, 32'd17);
+    write_reg(12'h028, 32'd1);
+    write_reg(12'h02C, 32'h0012_3456);
+    write_reg(12'h034, 32'd1);
+    starts_before = starts_total;
+    submit(1, PLAN_OK, 10, next_tag);
+    repeat (300) @(posedge clk);
+    check_reg(12'h034, 32'd1, "commit pending while a job runs");
+    check_reg(12'h050, 32'h1111_1111, "active weights held");
+    expect_eq("settings port held", settings, SETTINGS_RESET);
+    expect_eq("no dispatch while a commit is pending", starts_total, starts_before);
+    wait_retired(long_tag, "long job");
+    wait_retired(next_tag, "job after the commit");
+    check_reg(12'h034, 32'd0, "commit done");
+    check_reg(12'h050, 32'h1234_5678, "active weights");
+    check_reg(12'h040, 32'd17, "active read limit");
+    check_reg(12'h048, 32'd1, "active flags");
+    check_reg(12'h04C, 32'h0012_3456, "active pool");
+    expect_eq("settings port weights", settings.weights, 32'h1234_5678);
+    expect_eq("settings port read limit", settings.rd_id_limit, 17);
+    expect_eq("settings port tenant check", settings.tenant_check, 0);
+    read_reg(12'h010, data);
+    expect_eq("commit cause", data[13], 1);
+  endtask
+
+  // ==========================================================================
+  // Quiesce, abort and job errors
+  // ==========================================================================
+
+  task automatic test_abort_quiesce();
+    int unsigned tag;
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_abort_quiesce");
+    apply_reset(2);
+    setup_queue(0, 32, 32);
+
+    // Quiesce a running job: no record, back in its ring, runs again
+    submit(0, PLAN_LONG, 5000, tag);
+    jobs[tag].allow_requeue = 1'b1;
+    wait_started(tag, "job start");
+    repeat (50) @(posedge clk);
+    write_reg(qreg(0, 6'h28), 32'h3);
+    wait_status_bit(0, 2, 1'b1, "quiesce of a running job");
+    if (!jobs[tag].stop_seen) fail("quiesce did not stop the job");
+    if (jobs[tag].retired) fail("quiesced job got a record");
+    read_reg(qreg(0, 6'h2C), data);
+    expect_eq("busy after quiesce", data[1], 0);
+    check_reg(qreg(0, 6'h10), jobs[tag].sq_index, "SQ_HEAD moved back");
+    read_reg(12'h010, data);
+    expect_eq("quiesce cause", data[9], 1);
+    jobs[tag].run_cycles = 40;
+    write_reg(qreg(0, 6'h2C), 32'h4);
+    read_reg(qreg(0, 6'h2C), data);
+    expect_eq("quiesce done cleared", data[2], 0);
+    write_reg(qreg(0, 6'h28), 32'h1);
+    wait_retired(tag, "quiesced job after re-enable");
+    expect_eq("quiesced job starts", jobs[tag].starts, 2);
+    jobs[tag].allow_requeue = 1'b0;
+
+    // Abort a running job
+    submit(0, PLAN_LONG, 5000, tag);
+    jobs[tag].allow_aborted = 1'b1;
+    wait_started(tag, "job start");
+    repeat (30) @(posedge clk);
+    write_reg(qreg(0, 6'h28), 32'h5);
+    wait_retired(tag, "abort of a running job");
+    expect_eq("aborted status", jobs[tag].status, ST_ABORTED);
+    wait_status_bit(0, 3, 1'b1, "abort done");
+    wait_status_bit(0, 1, 1'b0, "abort busy");
+    read_reg(12'h010, data);
+    expect_eq("abort cause", data[10], 1);
+    write_reg(qreg(0, 6'h28), 32'h1);
+
+    // Abort after writeback entry does not stop the job
+    submit(0, PLAN_OK, 20, tag);
+    jobs[tag].write_cycles = 400;
+    wait_started(tag, "writeback job start");
+    for (int waited = 0; waited < WAIT_LIMIT && !cl_entered[jobs[tag].cluster]; waited++) begin
+      @(posedge clk);
+    end
+    if (!cl_entered[jobs[tag].cluster]) fail("job never entered writeback");
+    write_reg(qreg(0, 6'h28), 32'h5);
+    wait_retired(tag, "abort in writeback");
+    expect_eq("writeback job keeps its status", jobs[tag].status, ST_OK);
+    wait_status_bit(0, 3, 1'b1, "abort done after writeback");
+    write_reg(qreg(0, 6'h28), 32'h1);
+
+    // Abort written in the very cycle writeback takes the job. The model
+    // watches the register write only to line up the two events.
+    for (int n = 0; n < 2; n++) begin
+      submit(0, PLAN_OK, 5, tag);
+      jobs[tag].enter_on_write = 1'b1;
+      wait_started(tag, "same-cycle job start");
+      repeat (20) @(posedge clk);
+      write_reg(qreg(0, 6'h28), (n == 0) ? 32'h5 : 32'h3);
+      wait_retired(tag, "abort or quiesce at writeback entry");
+      expect_eq("same-cycle entry keeps its status", jobs[tag].status, ST_OK);
+      if (jobs[tag].stop_seen) fail("job stopped in the cycle it entered writeback");
+      wait_status_bit(0, (n == 0) ? 3 : 2, 1'b1, "done after same-cycle entry");
+      write_reg(qreg(0, 6'h28), 32'h1);
+    end
+
+    // Quiesce with nothing in flight ends at once
+    write_reg(qreg(0, 6'h28), 32'h3);
+    wait_status_bit(0, 2, 1'b1, "quiesce of an idle queue");
+    write_reg(qreg(0, 6'h28), 32'h1);
+
+    // Read error meets an abort: exactly one record, either status
+    for (int n = 0; n < 6; n++) begin
+      submit(0, PLAN_READ_ERROR, 40 + n, tag);
+      jobs[tag].allow_aborted = 1'b1;
+      wait_started(tag, "job start");
+      repeat (30 + $urandom_range(0, 15)) @(posedge clk);
+      write_reg(qreg(0, 6'h28), 32'h5);
+      wait_retired(tag, "read error against abort");
+      if (jobs[tag].status != ST_READ_ERROR && jobs[tag].status != ST_ABORTED) begin
+        fail("read error against abort: wrong status");
+      end
+      wait_status_bit(0, 3, 1'b1, "abort done against read error");
+      write_reg(qreg(0, 6'h2C), 32'h8);
+      write_reg(qreg(0, 6'h28), 32'h1);
+    end
+    wait_all_retired("abort and quiesce");
+  endtask
+
+  task automatic test_job_errors();
+    int unsigned tag;
+    $display("[%s %0d] %s", NAME, now, "test_job_errors");
+    apply_reset(2);
+    setup_queue(2, 16, 16);
+    for (int n = 0; n < 8; n++) begin
+      plan_e plan = (n % 3 == 0) ? PLAN_READ_ERROR : (n % 3 == 1) ? PLAN_FAULT : PLAN_WRITE_ERROR;
+      submit(2, plan, $urandom_range(5, 50), tag);
+    end
+    wait_retired(tag, "job errors");
+    wait_all_retired("job errors");
+  endtask
+
+  task automatic test_record_error();
+    int unsigned tag;
+    logic [31:0] data;
+    fault_rec_t record;
+    $display("[%s %0d] %s", NAME, now, "test_record_error");
+    apply_reset(2);
+    setup_queue(3, 8, 8);
+    cpl_error_next = 1;
+    submit(3, PLAN_OK, 10, tag);
+    wait_retired(tag, "record write error");
+    wait_status_bit(3, 4, 1'b1, "stopped by record write error");
+    check_reg(12'h018, 32'h0000_0008, "ERROR bit of queue 3");
+    read_reg(12'h010, data);
+    expect_eq("record error cause", data[14], 1);
+    expect_eq("no completion cause", data[3], 0);
+    check_reg(qreg(3, 6'h24), 32'd1, "CQ_TAIL after failed record");
+    write_reg(qreg(3, 6'h28), 32'h0);
+    write_reg(qreg(3, 6'h28), 32'h1);
+    submit(3, PLAN_OK, 10, tag);
+    wait_retired(tag, "after record write error");
+
+    // Fault record write error stops the record's queue
+    write_reg(12'h080, FAULT_REGION[31:0]);
+    write_reg(12'h084, FAULT_REGION[63:32]);
+    write_reg(12'h088, 32'd8);
+    fault_error_next = 1;
+    record           = '0;
+    record.tag       = 32'hFEED_0001;
+    record.qid       = 4'd5;
+    record.cause     = FC_KEY_READ;
+    record.source    = FS_FETCH;
+    fault_send.push_back(record);
+    wait_status_bit(5, 4, 1'b1, "stopped by fault record write error");
+    read_reg(12'h018, data);
+    expect_eq("ERROR bit of queue 5", data[5], 1);
+  endtask
+
+  // ==========================================================================
+  // Fault ring
+  // ==========================================================================
+
+  task automatic test_fault_ring();
+    fault_rec_t sent[$];
+    int unsigned tag;
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_fault_ring");
+    apply_reset(2);
+    write_reg(12'h080, FAULT_REGION[31:0]);
+    write_reg(12'h084, FAULT_REGION[63:32]);
+    write_reg(12'h088, 32'd4);
+    setup_queue(0, 8, 8);
+    for (int n = 0; n < 5; n++) submit(0, PLAN_OK, 30, tag);
+    for (int n = 0; n < 6; n++) begin
+      fault_rec_t record = {
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom()
+      };
+      record.cause = fault_cause_e'(8'($urandom_range(1, 13)));
+      sent.push_back(record);
+      fault_send.push_back(record);
+    end
+    wait_retired(tag, "jobs beside a full fault ring");
+    repeat (200) @(posedge clk);
+    expect_eq("fault records written", fault_written.size(), 3);
+    for (int n = 0; n < fault_written.size() && n < 3; n++) begin
+      expect_eq($sformatf("fault record %0d", n), fault_written[n] == sent[n], 1);
+      expect_eq($sformatf("fault ring entry %0d", n), read_record(FAULT_REGION + 64'(32 * n)
+                ) == sent[n], 1);
+    end
+    check_reg(12'h08C, 32'd3, "FAULT_TAIL");
+    check_reg(12'h094, 32'd1, "FAULT_STATUS overflow");
+    read_reg(12'h010, data);
+    expect_eq("overflow cause", data[16], 1);
+    expect_eq("fault cause", data[8], 1);
+    for (int word = 0; word < 8; word++) begin
+      check_reg(12'h0A0 + 12'(4 * word), sent[5][32*word+:32], "FAULT_LAST");
+    end
+
+    // Host frees the ring, the next records wrap
+    write_reg(12'h090, 32'd3);
+    write_reg(12'h094, 32'd1);
+    check_reg(12'h094, 32'd0, "overflow cleared");
+    for (int n = 0; n < 2; n++) begin
+      fault_rec_t record = {
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom()
+      };
+      sent.push_back(record);
+      fault_send.push_back(record);
+    end
+    repeat (200) @(posedge clk);
+    expect_eq("fault records after wrap", fault_written.size(), 5);
+    if (fault_written.size() == 5) begin
+      expect_eq("wrapped record 3", read_record(FAULT_REGION + 64'(32 * 3)) == sent[6], 1);
+      expect_eq("wrapped record 0", read_record(FAULT_REGION) == sent[7], 1);
+    end
+    check_reg(12'h08C, 32'd1, "FAULT_TAIL after wrap");
+    check_reg(12'h094, 32'd0, "no overflow after wrap");
+    wait_all_retired("fault ring");
+  endtask
+
+  // ==========================================================================
+  // Interrupt line
+  // ==========================================================================
+
+  task automatic test_irq();
+    int unsigned tag;
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_irq");
+    apply_reset(2);
+    setup_queue(4, 8, 8);
+    write_reg(12'h014, 32'h0000_0010);
+    submit(4, PLAN_OK, 10, tag);
+    wait_retired(tag, "irq");
+    repeat (60) @(posedge clk);
+    expect_eq("irq with completion enabled", irq, 1);
+    write_reg(12'h014, 32'h0000_0001);
+    repeat (3) @(posedge clk);
+    expect_eq("irq with another cause enabled", irq, 0);
+    write_reg(12'h014, 32'h0000_0010);
+    repeat (3) @(posedge clk);
+    expect_eq("irq enabled again", irq, 1);
+    write_reg(12'h010, 32'h0000_0010);
+    repeat (3) @(posedge clk);
+    expect_eq("irq after W1C", irq, 0);
+    read_reg(12'h010, data);
+    expect_eq("cause after W1C", data[4], 0);
+    expect_eq("queue idle cause", data[17], 1);
+  endtask
+
+  // ==========================================================================
+  // Cluster fence (large build)
+  // ==========================================================================
+
+  task automatic test_cluster_fence();
+    int unsigned tags[4];
+    int unsigned victim;
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_cluster_fence");
+    apply_reset(2);
+    for (int q = 0; q < 4; q++) begin
+      setup_queue(q, 8, 8);
+      submit(q, PLAN_LONG, 2000 + 500 * q, tags[q]);
+    end
+    foreach (tags[i]) wait_started(tags[i], "fence job start");
+    victim = 4;
+    foreach (tags[i]) if (jobs[tags[i]].cluster == 2) victim = i;
+    if (victim == 4) begin
+      fail("no job on cluster 2");
+      return;
+    end
+    jobs[tags[victim]].allow_requeue = 1'b1;
+    write_reg(12'h070, 32'h4);
+    for (int waited = 0; waited < WAIT_LIMIT && !jobs[tags[victim]].idle_after_stop; waited++) begin
+      @(posedge clk);
+    end
+    if (!jobs[tags[victim]].idle_after_stop) fail("fenced job never stopped");
+    repeat (20) @(posedge clk);
+    check_reg(12'h074, 32'h4, "FENCE_STATUS");
+    read_reg(12'h010, data);
+    expect_eq("fence cause", data[11], 1);
+    expect_eq("fence port", fence, 4'h4);
+    wait_all_retired("fence");
+    expect_eq("fenced job started twice", jobs[tags[victim]].starts, 2);
+    if (jobs[tags[victim]].cluster == 2) fail("fenced job ran again on the fenced cluster");
+    expect_eq("fenced job status", jobs[tags[victim]].status, ST_OK);
+    write_reg(12'h070, 32'h0);
+    check_reg(12'h074, 32'h0, "FENCE_STATUS after unfence");
+  endtask
+
+  // ==========================================================================
+  // Random traffic and reset in mid-traffic
+  // ==========================================================================
+
+  task automatic random_batch(input int unsigned jobs_per_queue, input int unsigned queues);
+    int unsigned tag;
+    for (int q = 0; q < queues; q++) setup_queue(q, 16, 16);
+    for (int n = 0; n < jobs_per_queue; n++) begin
+      for (int q = 0; q < queues; q++) begin
+        int unsigned pick = $urandom_range(0, 99);
+        plan_e plan = (pick < 60) ? PLAN_OK : (pick < 70) ? PLAN_WRITE_ERROR :
+                      (pick < 80) ? PLAN_READ_ERROR : (pick < 90) ? PLAN_FAULT : PLAN_DESC_ERROR;
+        desc_beat0_t desc;
+        desc_beat1_t positions;
+        tag       = new_tag(q, plan, $urandom_range(1, 80));
+        desc      = good_desc(tag);
+        positions = good_positions(desc);
+        if (plan == PLAN_DESC_ERROR) desc.head_dim = 8'd96;
+        void'(place_desc(q, desc, positions));
+      end
+    end
+    for (int q = 0; q < queues; q++) ring_doorbell(q);
+  endtask
+
+  task automatic test_random();
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_random");
+    apply_reset(2);
+    read_ready_pct = 40;
+    rec_ready_pct  = 30;
+    random_batch(12, QUEUES);
+    wait_all_retired("random traffic");
+    expect_eq("records written", records_total >= 12 * QUEUES, 1);
+    read_ready_pct = 70;
+    rec_ready_pct  = 70;
+
+    // Reset in mid-traffic, then an access at once
+    random_batch(6, QUEUES);
+    repeat ($urandom_range(50, 400)) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat ($urandom_range(1, 4)) @(posedge clk);
+    test_first_cycle();
+    for (int q = 0; q < QUEUES; q++) begin
+      check_reg(qreg(q, 6'h10), 0, "SQ_HEAD after reset in traffic");
+      check_reg(qreg(q, 6'h2C), 0, "QSTATUS after reset in traffic");
+    end
+    check_reg(12'h010, 0, "IRQ_CAUSE after reset in traffic");
+    if (cluster_idle !== '1) fail("behavioral clusters not idle after reset");
+    random_batch(4, 4);
+    wait_all_retired("traffic after reset");
+  endtask
+
+
+  // ==========================================================================
+  // Performance counters
+  // ==========================================================================
+
+  bit                 perf_drive;
+  int unsigned        perf_expect    [10];
+  int unsigned        inv_starts;
+  logic               inv_last_all;
+  logic        [63:0] inv_last_base;
+  logic        [31:0] inv_last_count;
+
+  always @(posedge clk) begin
+    if (inv_start) begin
+      inv_starts++;
+      inv_last_all   = inv_all;
+      inv_last_base  = inv_base;
+      inv_last_count = inv_count;
+    end
+    if (perf_drive) begin
+      automatic logic [RD_PORTS-1:0] phase = RD_PORTS'($urandom());
+      automatic logic [RD_PORTS-1:0] beat = RD_PORTS'($urandom());
+      automatic logic key_beat = 1'($urandom());
+      automatic logic value_beat = 1'($urandom());
+      automatic logic value_stall = 1'($urandom());
+      perf_key_phase   <= phase;
+      perf_beat        <= beat;
+      perf_key_beat    <= key_beat;
+      perf_value_beat  <= value_beat;
+      perf_value_stall <= value_stall;
+      perf_expect[0] += phase[0];
+      perf_expect[1] += phase[0] && beat[0];
+      perf_expect[2] += phase[RD_PORTS-1] && RD_PORTS > 1;
+      perf_expect[3] += phase[RD_PORTS-1] && beat[RD_PORTS-1] && RD_PORTS > 1;
+      perf_expect[4] += key_beat;
+      perf_expect[5] += value_beat;
+      perf_expect[9] += value_stall;
+    end else begin
+      perf_key_phase   <= '0;
+      perf_beat        <= '0;
+      perf_key_beat    <= 1'b0;
+      perf_value_beat  <= 1'b0;
+      perf_value_stall <= 1'b0;
+    end
+  end
+
+  task automatic test_perf();
+    int unsigned tag;
+    logic [31:0] underflow_sum;
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_perf");
+    apply_reset(2);
+    foreach (perf_expect[n]) perf_expect[n] = 0;
+    perf_drive = 1'b1;
+    repeat (500) @(posedge clk);
+    perf_drive = 1'b0;
+    repeat (3) @(posedge clk);
+    foreach (perf_expect[n]) begin
+      if (n < 6 || n == 9)
+        check_reg(12'h100 + 12'(4 * n), perf_expect[n], $sformatf("PERF[%0d]", n));
+    end
+
+    // Jobs and underflow, then drain time of a quiesce
+    perf_underflow_add <= 32'd7;
+    setup_queue(0, 8, 8);
+    for (int n = 0; n < 3; n++) submit(0, PLAN_OK, 10, tag);
+    wait_retired(tag, "perf jobs");
+    wait_not_busy(0, "perf jobs");
+    underflow_sum = 0;
+    foreach (jobs[job_tag]) underflow_sum += 7 + jobs[job_tag].stats.weight_underflow;
+    check_reg(12'h118, 32'd3, "PERF JOBS");
+    check_reg(12'h11C, underflow_sum, "PERF UNDERFLOW");
+    check_reg(12'h120, 32'd0, "PERF DRAIN_CYCLES before a quiesce");
+    submit(0, PLAN_LONG, 3000, tag);
+    jobs[tag].allow_requeue = 1'b1;
+    wait_started(tag, "perf quiesce");
+    write_reg(qreg(0, 6'h28), 32'h3);
+    wait_status_bit(0, 2, 1'b1, "perf quiesce");
+    read_reg(12'h120, data);
+    if (data == 0 || data > 1000) fail($sformatf("DRAIN_CYCLES %0d after a quiesce", data));
+
+    // Clear
+    write_reg(12'h0FC, 32'h1);
+    for (int n = 0; n < 10; n++) check_reg(12'h100 + 12'(4 * n), 0, "PERF after clear");
+    perf_underflow_add <= '0;
+    jobs.delete();
+  endtask
+
+  // ==========================================================================
+  // Invalidate hook
+  // ==========================================================================
+
+  task automatic test_invalidate();
+    logic [31:0] data;
+    int unsigned starts_before;
+    $display("[%s %0d] %s", NAME, now, "test_invalidate");
+    apply_reset(2);
+    write_reg(12'h060, 32'hABCD_0040);
+    write_reg(12'h064, 32'h0000_0012);
+    write_reg(12'h068, 32'd77);
+    starts_before = inv_starts;
+    write_reg(12'h06C, 32'h1);
+    repeat (3) @(posedge clk);
+    expect_eq("invalidate starts", inv_starts, starts_before + 1);
+    expect_eq("range invalidate", inv_last_all, 0);
+    expect_eq("invalidate base", inv_last_base, 64'h0000_0012_ABCD_0040);
+    expect_eq("invalidate count", inv_last_count, 77);
+    inv_busy <= 1'b1;
+    repeat (2) @(posedge clk);
+    check_reg(12'h06C, 32'h1, "INV_CMD busy");
+    write_reg(12'h06C, 32'h2);
+    repeat (3) @(posedge clk);
+    expect_eq("invalidate starts while busy", inv_starts, starts_before + 2);
+    expect_eq("invalidate all", inv_last_all, 1);
+    check_reg(12'h06C, 32'h3, "INV_CMD busy and pending");
+    inv_done <= 1'b1;
+    @(posedge clk);
+    inv_done <= 1'b0;
+    inv_busy <= 1'b0;
+    repeat (3) @(posedge clk);
+    check_reg(12'h06C, 32'h0, "INV_CMD after done");
+    read_reg(12'h010, data);
+    expect_eq("invalidate cause", data[12], 1);
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  task automatic run_tests();
+    test_reset_values();
+    test_access_types();
+    test_unmapped();
+    test_first_cycle();
+    test_ring_wrap();
+    test_desc_errors();
+    test_wrr();
+    if (BUILD == BUILD_LARGE) test_wrr_long_job();
+    test_read_error();
+    test_fence_park();
+    test_commit();
+    test_abort_quiesce();
+    test_job_errors();
+    test_record_error();
+    test_fault_ring();
+    test_irq();
+    if (BUILD == BUILD_LARGE) test_cluster_fence();
+    test_perf();
+    test_invalidate();
+    test_random();
+  endtask
+
+  initial begin
+    done               = 1'b0;
+    errors             = 0;
+    now                = 0;
+    serial             = 0;
+    rst_n              = 1'b0;
+    awvalid            = 1'b0;
+    awaddr             = '0;
+    wvalid             = 1'b0;
+    wdata              = '0;
+    wstrb              = '0;
+    bready             = 1'b0;
+    arvalid            = 1'b0;
+    araddr             = '0;
+    rready             = 1'b0;
+    append_count       = '0;
+    perf_key_phase     = '0;
+    perf_beat          = '0;
+    perf_key_beat      = 1'b0;
+    perf_value_beat    = 1'b0;
+    perf_value_stall   = 1'b0;
+    perf_underflow_add = '0;
+    inv_busy           = 1'b0;
+    inv_done           = 1'b0;
+    read_ready_pct     = 70;
+    rec_ready_pct      = 70;
+    host_delay_max     = 3;
+    perf_drive         = 1'b0;
+    inv_starts         = 0;
+    for (int c = 0; c < CLUSTERS; c++) cl_hold[c] = 1'b0;
+
+    run_tests();
+
+    $display("[%s] finished with %0d errors", NAME, errors);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,276 @@
+// ============================================================================
+// bsk_desc_fetch.sv : descriptor fetch, field checks and buffer
+// ============================================================================
+
+module bsk_desc_fetch
+  import bsk_pkg::*;
+#(
+    parameter int unsigned BUILD = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Fetch start
+    input  logic               start_valid,
+    input  logic [QUEUE_W-1:0] start_queue,
+    input  logic [ ADDR_W-1:0] sq_base    [QUEUES],
+    input  logic [       31:0] sq_head    [QUEUES],
+    output logic               idle,
+
+    bsk_rd_if.client desc_rd,
+
+    input logic [QUEUES-1:0] abort_pend,
+    input logic [QUEUES-1:0] quiesce_pend,
+    input logic              qrec_free,
+
+    // Outcome, one cycle
+    output logic                  end_valid,
+    output logic    [QUEUE_W-1:0] end_queue,
+    output logic                  end_error,
+    output logic                  end_drop,
+    output logic                  end_record,
+    output logic                  end_park,
+    output status_e               end_status,
+    output logic    [       31:0] end_tag,
+    output logic                  end_fence_en,
+    output logic    [       31:0] end_fence,
+
+    // Descriptor read fault
+    output logic       fault_valid,
+    output fault_rec_t fault_rec,
+    input  logic       fault_ready,
+
+    // Buffer read port, word {queue, beat}
+    input  logic              buf_rd_en,
+    input  logic [ QUEUE_W:0] buf_rd_addr,
+    output logic [DATA_W-1:0] buf_rd_data
+);
+
+  localparam int unsigned GROUP = build_group(BUILD);
+  localparam int unsigned DESC_BEATS = 2;
+  localparam logic [31:0] CONTEXT_MAX = 32'(MAX_CONTEXT);
+
+  typedef enum logic [2:0] {
+    F_IDLE,
+    F_ADDR,
+    F_REQ,
+    F_DATA,
+    F_CHECK,
+    F_END
+  } fetch_state_e;
+
+  fetch_state_e                 state;
+  logic         [  QUEUE_W-1:0] queue;
+  logic         [   ADDR_W-1:0] addr;
+  logic                         beat;
+  logic                         read_error;
+  logic         [   ADDR_W-1:0] error_addr;
+
+  // Beat 0 fields and checks
+  logic         [         31:0] tag;
+  logic         [         31:0] context_length;
+  logic         [         31:0] bt_length;
+  logic                         fence_en;
+  logic         [         31:0] fence_count;
+  logic                         head_dim_ok;
+  logic                         group_ok;
+  logic                         context_ok;
+  logic                         align_ok;
+  logic         [GROUP_MAX-1:0] slot_used;
+
+  // Beat 1 checks
+  logic         [GROUP_MAX-1:0] position_ok;
+  logic                         bt_ok;
+  logic                         check_ok;
+
+  desc_beat0_t                  beat0;
+  desc_beat1_t                  beat1;
+  logic         [         32:0] pages_needed;
+
+  assign beat0             = desc_beat0_t'(desc_rd.rsp_data);
+  assign beat1             = desc_beat1_t'(desc_rd.rsp_data);
+
+  assign idle              = (state == F_IDLE);
+  assign desc_rd.req_valid = state == F_REQ;
+  assign desc_rd.req_addr  = addr;
+  assign desc_rd.req_beats = 9'(DESC_BEATS);
+  assign desc_rd.req_tag   = '0;
+
+  assign pages_needed      = ({1'b0, context_length} + 33'd63) >> 6;
+
+  // ==========================================================================
+  // Fetch sequence
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state          <= F_IDLE;
+      queue          <= '0;
+      addr           <= '0;
+      beat           <= 1'b0;
+      read_error     <= 1'b0;
+      error_addr     <= '0;
+      tag            <= '0;
+      context_length <= '0;
+      bt_length      <= '0;
+      fence_en       <= 1'b0;
+      fence_count    <= '0;
+      head_dim_ok    <= 1'b0;
+      group_ok       <= 1'b0;
+      context_ok     <= 1'b0;
+      align_ok       <= 1'b0;
+      slot_used      <= '0;
+      position_ok    <= '0;
+      bt_ok          <= 1'b0;
+    end else begin
+      case (state)
+        F_IDLE: begin
+          if (start_valid) begin
+            state      <= F_ADDR;
+            queue      <= start_queue;
+            beat       <= 1'b0;
+            read_error <= 1'b0;
+          end
+        end
+
+        F_ADDR: begin
+          state <= F_REQ;
+          addr  <= {sq_base[queue][ADDR_W-1:7], 7'd0} + {25'd0, sq_head[queue], 7'd0};
+        end
+
+        F_REQ: begin
+          if (desc_rd.req_ready) begin
+            state <= F_DATA;
+          end
+        end
+
+        F_DATA: begin
+          if (desc_rd.rsp_valid) begin
+            beat <= 1'b1;
+            if (desc_rd.rsp_err && !read_error) begin
+              read_error <= 1'b1;
+              error_addr <= addr + (beat ? ADDR_W'(SECTOR_BYTES) : '0);
+            end
+            if (!beat) begin
+              tag <= beat0.tag;
+              context_length <= beat0.context_length;
+              bt_length <= beat0.bt_length;
+              fence_en <= beat0.append_fence_en;
+              fence_count <= beat0.append_fence;
+              head_dim_ok <= (beat0.head_dim == 8'(H_MIN)) || (beat0.head_dim == 8'(H_MAX));
+              group_ok <= (beat0.group_size != 8'd0) && (beat0.group_size <= 8'(GROUP));
+              context_ok     <= (beat0.context_length != 32'd0) &&
+                                (beat0.context_length <= CONTEXT_MAX);
+              align_ok       <= (beat0.kv_base[11:0] == 12'd0) && (beat0.q_base[5:0] == 6'd0) &&
+                                (beat0.out_base[5:0] == 6'd0) && (beat0.bt_base[5:0] == 6'd0);
+              for (int slot = 0; slot < GROUP_MAX; slot++) begin
+                slot_used[slot] <= 8'(slot) < beat0.group_size;
+              end
+            end else begin
+              for (int slot = 0; slot < GROUP_MAX; slot++) begin
+                position_ok[slot] <= beat1[slot] < context_length;
+              end
+              bt_ok <= {1'b0, bt_length} >= pages_needed;
+            end
+            if (desc_rd.rsp_last) begin
+              state <= F_CHECK;
+            end
+          end
+        end
+
+        F_CHECK: begin
+          state <= F_END;
+        end
+
+        F_END: begin
+          if (end_valid) begin
+            state <= F_IDLE;
+          end
+        end
+
+        default: state <= F_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Outcome
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_ok <= 1'b0;
+    end else if (state == F_CHECK) begin
+      check_ok <= head_dim_ok && group_ok && context_ok && align_ok && bt_ok &&
+                  &(position_ok | ~slot_used);
+    end
+  end
+
+  always_comb begin
+    end_valid   = 1'b0;
+    end_error   = 1'b0;
+    end_drop    = 1'b0;
+    end_record  = 1'b0;
+    end_park    = 1'b0;
+    end_status  = ST_DESC_ERROR;
+    fault_valid = 1'b0;
+    if (state == F_END) begin
+      if (read_error) begin
+        fault_valid = 1'b1;
+        end_error   = 1'b1;
+        end_valid   = fault_ready;
+      end else if (abort_pend[queue]) begin
+        end_record = 1'b1;
+        end_status = ST_ABORTED;
+        end_valid  = qrec_free;
+      end else if (quiesce_pend[queue]) begin
+        end_drop  = 1'b1;
+        end_valid = 1'b1;
+      end else if (!check_ok) begin
+        end_record = 1'b1;
+        end_valid  = qrec_free;
+      end else begin
+        end_park  = 1'b1;
+        end_valid = 1'b1;
+      end
+    end
+  end
+
+  assign end_queue    = queue;
+  assign end_tag      = tag;
+  assign end_fence_en = fence_en;
+  assign end_fence    = fence_count;
+
+  always_comb begin
+    fault_rec         = '0;
+    fault_rec.tag     = tag;
+    fault_rec.cause   = FC_DESC_READ;
+    fault_rec.qid     = 4'(queue);
+    fault_rec.source  = FS_CMD;
+    fault_rec.address = error_addr;
+  end
+
+  // ==========================================================================
+  // Descriptor buffer, one 2-beat entry per queue
+  // ==========================================================================
+
+  bsk_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(2 * QUEUES)
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (state == F_DATA && desc_rd.rsp_valid),
+      .wr_addr({queue, beat}),
+      .wr_data(desc_rd.rsp_data),
+      .rd_en  (buf_rd_en),
+      .rd_addr(buf_rd_addr),
+      .rd_data(buf_rd_data)
+  );
+
+  logic unused_rsp;
+  assign unused_rsp = ^{desc_rd.rsp_tag, beat0.flags_reserved, beat0.tenant_reserved, beat0.tenant,
+                       beat0.ls_reserved, beat0.ls_shift, beat0.ls_mant, beat0.offset,
+                       beat0.kv_base[63:12], beat0.q_base[63:6], beat0.out_base[63:6],
+                       beat0.bt_base[63:6]};
+
+endmodule

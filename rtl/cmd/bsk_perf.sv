@@ -1,0 +1,85 @@
+// ============================================================================
+// bsk_perf.sv : performance counters
+// ============================================================================
+
+module bsk_perf
+  import bsk_pkg::*;
+#(
+    parameter int unsigned RD_PORTS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register bus
+    input  logic                   reg_wr,
+    input  logic [AXIL_ADDR_W-1:0] reg_waddr,
+    input  logic [AXIL_DATA_W-1:0] reg_wdata,
+    input  logic [            3:0] reg_wstrb,
+    input  logic [AXIL_ADDR_W-1:0] reg_raddr,
+    output logic [AXIL_DATA_W-1:0] reg_rdata,
+
+    // Events
+    input logic [RD_PORTS-1:0] key_phase,
+    input logic [RD_PORTS-1:0] port_beat,
+    input logic                key_beat,
+    input logic                value_beat,
+    input logic                value_stall,
+    input logic                job_record,
+    input logic [        31:0] underflow_add,
+    input logic                drain_start,
+    input logic                drain_end
+);
+
+  logic [PERF_COUNTERS-1:0][31:0] counter;
+  logic [PERF_COUNTERS-1:0][31:0] increment;
+  logic                           clear;
+  logic                           draining;
+
+  assign clear = reg_wr && reg_waddr == REG_PERF_CTRL && reg_wstrb[0] && reg_wdata[0];
+
+  always_comb begin
+    increment                      = '0;
+    increment[PERF_KEY_CYCLES_P0]  = 32'(key_phase[0]);
+    increment[PERF_KEY_BEATS_P0]   = 32'(key_phase[0] && port_beat[0]);
+    increment[PERF_KEY_DATA_BEATS] = 32'(key_beat);
+    increment[PERF_VALUE_BEATS]    = 32'(value_beat);
+    increment[PERF_JOBS]           = 32'(job_record);
+    increment[PERF_UNDERFLOW]      = job_record ? underflow_add : '0;
+    increment[PERF_DRAIN_CYCLES]   = 32'(draining);
+    increment[PERF_VALUE_STALLS]   = 32'(value_stall);
+    if (RD_PORTS > 1) begin
+      increment[PERF_KEY_CYCLES_P1] = 32'(key_phase[RD_PORTS-1]);
+      increment[PERF_KEY_BEATS_P1]  = 32'(key_phase[RD_PORTS-1] && port_beat[RD_PORTS-1]);
+    end
+  end
+
+  // Drain time runs from the end of a stopped job to the end of its quiesce
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counter  <= '0;
+      draining <= 1'b0;
+    end else begin
+      if (drain_start) begin
+        draining <= 1'b1;
+      end else if (drain_end) begin
+        draining <= 1'b0;
+      end
+      for (int n = 0; n < PERF_COUNTERS; n++) begin
+        counter[n] <= clear ? '0 : counter[n] + increment[n];
+      end
+    end
+  end
+
+  logic unused_write;
+  assign unused_write = ^{reg_wdata[31:1], reg_wstrb[3:1]};
+
+  always_comb begin
+    reg_rdata = '0;
+    for (int n = 0; n < PERF_COUNTERS; n++) begin
+      if (reg_raddr == REG_PERF_BASE + 12'(4 * n)) begin
+        reg_rdata = counter[n];
+      end
+    end
+  end
+
+endmodule

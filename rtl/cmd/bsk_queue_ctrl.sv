@@ -1,0 +1,445 @@
+// ============================================================================
+// bsk_queue_ctrl.sv : submission and completion rings, queue state
+// ============================================================================
+
+module bsk_queue_ctrl
+  import bsk_pkg::*;
+#(
+    parameter int unsigned CLUSTERS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register bus
+    input  logic                   reg_wr,
+    input  logic [AXIL_ADDR_W-1:0] reg_waddr,
+    input  logic [AXIL_DATA_W-1:0] reg_wdata,
+    input  logic [            3:0] reg_wstrb,
+    input  logic [AXIL_ADDR_W-1:0] reg_raddr,
+    output logic [AXIL_DATA_W-1:0] reg_rdata,
+
+    // Arbiter
+    output logic [ QUEUES-1:0] eligible,
+    output logic [ QUEUES-1:0] backlog,
+    input  logic               fetch_start,
+    input  logic [QUEUE_W-1:0] fetch_queue,
+
+    // Ring pointers
+    output logic [ADDR_W-1:0] sq_base[QUEUES],
+    output logic [      31:0] sq_head[QUEUES],
+    output logic [ADDR_W-1:0] cq_base[QUEUES],
+    output logic [      31:0] cq_tail[QUEUES],
+
+    // Fetch outcome
+    input  logic                  end_valid,
+    input  logic    [QUEUE_W-1:0] end_queue,
+    input  logic                  end_error,
+    input  logic                  end_drop,
+    input  logic                  end_record,
+    input  logic                  end_park,
+    input  status_e               end_status,
+    input  logic    [       31:0] end_tag,
+    input  logic                  end_fence_en,
+    input  logic    [       31:0] end_fence,
+    output logic                  qrec_free,
+
+    // Records that use no cluster
+    output logic     qrec_valid,
+    output cpl_rec_t qrec,
+    input  logic     qrec_accept,
+
+    // Dispatch
+    input  logic [       31:0] append_count,
+    output logic [ QUEUES-1:0] dispatch_ready,
+    input  logic               dispatch_valid,
+    input  logic [QUEUE_W-1:0] dispatch_queue,
+    output logic [ QUEUES-1:0] quiesce_pend,
+    output logic [ QUEUES-1:0] abort_pend,
+
+    // Job left in its ring by a quiesce or fence
+    input logic [CLUSTERS-1:0] requeue_valid,
+    input logic [ QUEUE_W-1:0] requeue_queue[CLUSTERS],
+    input logic [        31:0] requeue_index[CLUSTERS],
+
+    // Record writes
+    input logic               cpl_accept,
+    input logic [QUEUE_W-1:0] cpl_queue,
+    input logic               rsp_valid,
+    input logic               rsp_fault,
+    input logic [QUEUE_W-1:0] rsp_queue,
+    input logic               rsp_err,
+
+    // Causes
+    output logic [QUEUES-1:0] irq_complete,
+    output logic              irq_quiesce,
+    output logic              irq_abort,
+    output logic              irq_record_error,
+    output logic              irq_queue_stop,
+    output logic              irq_idle,
+    output logic [      15:0] error_set
+);
+
+  typedef enum logic [2:0] {
+    Q_IDLE,
+    Q_FETCH,
+    Q_WAIT,
+    Q_RUN,
+    Q_REC
+  } queue_state_e;
+
+  localparam int unsigned CTRL_ENABLE = 0;
+  localparam int unsigned CTRL_QUIESCE = 1;
+  localparam int unsigned CTRL_ABORT = 2;
+
+  localparam int unsigned STATUS_QUIESCE_DONE = 2;
+  localparam int unsigned STATUS_ABORT_DONE = 3;
+
+  function automatic logic [31:0] ring_next(input logic [31:0] index, input logic [31:0] size);
+    return (index + 32'd1 == size) ? 32'd0 : index + 32'd1;
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] value,
+                                        input logic [3:0] strb);
+    logic [31:0] mask;
+    mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    return (old_value & ~mask) | (value & mask);
+  endfunction
+
+  // ==========================================================================
+  // Per-queue registers
+  // ==========================================================================
+
+  queue_state_e               state            [QUEUES];
+  logic         [       31:0] sq_base_lo       [QUEUES];
+  logic         [       31:0] sq_base_hi       [QUEUES];
+  logic         [       31:0] sq_size          [QUEUES];
+  logic         [       31:0] sq_tail          [QUEUES];
+  logic         [       31:0] cq_base_lo       [QUEUES];
+  logic         [       31:0] cq_base_hi       [QUEUES];
+  logic         [       31:0] cq_size          [QUEUES];
+  logic         [       31:0] cq_head          [QUEUES];
+  logic         [        2:0] ctrl             [QUEUES];
+  logic         [ QUEUES-1:0] quiesce_done;
+  logic         [ QUEUES-1:0] abort_done;
+  logic         [ QUEUES-1:0] stopped;
+  logic         [ QUEUES-1:0] fence_en;
+  logic         [       31:0] fence_count      [QUEUES];
+  logic         [ QUEUES-1:0] fence_met;
+  logic         [       31:0] job_tag          [QUEUES];
+  logic         [ QUEUES-1:0] ring_has_desc;
+  logic         [ QUEUES-1:0] cq_has_space;
+  logic         [ QUEUES-1:0] busy;
+  logic         [ QUEUES-1:0] busy_prev;
+  logic         [ QUEUES-1:0] busy_fall;
+
+  // ==========================================================================
+  // Decode and events
+  // ==========================================================================
+
+  logic                       queue_write;
+  logic         [QUEUE_W-1:0] write_queue;
+  logic         [        5:0] write_offset;
+  logic         [ QUEUES-1:0] ctrl_ok;
+  logic         [ QUEUES-1:0] fence_wait;
+  logic         [ QUEUES-1:0] wait_abort;
+  logic                       wait_abort_valid;
+  logic         [QUEUE_W-1:0] wait_abort_queue;
+  logic                       qrec_fill;
+  logic         [ QUEUES-1:0] done_quiesce;
+  logic         [ QUEUES-1:0] done_abort;
+
+  assign queue_write  = reg_wr && (reg_waddr[11:9] == REG_QUEUE_BASE[11:9]);
+  assign write_queue  = reg_waddr[8:6];
+  assign write_offset = reg_waddr[5:0];
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      busy[q] = state[q] != Q_IDLE;
+      ctrl_ok[q]        = ctrl[q][CTRL_ENABLE] && !ctrl[q][CTRL_QUIESCE] && !ctrl[q][CTRL_ABORT] &&
+                          !quiesce_pend[q] && !abort_pend[q] && !stopped[q];
+      fence_wait[q] = state[q] == Q_WAIT && fence_en[q] && !fence_met[q];
+      backlog[q] = ctrl_ok[q] && ring_has_desc[q] && cq_has_space[q] && !fence_wait[q];
+      eligible[q] = backlog[q] && !busy[q];
+      dispatch_ready[q] = state[q] == Q_WAIT && fence_met[q] && !quiesce_pend[q] && !abort_pend[q];
+      wait_abort[q] = state[q] == Q_WAIT && abort_pend[q];
+      done_quiesce[q] = quiesce_pend[q] && !busy[q];
+      done_abort[q] = abort_pend[q] && !busy[q];
+      sq_base[q] = {sq_base_hi[q], sq_base_lo[q][31:7], 7'd0};
+      cq_base[q] = {cq_base_hi[q], cq_base_lo[q][31:5], 5'd0};
+    end
+  end
+
+  // Lowest parked or staged job under abort takes the record slot
+  always_comb begin
+    wait_abort_valid = 1'b0;
+    wait_abort_queue = '0;
+    for (int q = QUEUES - 1; q >= 0; q--) begin
+      if (wait_abort[q]) begin
+        wait_abort_valid = 1'b1;
+        wait_abort_queue = QUEUE_W'(q);
+      end
+    end
+  end
+
+  assign qrec_free = !qrec_valid;
+  assign qrec_fill = end_valid && end_record;
+
+  // ==========================================================================
+  // Record slot
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qrec_valid <= 1'b0;
+      qrec       <= '0;
+    end else if (qrec_fill) begin
+      qrec_valid    <= 1'b1;
+      qrec          <= '0;
+      qrec.tag      <= end_tag;
+      qrec.status   <= end_status;
+      qrec.qid      <= 8'(end_queue);
+      qrec.sq_index <= sq_head[end_queue];
+    end else if (!qrec_valid && wait_abort_valid) begin
+      qrec_valid    <= 1'b1;
+      qrec          <= '0;
+      qrec.tag      <= job_tag[wait_abort_queue];
+      qrec.status   <= ST_ABORTED;
+      qrec.qid      <= 8'(wait_abort_queue);
+      qrec.sq_index <= sq_head[wait_abort_queue];
+    end else if (qrec_accept) begin
+      qrec_valid <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Queue state
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        state[q]       <= Q_IDLE;
+        sq_base_lo[q]  <= '0;
+        sq_base_hi[q]  <= '0;
+        sq_size[q]     <= '0;
+        sq_tail[q]     <= '0;
+        sq_head[q]     <= '0;
+        cq_base_lo[q]  <= '0;
+        cq_base_hi[q]  <= '0;
+        cq_size[q]     <= '0;
+        cq_head[q]     <= '0;
+        cq_tail[q]     <= '0;
+        ctrl[q]        <= '0;
+        fence_count[q] <= '0;
+        job_tag[q]     <= '0;
+      end
+      quiesce_done  <= '0;
+      abort_done    <= '0;
+      stopped       <= '0;
+      quiesce_pend  <= '0;
+      abort_pend    <= '0;
+      fence_en      <= '0;
+      fence_met     <= '0;
+      ring_has_desc <= '0;
+      cq_has_space  <= '0;
+      busy_prev     <= '0;
+      busy_fall     <= '0;
+    end else begin
+      busy_prev <= busy;
+      busy_fall <= busy_prev & ~busy;
+
+      for (int q = 0; q < QUEUES; q++) begin
+        ring_has_desc[q] <= (sq_size[q] != 32'd0) && (sq_head[q] != sq_tail[q]);
+        cq_has_space[q] <= (cq_size[q] != 32'd0) && (ring_next(
+            cq_tail[q], cq_size[q]
+        ) != cq_head[q]);
+        fence_met[q] <= !fence_en[q] || (append_count >= fence_count[q]);
+
+        // Host writes
+        if (queue_write && write_queue == QUEUE_W'(q)) begin
+          if (!ctrl[q][CTRL_ENABLE] && !busy[q]) begin
+            case (write_offset)
+              QREG_SQ_BASE_LO: sq_base_lo[q] <= merge(sq_base_lo[q], reg_wdata, reg_wstrb);
+              QREG_SQ_BASE_HI: sq_base_hi[q] <= merge(sq_base_hi[q], reg_wdata, reg_wstrb);
+              QREG_SQ_SIZE:    sq_size[q] <= merge(sq_size[q], reg_wdata, reg_wstrb);
+              QREG_CQ_BASE_LO: cq_base_lo[q] <= merge(cq_base_lo[q], reg_wdata, reg_wstrb);
+              QREG_CQ_BASE_HI: cq_base_hi[q] <= merge(cq_base_hi[q], reg_wdata, reg_wstrb);
+              QREG_CQ_SIZE:    cq_size[q] <= merge(cq_size[q], reg_wdata, reg_wstrb);
+              default:         ;
+            endcase
+          end
+          case (write_offset)
+            QREG_SQ_TAIL: sq_tail[q] <= merge(sq_tail[q], reg_wdata, reg_wstrb);
+            QREG_CQ_HEAD: cq_head[q] <= merge(cq_head[q], reg_wdata, reg_wstrb);
+            QREG_CTRL: begin
+              if (reg_wstrb[0]) begin
+                ctrl[q] <= reg_wdata[2:0];
+                if (reg_wdata[CTRL_ENABLE] && !ctrl[q][CTRL_ENABLE]) begin
+                  quiesce_done[q] <= 1'b0;
+                  abort_done[q]   <= 1'b0;
+                  stopped[q]      <= 1'b0;
+                end
+                if (reg_wdata[CTRL_QUIESCE] && !ctrl[q][CTRL_QUIESCE]) begin
+                  quiesce_pend[q] <= 1'b1;
+                end
+                if (reg_wdata[CTRL_ABORT] && !ctrl[q][CTRL_ABORT]) begin
+                  abort_pend[q] <= 1'b1;
+                end
+              end
+            end
+            QREG_STATUS: begin
+              if (reg_wstrb[0] && reg_wdata[STATUS_QUIESCE_DONE]) begin
+                quiesce_done[q] <= 1'b0;
+              end
+              if (reg_wstrb[0] && reg_wdata[STATUS_ABORT_DONE]) begin
+                abort_done[q] <= 1'b0;
+              end
+            end
+            default:      ;
+          endcase
+        end
+
+        // Quiesce and abort end once the queue holds no job
+        if (done_quiesce[q]) begin
+          quiesce_pend[q] <= 1'b0;
+          quiesce_done[q] <= 1'b1;
+        end
+        if (done_abort[q]) begin
+          abort_pend[q] <= 1'b0;
+          abort_done[q] <= 1'b1;
+        end
+
+        // Fetch start and outcome
+        if (fetch_start && fetch_queue == QUEUE_W'(q)) begin
+          state[q] <= Q_FETCH;
+        end
+        if (end_valid && end_queue == QUEUE_W'(q)) begin
+          if (end_error) begin
+            state[q]   <= Q_IDLE;
+            stopped[q] <= 1'b1;
+          end else if (end_drop) begin
+            state[q] <= Q_IDLE;
+          end else if (end_record) begin
+            state[q]   <= Q_REC;
+            sq_head[q] <= ring_next(sq_head[q], sq_size[q]);
+          end else if (end_park) begin
+            state[q]       <= Q_WAIT;
+            job_tag[q]     <= end_tag;
+            fence_en[q]    <= end_fence_en;
+            fence_count[q] <= end_fence;
+            fence_met[q]   <= 1'b0;
+          end
+        end
+
+        // Parked or staged job removed
+        if (state[q] == Q_WAIT) begin
+          if (abort_pend[q]) begin
+            if (!qrec_valid && !qrec_fill && wait_abort_queue == QUEUE_W'(q)) begin
+              state[q]   <= Q_REC;
+              sq_head[q] <= ring_next(sq_head[q], sq_size[q]);
+            end
+          end else if (quiesce_pend[q]) begin
+            state[q] <= Q_IDLE;
+          end
+        end
+
+        // Dispatch and requeue
+        if (dispatch_valid && dispatch_queue == QUEUE_W'(q)) begin
+          state[q]   <= Q_RUN;
+          sq_head[q] <= ring_next(sq_head[q], sq_size[q]);
+        end
+        for (int c = 0; c < CLUSTERS; c++) begin
+          if (requeue_valid[c] && requeue_queue[c] == QUEUE_W'(q)) begin
+            state[q]   <= Q_IDLE;
+            sq_head[q] <= requeue_index[c];
+          end
+        end
+
+        // Completion record written
+        if (cpl_accept && cpl_queue == QUEUE_W'(q)) begin
+          cq_tail[q] <= ring_next(cq_tail[q], cq_size[q]);
+          state[q]   <= Q_REC;
+        end
+        if (rsp_valid && rsp_queue == QUEUE_W'(q)) begin
+          if (!rsp_fault) begin
+            state[q] <= Q_IDLE;
+          end
+          if (rsp_err) begin
+            stopped[q] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Causes
+  // ==========================================================================
+
+  always_comb begin
+    irq_complete     = '0;
+    irq_record_error = 1'b0;
+    irq_queue_stop   = 1'b0;
+    error_set        = '0;
+    irq_idle         = 1'b0;
+    if (rsp_valid && rsp_err) begin
+      irq_record_error = 1'b1;
+      error_set[4'(rsp_queue)] = 1'b1;
+    end
+    if (rsp_valid && !rsp_fault && !rsp_err) begin
+      irq_complete[rsp_queue] = 1'b1;
+    end
+    if (end_valid && end_error) begin
+      irq_queue_stop = 1'b1;
+      error_set[8+32'(end_queue)] = 1'b1;
+    end
+    // Judged a cycle after busy falls, once the ring flag has seen the new head
+    for (int q = 0; q < QUEUES; q++) begin
+      if (busy_fall[q] && !busy[q] && !ring_has_desc[q]) begin
+        irq_idle = 1'b1;
+      end
+    end
+  end
+
+  assign irq_quiesce = |done_quiesce;
+  assign irq_abort   = |done_abort;
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  logic [QUEUE_W-1:0] read_queue;
+  assign read_queue = reg_raddr[8:6];
+
+  always_comb begin
+    reg_rdata = '0;
+    if (reg_raddr[11:9] == REG_QUEUE_BASE[11:9]) begin
+      case (reg_raddr[5:0])
+        QREG_SQ_BASE_LO: reg_rdata = sq_base_lo[read_queue];
+        QREG_SQ_BASE_HI: reg_rdata = sq_base_hi[read_queue];
+        QREG_SQ_SIZE:    reg_rdata = sq_size[read_queue];
+        QREG_SQ_TAIL:    reg_rdata = sq_tail[read_queue];
+        QREG_SQ_HEAD:    reg_rdata = sq_head[read_queue];
+        QREG_CQ_BASE_LO: reg_rdata = cq_base_lo[read_queue];
+        QREG_CQ_BASE_HI: reg_rdata = cq_base_hi[read_queue];
+        QREG_CQ_SIZE:    reg_rdata = cq_size[read_queue];
+        QREG_CQ_HEAD:    reg_rdata = cq_head[read_queue];
+        QREG_CQ_TAIL:    reg_rdata = cq_tail[read_queue];
+        QREG_CTRL:       reg_rdata = 32'(ctrl[read_queue]);
+        QREG_STATUS: begin
+          reg_rdata = {
+            26'd0,
+            fence_wait[read_queue],
+            stopped[read_queue],
+            abort_done[read_queue],
+            quiesce_done[read_queue],
+            busy[read_queue],
+            ctrl[read_queue][CTRL_ENABLE]
+          };
+        end
+        default:         reg_rdata = '0;
+      endcase
+    end
+  end
+
+endmodule
