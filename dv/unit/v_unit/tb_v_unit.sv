@@ -1,0 +1,54 @@
+// ============================================================================
+// tb_v_unit.sv : V unit testbench for both group sizes
+// ============================================================================
+
+module tb_v_unit;
+
+  localparam int unsigned WATCHDOG = 2000000;
+
+  logic clk;
+  logic done_small;
+  logic done_large;
+  int   checked_small;
+  int   checked_large;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  tb_v_unit_env #(
+      .GROUP(8)
+  ) u_small (
+      .clk    (clk),
+      .done   (done_small),
+      .checked(checked_small)
+  );
+
+  tb_v_unit_env #(
+      .GROUP(16)
+  ) u_large (
+      .clk    (clk),
+      .done   (done_large),
+      .checked(checked_large)
+  );
+
+  initial begin
+    int cycles;
+    cycles = 0;
+    while (done_small !== 1'b1 || done_large !== 1'b1) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG) begin
+        $error("watchdog: no finish after %0d cycles", WATCHDOG);
+        $finish;
+      end
+    end
+    if (checked_small < 20 || checked_large < 20) begin
+      $error("too few accumulator beats checked: %0d and %0d", checked_small, checked_large);
+    end
+    $display("tb_v_unit: %0d and %0d accumulator beats checked", checked_small, checked_large);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,54 @@
+// ============================================================================
+// tb_writeback.sv : writeback testbench for one and four clusters
+// ============================================================================
+
+module tb_writeback;
+
+  localparam int unsigned WATCHDOG = 1000000;
+
+  logic clk;
+  logic done_small;
+  logic done_large;
+  int   checked_small;
+  int   checked_large;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  tb_writeback_env #(
+      .CLUSTERS(1)
+  ) u_small (
+      .clk    (clk),
+      .done   (done_small),
+      .checked(checked_small)
+  );
+
+  tb_writeback_env #(
+      .CLUSTERS(4)
+  ) u_large (
+      .clk    (clk),
+      .done   (done_large),
+      .checked(checked_large)
+  );
+
+  initial begin
+    int cycles;
+    cycles = 0;
+    while (done_small !== 1'b1 || done_large !== 1'b1) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG) begin
+        $error("watchdog: no finish after %0d cycles", WATCHDOG);
+        $finish;
+      end
+    end
+    if (checked_small < 20 || checked_large < 20) begin
+      $error("too few output beats checked: %0d and %0d", checked_small, checked_large);
+    end
+    $display("tb_writeback: %0d and %0d output beats checked", checked_small, checked_large);
+    $finish;
+  end
+
+endmodule

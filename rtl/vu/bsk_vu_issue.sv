@@ -1,0 +1,192 @@
+// ============================================================================
+// bsk_vu_issue.sv : weight record sequencing and pair issue
+// ============================================================================
+
+module bsk_vu_issue
+  import bsk_pkg::*;
+  import bsk_vu_pkg::*;
+#(
+    parameter int unsigned GROUP   = 8,
+    parameter int unsigned QUERY_W = $clog2(GROUP)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic head128,
+
+    // Weight records
+    input  logic       head_valid,
+    input  vu_record_t head,
+    output logic       head_pop,
+
+    // Sector buffers
+    input  logic               buf_valid,
+    input  logic [STAGE_W-1:0] buf_stage,
+    input  logic               buf_index,
+    output logic               buf_pop,
+
+    // MAC array
+    input  logic                                 mac_busy,
+    input  logic                                 rescale_busy,
+    output logic                                 rescale_start,
+    output logic [      GROUP-1:0][W_MANT_W-1:0] rescale_mant,
+    output logic [      GROUP-1:0][ W_EXP_W-1:0] rescale_exp,
+    output logic [      GROUP-1:0]               rescale_apply,
+    output logic                                 drain_start,
+    input  logic                                 drain_done,
+    output logic                                 pair_valid,
+    output logic                                 pair_buffer,
+    output logic                                 pair_second,
+    output logic [TOKEN_IDX_W-1:0]               pair_token_a,
+    output logic [TOKEN_IDX_W-1:0]               pair_token_b,
+    output logic [    QUERY_W-1:0]               pair_query_a,
+    output logic [    QUERY_W-1:0]               pair_query_b,
+    output logic [   W_MANT_W-1:0]               pair_mant_a,
+    output logic [   W_MANT_W-1:0]               pair_mant_b,
+    output logic [    W_EXP_W-1:0]               pair_exp_a,
+    output logic [    W_EXP_W-1:0]               pair_exp_b,
+
+    // Status
+    output logic               wait_valid,
+    output logic [STAGE_W-1:0] wait_stage,
+    output logic               value_stall
+);
+
+  localparam int unsigned LANE_W = $clog2(LANES);
+
+  function automatic logic [LANE_W-1:0] first_lane(input logic [LANES-1:0] mask);
+    logic [LANE_W-1:0] lane;
+    lane = '0;
+    for (int i = LANES - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        lane = LANE_W'(i);
+      end
+    end
+    return lane;
+  endfunction
+
+  // ==========================================================================
+  // Record state
+  // ==========================================================================
+
+  logic             using_buf;
+  logic             draining;
+  logic             mask_loaded;
+  logic [LANES-1:0] pending;
+  logic             quiet;
+  logic             is_start;
+  logic             is_slot;
+  logic             is_end;
+  logic             need_pop;
+  logic             have_buf;
+
+  assign quiet    = !mac_busy && !rescale_busy && !pair_valid;
+  assign is_start = head_valid && !draining && head.kind == REC_TILE_START;
+  assign is_slot  = head_valid && !draining && head.kind == REC_SLOT;
+  assign is_end   = head_valid && !draining && head.kind == REC_TILE_END;
+  assign need_pop = using_buf && (buf_stage != head.stage);
+  assign have_buf = buf_valid && (buf_stage == head.stage) && !need_pop;
+
+  // ==========================================================================
+  // Pair selection
+  // ==========================================================================
+
+  logic [      LANES-1:0] mask;
+  logic [     LANE_W-1:0] lane_a;
+  logic [     LANE_W-1:0] lane_b;
+  logic [      LANES-1:0] mask_after_a;
+  logic                   second;
+  logic [      LANES-1:0] mask_next;
+  logic                   issue;
+  logic [TOKEN_IDX_W-1:0] token_offset;
+
+  assign mask = mask_loaded ? pending : head.flag;
+  assign lane_a = first_lane(mask);
+  assign mask_after_a = mask & ~(LANES'(1) << lane_a);
+  assign lane_b = first_lane(mask_after_a);
+  assign second = !head128 && (mask_after_a != '0) && (lane_a[QUERY_W-1:0] != lane_b[QUERY_W-1:0]);
+  assign mask_next = second ? (mask_after_a & ~(LANES'(1) << lane_b)) : mask_after_a;
+  assign issue = is_slot && have_buf && !rescale_busy;
+  assign token_offset = head128 ? {1'b0, head.token_base[1:0]} : head.token_base[2:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pair_valid <= 1'b0;
+    end else begin
+      pair_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      pair_buffer  <= buf_index;
+      pair_second  <= second;
+      pair_token_a <= token_offset + TOKEN_IDX_W'(lane_a >> QUERY_W);
+      pair_token_b <= token_offset + TOKEN_IDX_W'(lane_b >> QUERY_W);
+      pair_query_a <= lane_a[QUERY_W-1:0];
+      pair_query_b <= lane_b[QUERY_W-1:0];
+      pair_mant_a  <= head.mant[lane_a];
+      pair_mant_b  <= head.mant[lane_b];
+      pair_exp_a   <= head.expo[lane_a];
+      pair_exp_b   <= head.expo[lane_b];
+    end
+  end
+
+  // ==========================================================================
+  // Record sequencing
+  // ==========================================================================
+
+  logic start_done;
+  logic end_done;
+
+  assign start_done    = is_start && quiet;
+  assign end_done      = is_end && !using_buf && (!head.job_last || quiet);
+
+  assign head_pop      = start_done || end_done || (issue && mask_next == '0);
+  assign buf_pop       = (is_slot && need_pop) || (is_end && using_buf);
+  assign rescale_start = start_done && (|rescale_apply);
+  assign drain_start   = end_done && head.job_last;
+
+  for (genvar q = 0; q < GROUP; q++) begin : g_factor
+    assign rescale_mant[q]  = head.mant[q];
+    assign rescale_exp[q]   = head.expo[q];
+    assign rescale_apply[q] = head.flag[q];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      using_buf   <= 1'b0;
+      mask_loaded <= 1'b0;
+      draining    <= 1'b0;
+    end else begin
+      if (buf_pop) begin
+        using_buf <= 1'b0;
+      end else if (issue) begin
+        using_buf <= 1'b1;
+      end
+      if (issue) begin
+        mask_loaded <= mask_next != '0;
+      end
+      if (drain_start) begin
+        draining <= 1'b1;
+      end else if (drain_done) begin
+        draining <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      pending <= mask_next;
+    end
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  assign wait_valid  = is_slot && !have_buf && !need_pop;
+  assign wait_stage  = head.stage;
+  assign value_stall = wait_valid;
+
+endmodule

@@ -1,0 +1,5 @@
+// ============================================================================
+// wb.f : writeback sources
+// ============================================================================
+rtl/wb/bsk_wb_normalize.sv
+rtl/wb/bsk_writeback.sv
