@@ -1,0 +1,361 @@
+// ============================================================================
+// bsk_fetch_sched_chk.sv : fetch scheduler handshake and credit assertions
+// ============================================================================
+
+module bsk_fetch_sched_chk
+  import bsk_pkg::*;
+  import bsk_fetch_pkg::*;
+#(
+    parameter int unsigned CLUSTERS = 1,
+    parameter int unsigned RD_PORTS = 1
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [RD_PORTS-1:0]              m_axi_arvalid,
+    input logic [RD_PORTS-1:0]              m_axi_arready,
+    input logic [RD_PORTS-1:0][RD_ID_W-1:0] m_axi_arid,
+    input logic [RD_PORTS-1:0][ ADDR_W-1:0] m_axi_araddr,
+    input logic [RD_PORTS-1:0][  LEN_W-1:0] m_axi_arlen,
+    input logic [RD_PORTS-1:0]              m_axi_rvalid,
+    input logic [RD_PORTS-1:0]              m_axi_rready,
+    input logic [RD_PORTS-1:0][RD_ID_W-1:0] m_axi_rid,
+    input logic [RD_PORTS-1:0]              m_axi_rlast,
+    input logic [CLUSTERS-1:0]              idle,
+    input logic [CLUSTERS-1:0]              job_stop,
+    input logic [CLUSTERS-1:0][        9:0] burst_count,
+    input logic [CLUSTERS-1:0][        9:0] request_count
+);
+
+  localparam int unsigned STREAMS = CLUSTERS / RD_PORTS;
+  localparam int unsigned STREAM_BEATS = ROB_BEATS / STREAMS;
+  localparam int unsigned SLOT_FIFO = 1024;
+  localparam int unsigned COUNT_LIMIT = 512;
+
+  // Properties start one cycle after reset ends
+  logic rst_q;
+  logic checking;
+  logic checking_q;
+
+  always_ff @(posedge clk) begin
+    rst_q      <= rst_n;
+    checking_q <= checking;
+  end
+
+  assign checking = rst_n && rst_q;
+
+  // ==========================================================================
+  // Read ports
+  // ==========================================================================
+
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_port_chk
+
+    // AR channel
+    a_ar_stable :
+    assert property (@(posedge clk) disable iff (!checking)
+      m_axi_arvalid[p] && !m_axi_arready[p] |=> m_axi_arvalid[p]
+        && $stable(
+        m_axi_arid[p]
+    ) && $stable(
+        m_axi_araddr[p]
+    ) && $stable(
+        m_axi_arlen[p]
+    ));
+
+    a_ar_len :
+    assert property (@(posedge clk) disable iff (!checking)
+      m_axi_arvalid[p] |-> m_axi_arlen[p] < LEN_W'(MAX_BURST_BEATS));
+
+    a_ar_4k :
+    assert property (@(posedge clk) disable iff (!checking)
+      m_axi_arvalid[p] |-> (13'(m_axi_araddr[p][11:0]) + ((13'(m_axi_arlen[p]) + 13'd1) << 6))
+        <= 13'd4096);
+
+    a_ar_aligned :
+    assert property (@(posedge clk) disable iff (!checking)
+      m_axi_arvalid[p] |-> m_axi_araddr[p][5:0] == 6'd0);
+
+    // RREADY is registered, so it rises in the second cycle out of reset
+    a_rready :
+    assert property (@(posedge clk) disable iff (!checking) checking_q |-> m_axi_rready[p]);
+
+    a_r_known_id :
+    assert property (@(posedge clk) disable iff (!checking)
+      m_axi_rvalid[p] |-> g_port[p].u_issue.id_busy[m_axi_rid[p]]);
+
+    // RLAST on exactly the final beat of each burst
+    logic       [RD_IDS-1:0][4:0] beats_seen;
+    fetch_req_t                   r_req;
+
+    assign r_req = g_port[p].u_issue.id_req[m_axi_rid[p]];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        beats_seen <= '0;
+      end else begin
+        if (g_port[p].u_issue.issue_valid) begin
+          beats_seen[g_port[p].u_issue.issue_id] <= '0;
+        end
+        if (m_axi_rvalid[p] && m_axi_rready[p]) begin
+          beats_seen[m_axi_rid[p]] <= beats_seen[m_axi_rid[p]] + 5'd1;
+        end
+      end
+    end
+
+    a_rlast :
+    assert property (@(posedge clk) disable iff (!checking)
+      m_axi_rvalid[p] |-> m_axi_rlast[p]
+        == (REQ_BEATS_W'(beats_seen[m_axi_rid[p]]) == r_req.beats - REQ_BEATS_W'(1)));
+
+    a_r_overrun :
+    assert property (@(posedge clk) disable iff (!checking)
+      m_axi_rvalid[p] |-> REQ_BEATS_W'(beats_seen[m_axi_rid[p]]) < r_req.beats);
+
+    // Read-ID and reorder credits
+    a_ids_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_issue.ids_used <= ID_COUNT_W'(RD_IDS));
+
+    a_ids_count :
+    assert property (@(posedge clk) disable iff (!checking)
+      32'(g_port[p].u_issue.ids_used) == $countones(
+        g_port[p].u_issue.id_busy
+    ));
+
+    a_ids_limit :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_issue.take |-> g_port[p].u_issue.ids_used < g_port[p].u_issue.limit);
+
+    a_id_free_busy :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_issue.id_free_valid |-> g_port[p].u_issue.id_busy[g_port[p].u_issue.id_free_id]);
+
+    for (genvar s = 0; s < STREAMS; s++) begin : g_stream_chk
+      a_rob_bound :
+      assert property (@(posedge clk) disable iff (!checking)
+        g_port[p].u_issue.rob_free[s] <= (ROB_IDX_W + 1)'(STREAM_BEATS));
+    end
+
+    a_rob_no_overwrite :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_rob.r_valid |-> !g_port[p].u_rob.entry_valid[g_port[p].u_rob.write_addr]);
+
+    a_rob_read_valid :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_rob.read |-> g_port[p].u_rob.entry_valid[g_port[p].u_rob.read_addr]);
+
+    // Translation requests and responses
+    a_xlate_req_stable :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_xlate.xl_req_valid && !g_port[p].u_xlate.xl_req_ready
+        |=> g_port[p].u_xlate.xl_req_valid
+          && $stable(
+        g_port[p].u_xlate.xl_req_lpage
+    ) && $stable(
+        g_port[p].u_xlate.xl_req_cluster
+    ));
+
+    a_xlate_rsp_order :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_xlate.xl_rsp_valid |-> (g_port[p].u_xlate.wait_count != '0)
+        && (g_port[p].u_xlate.xl_rsp_tag == XLATE_TAG_W'(g_port[p].u_xlate.wait_rd_ptr)));
+
+    a_xlate_wait_bound :
+    assert property (@(posedge clk) disable iff (!checking) g_port[p].u_xlate.wait_count <= 4'd8);
+
+    a_release_owed :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_xlate.release_owed[0] < 8'd200 && g_port[p].u_xlate.release_owed[1] < 8'd200);
+
+    // A held burst always finds room in the replay queue
+    a_replay_room :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_xlate.rq_push |-> g_port[p].u_xlate.rq_count < 4'd8);
+
+    // Splitter output never crosses 4 KiB or exceeds 16 beats
+    a_split_burst :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_split.out_valid |-> (g_port[p].u_split.out_req.beats != '0)
+        && (g_port[p].u_split.out_req.beats <= REQ_BEATS_W'(MAX_BURST_BEATS)));
+  end
+
+  // ==========================================================================
+  // Clusters
+  // ==========================================================================
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster_chk
+    localparam int unsigned P = c % RD_PORTS;
+    localparam int unsigned S = c / RD_PORTS;
+
+    a_burst_count :
+    assert property (@(posedge clk) disable iff (!checking)
+      burst_count[c] < 10'(COUNT_LIMIT) && request_count[c] < 10'(COUNT_LIMIT));
+
+    a_idle_quiet :
+    assert property (@(posedge clk) disable iff (!checking)
+      idle[c] |-> !g_port[P].g_stream[S].u_router.key_valid);
+
+    a_no_beat_in_stop :
+    assert property (@(posedge clk) disable iff (!checking)
+      job_stop[c] |-> !g_port[P].g_stream[S].u_router.key_valid);
+
+    // Run engine handshakes hold until taken, except when a stop drops them
+    a_key_req_stable :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.key_valid && !g_engine[c].u_engine.key_ready && !job_stop[c]
+        |=> g_engine[c].u_engine.key_valid && $stable(
+        g_engine[c].u_engine.key_req
+    ));
+
+    a_key_beat_stable :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[P].g_stream[S].u_router.key_valid && !g_port[P].g_stream[S].u_router.key_ready
+        && !job_stop[c]
+        |=> job_stop[c] || g_port[P].g_stream[S].u_router.key_valid
+          && $stable(
+        g_port[P].g_stream[S].u_router.key_slots
+    ) && $stable(
+        g_port[P].g_stream[S].u_router.key_plane
+    ) && $stable(
+        g_port[P].g_stream[S].u_router.key_run
+    ));
+
+    a_retire_stable :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.retire_valid && !g_engine[c].u_engine.retire_ready && !job_stop[c]
+        |=> g_engine[c].u_engine.retire_valid
+          && $stable(
+        g_engine[c].u_engine.retire_slot
+    ) && $stable(
+        g_engine[c].u_engine.retire_slot_valid
+    ) && $stable(
+        g_engine[c].u_engine.retire_last
+    ));
+
+    a_alloc_hold :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.slot_alloc_valid && !g_engine[c].u_engine.slot_alloc_ready
+        && !job_stop[c] |=> g_engine[c].u_engine.slot_alloc_valid);
+
+    // Results name a run in flight at its plane
+    a_result_run :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.result_valid && g_engine[c].u_engine.job_active
+        |-> g_engine[c].u_engine.run_valid[g_engine[c].u_engine.result_run]
+          && (g_engine[c].u_engine.run_pending[g_engine[c].u_engine.result_run] != '0)
+          && (g_engine[c].u_engine.run_info[g_engine[c].u_engine.result_run].plane
+              == g_engine[c].u_engine.result_plane));
+
+    // Queues inside the engine stay within their depth
+    a_ready_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.ready_count <= 9'(SB_SLOTS));
+
+    a_ready_push :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.push_valid |-> g_engine[c].u_engine.ready_count < 9'(SB_SLOTS));
+
+    a_done_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.done_count <= 7'(RUNS));
+
+    a_release_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.u_tiles.rel_count <= 5'd16);
+
+    a_open_tiles :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.u_tiles.tile_count <= 5'(OPEN_TILES));
+
+    // Slot occupancy: beats in flight per slot, from key beat to its result.
+    // Results of one cluster come back in beat order, one per slot.
+    logic [         SB_SLOTS-1:0][          1:0] inflight;
+    logic [        SLOT_FIFO-1:0][SB_SLOT_W-1:0] pending_slot;
+    logic [$clog2(SLOT_FIFO)-1:0]                pending_wr;
+    logic [$clog2(SLOT_FIFO)-1:0]                pending_rd;
+    logic                                        beat_take;
+    logic [      SLOT_WORD_W-1:0]                beat_slots;
+    logic [                  2:0]                beat_count;
+    logic                                        result_take;
+    logic [        SB_SLOT_W-1:0]                result_slot;
+    logic                                        over_two;
+
+    assign beat_take   = g_port[P].g_stream[S].u_router.key_valid
+                      && g_port[P].g_stream[S].u_router.key_ready;
+    assign beat_slots = g_port[P].g_stream[S].u_router.key_slots;
+    assign beat_count = g_port[P].g_stream[S].u_router.key_slot_count;
+    assign result_take = g_engine[c].u_engine.result_valid && g_engine[c].u_engine.job_active;
+    assign result_slot = pending_slot[pending_rd];
+
+    always_ff @(posedge clk) begin
+      logic [SB_SLOTS-1:0][1:0] next;
+      if (!rst_n || job_stop[c]) begin
+        inflight   <= '0;
+        pending_wr <= '0;
+        pending_rd <= '0;
+        over_two   <= 1'b0;
+      end else begin
+        next = inflight;
+        over_two <= 1'b0;
+        if (result_take) begin
+          next[result_slot] = next[result_slot] - 2'd1;
+          pending_rd <= pending_rd + 1'b1;
+        end
+        if (beat_take) begin
+          for (int n = 0; n < SLOTS_PER_BEAT_MAX; n++) begin
+            if (n < int'(beat_count)) begin
+              if (next[beat_slots[n*SB_SLOT_W+:SB_SLOT_W]] == 2'd2) begin
+                over_two <= 1'b1;
+              end
+              next[beat_slots[n*SB_SLOT_W+:SB_SLOT_W]] =
+                next[beat_slots[n*SB_SLOT_W+:SB_SLOT_W]] + 2'd1;
+              pending_slot[pending_wr+n[$clog2(
+                  SLOT_FIFO
+              )-1:0]] <= beat_slots[n*SB_SLOT_W+:SB_SLOT_W];
+            end
+          end
+          pending_wr <= pending_wr + $clog2(SLOT_FIFO)'(beat_count);
+        end
+        inflight <= next;
+      end
+    end
+
+    a_two_beats_per_slot :
+    assert property (@(posedge clk) disable iff (!checking) !over_two);
+
+    a_result_has_beat :
+    assert property (@(posedge clk) disable iff (!checking)
+      result_take |-> inflight[result_slot] != 2'd0);
+
+    a_alloc_idle_slot :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.slot_alloc_valid && g_engine[c].u_engine.slot_alloc_ready
+        |-> inflight[g_engine[c].u_engine.slot_alloc_slot] == 2'd0);
+
+    a_release_idle_slot :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.slot_release_valid
+        |-> inflight[g_engine[c].u_engine.slot_release_slot] == 2'd0);
+  end
+
+endmodule
+
+bind bsk_fetch_sched bsk_fetch_sched_chk #(
+    .CLUSTERS(CLUSTERS),
+    .RD_PORTS(RD_PORTS)
+) u_fetch_sched_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rlast  (m_axi_rlast),
+    .idle         (idle),
+    .job_stop     (job_stop),
+    .burst_count  (burst_count),
+    .request_count(request_count)
+);

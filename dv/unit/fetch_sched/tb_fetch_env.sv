@@ -1,0 +1,766 @@
+// ============================================================================
+// tb_fetch_env.sv : one build of the scheduler, translator and memory
+// ============================================================================
+
+module tb_fetch_env
+  import bsk_pkg::*;
+  import tb_fetch_pkg::*;
+#(
+    parameter int unsigned BUILD  = BUILD_SMALL,
+    parameter int unsigned ROUNDS = 17
+) (
+    input  logic   clk,
+    input  longint cycle,
+    output logic   done
+);
+
+  localparam int unsigned CLUSTERS = build_clusters(BUILD);
+  localparam int unsigned RD_PORTS = build_rd_ports(BUILD);
+  localparam int unsigned GROUP = build_group(BUILD);
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic                            rst_n;
+  settings_t                       settings;
+  logic      [RD_PORTS-1:0]        m_axi_arvalid;
+  logic      [RD_PORTS-1:0]        m_axi_arready;
+  logic      [RD_PORTS-1:0][  5:0] m_axi_arid;
+  logic      [RD_PORTS-1:0][ 63:0] m_axi_araddr;
+  logic      [RD_PORTS-1:0][  7:0] m_axi_arlen;
+  logic      [RD_PORTS-1:0][  2:0] m_axi_arsize;
+  logic      [RD_PORTS-1:0][  1:0] m_axi_arburst;
+  logic      [RD_PORTS-1:0][  3:0] m_axi_arcache;
+  logic      [RD_PORTS-1:0][  2:0] m_axi_arprot;
+  logic      [RD_PORTS-1:0]        m_axi_rvalid;
+  logic      [RD_PORTS-1:0]        m_axi_rready;
+  logic      [RD_PORTS-1:0][  5:0] m_axi_rid;
+  logic      [RD_PORTS-1:0][511:0] m_axi_rdata;
+  logic      [RD_PORTS-1:0][  1:0] m_axi_rresp;
+  logic      [RD_PORTS-1:0]        m_axi_rlast;
+  logic      [CLUSTERS-1:0]        idle;
+  logic      [CLUSTERS-1:0]        xlate_idle;
+  logic      [CLUSTERS-1:0][ 31:0] key_beats;
+  logic      [CLUSTERS-1:0][ 31:0] value_beats;
+  logic      [RD_PORTS-1:0]        perf_key_phase;
+  logic      [RD_PORTS-1:0]        perf_beat;
+  logic                            perf_key_beat;
+  logic                            perf_value_beat;
+  logic      [         1:0][ 15:0] epoch_count;
+  logic                            epoch;
+
+  bsk_rd_if desc_rd ();
+  bsk_rd_if fill_rd ();
+  bsk_rd_if query_rd[CLUSTERS] ();
+  bsk_job_if job[CLUSTERS] ();
+  bsk_query_if #(.GROUP(GROUP)) query[CLUSTERS] ();
+  bsk_key_beat_if key_beat[CLUSTERS] ();
+  bsk_beat_result_if beat_result[CLUSTERS] ();
+  bsk_slot_if slot[CLUSTERS] ();
+  bsk_retire_if retire[CLUSTERS] ();
+  bsk_tile_ctrl_if #(.GROUP(GROUP)) tile_ctrl[CLUSTERS] ();
+  bsk_vrun_if vrun[CLUSTERS] ();
+  bsk_xlate_if xlate[RD_PORTS] ();
+  bsk_append_table_if append_table ();
+  bsk_job_err_if fetch_job_err ();
+  bsk_job_err_if xlate_job_err ();
+  bsk_fault_if fetch_fault ();
+  bsk_fault_if xlate_fault ();
+
+  bsk_fetch_sched #(
+      .CLUSTERS(CLUSTERS),
+      .RD_PORTS(RD_PORTS),
+      .GROUP   (GROUP)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .settings       (settings),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .desc_rd        (desc_rd),
+      .fill_rd        (fill_rd),
+      .query_rd       (query_rd),
+      .job            (job),
+      .query          (query),
+      .key_beat       (key_beat),
+      .beat_result    (beat_result),
+      .slot           (slot),
+      .retire         (retire),
+      .tile_ctrl      (tile_ctrl),
+      .vrun           (vrun),
+      .xlate          (xlate),
+      .append_table   (append_table),
+      .job_err        (fetch_job_err),
+      .fault          (fetch_fault),
+      .idle           (idle),
+      .key_beats      (key_beats),
+      .value_beats    (value_beats),
+      .perf_key_phase (perf_key_phase),
+      .perf_beat      (perf_beat),
+      .perf_key_beat  (perf_key_beat),
+      .perf_value_beat(perf_value_beat)
+  );
+
+  bsk_bt_xlate #(
+      .CLUSTERS(CLUSTERS),
+      .RD_PORTS(RD_PORTS)
+  ) u_xlate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .settings   (settings),
+      .xlate      (xlate),
+      .fill_rd    (fill_rd),
+      .job        (job),
+      .fault      (xlate_fault),
+      .job_err    (xlate_job_err),
+      .idle       (xlate_idle),
+      .epoch_count(epoch_count),
+      .epoch      (epoch)
+  );
+
+  // ==========================================================================
+  // Append in-flight table: episodes that hold runs
+  // ==========================================================================
+
+  // An episode registers one untranslated entry, which holds every run, then
+  // translates it to one sector of a page that cluster 0 reads.
+  logic                    append_valid;
+  logic                    append_translated;
+  logic        [PPN_W-1:0] append_ppn;
+  logic        [      3:0] append_sector;
+  longint                  append_since;
+  bit                      append_enable;
+  int unsigned             append_episodes;
+
+  assign append_table.valid      = {{(append_table.ENTRIES - 1) {1'b0}}, append_valid};
+  assign append_table.translated = {{(append_table.ENTRIES - 1) {1'b0}}, append_translated};
+  assign append_table.kv_base    = {{(append_table.ENTRIES - 1) {64'd0}}, 64'(kv_base(0))};
+  assign append_table.ppn        = {{(append_table.ENTRIES - 1) {23'd0}}, append_ppn};
+  assign append_table.sector     = {{(append_table.ENTRIES - 1) {4'd0}}, append_sector};
+
+  // A key or value burst of the given physical sector
+  function automatic bit burst_covers(longint addr, int beats, int ppn, int sector);
+    longint page;
+    longint offset;
+    int     first;
+    int     last;
+    int     page_bytes;
+    if (addr < kv_base(0) || addr >= kv_base(0) + KV_CLUSTER) return 1'b0;
+    for (int h = 0; h < 2; h++) begin
+      page_bytes = (h == 0) ? 24576 : 12288;
+      page       = (addr - kv_base(0)) / page_bytes;
+      offset     = (addr - kv_base(0)) % page_bytes;
+      if (page == ppn) begin
+        if (offset < page_bytes / 2) begin
+          first = int'((offset % (page_bytes / 24)) / 64);
+          last  = first + beats - 1;
+        end else begin
+          first = int'((offset - page_bytes / 2) / 768);
+          last  = int'((offset - page_bytes / 2 + 64 * beats - 1) / 768);
+        end
+        if (sector >= first && sector <= last) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit job_burst(longint addr);
+    return addr >= KV_BASE;
+  endfunction
+
+  // The table is compared when a burst passes the hazard check, and bursts
+  // leave that check for the AR channel in order. Each passing burst keeps the
+  // table state it was compared against until it is issued.
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_append_check
+    bit seen_valid     [$];
+    bit seen_translated[$];
+    int seen_ppn       [$];
+    int seen_sector    [$];
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        seen_valid.delete();
+        seen_translated.delete();
+        seen_ppn.delete();
+        seen_sector.delete();
+      end else begin
+        if (m_axi_arvalid[p] && m_axi_arready[p] && job_burst(longint'(m_axi_araddr[p]))) begin
+          if (seen_valid.size() == 0) begin
+            $error("port %0d: translated burst at %h never passed the hazard check", p,
+                   m_axi_araddr[p]);
+          end else begin
+            bit valid;
+            bit translated;
+            int ppn;
+            int sector;
+            valid      = seen_valid.pop_front();
+            translated = seen_translated.pop_front();
+            ppn        = seen_ppn.pop_front();
+            sector     = seen_sector.pop_front();
+            if (valid && !translated) begin
+              $error("port %0d: burst at %h passed while an append was untranslated", p,
+                     m_axi_araddr[p]);
+            end
+            if (valid && translated && burst_covers(
+                    longint'(m_axi_araddr[p]), int'(m_axi_arlen[p]) + 1, ppn, sector
+                )) begin
+              $error("port %0d: burst at %h passed over page %0d sector %0d during its append", p,
+                     m_axi_araddr[p], ppn, sector);
+            end
+          end
+        end
+        if (u_dut.g_port[p].u_xlate.advance && u_dut.g_port[p].u_xlate.s2_pass) begin
+          seen_valid.push_back(append_valid);
+          seen_translated.push_back(append_translated);
+          seen_ppn.push_back(int'(append_ppn));
+          seen_sector.push_back(int'(append_sector));
+        end
+      end
+    end
+  end
+
+  initial begin
+    append_valid      = 1'b0;
+    append_translated = 1'b0;
+    append_ppn        = '0;
+    append_sector     = '0;
+    append_since      = 0;
+    append_episodes   = 0;
+    forever begin
+      @(posedge clk);
+      if (append_enable && rst_n && $urandom_range(999, 0) < 2) begin
+        append_valid      <= 1'b1;
+        append_translated <= 1'b0;
+        append_since = cycle;
+        repeat ($urandom_range(300, 20)) @(posedge clk);
+        append_translated <= 1'b1;
+        append_ppn <= PPN_W'(ppn_of(0, g_cluster[0].u_cluster.table_index, $urandom_range(3, 0)));
+        append_sector <= 4'($urandom_range(7, 0));
+        append_since = cycle;
+        repeat ($urandom_range(600, 20)) @(posedge clk);
+        append_valid      <= 1'b0;
+        append_translated <= 1'b0;
+        append_episodes++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Faults planted by the clusters
+  // ==========================================================================
+
+  logic      [CLUSTERS-1:0] err_inject_valid;
+  longint                   err_inject_addr  [CLUSTERS];
+  logic      [CLUSTERS-1:0] bad_entry_valid;
+  int                       bad_entry_table  [CLUSTERS];
+  int                       bad_entry_lpage  [CLUSTERS];
+  bad_kind_e                bad_entry_kind   [CLUSTERS];
+
+  function automatic bit error_at(longint addr);
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (err_inject_valid[c] && err_inject_addr[c] == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Block-table lines are built from the same mapping the clusters use
+  function automatic logic [511:0] memory_beat(longint addr);
+    logic      [511:0] data;
+    int                cluster;
+    int                table_index;
+    int                lpage;
+    bt_entry_t         entry;
+    if (addr >= BT_BASE && addr < BT_BASE + BT_CLUSTER * CLUSTERS) begin
+      cluster     = int'((addr - BT_BASE) / BT_CLUSTER);
+      table_index = int'(((addr - BT_BASE) % BT_CLUSTER) / BT_TABLE);
+      for (int i = 0; i < 16; i++) begin
+        lpage = int'((addr % BT_TABLE) / 4) + i;
+        entry = entry_value(
+            cluster,
+            table_index,
+            lpage,
+            bad_entry_valid[cluster] && bad_entry_table[cluster] == table_index
+                            && bad_entry_lpage[cluster] == lpage,
+            bad_entry_kind[cluster]
+        );
+        data[32*i+:32] = entry;
+      end
+      return data;
+    end
+    return pattern(addr);
+  endfunction
+
+  // ==========================================================================
+  // AXI read memory per port: latency, reordering across IDs, errors
+  // ==========================================================================
+
+  bit          perf_mode;
+  int          perf_survival;
+  int unsigned latency_min;
+  int unsigned latency_max;
+
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_memory
+    longint burst_addr    [64];
+    int     burst_beats   [64];
+    int     burst_sent    [64];
+    longint burst_due     [64];
+    bit     id_outstanding[64];
+    int     last_id;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        for (int i = 0; i < 64; i++) id_outstanding[i] = 1'b0;
+        last_id = 0;
+        m_axi_arready[p] <= 1'b0;
+        m_axi_rvalid[p]  <= 1'b0;
+        m_axi_rid[p]     <= '0;
+        m_axi_rdata[p]   <= '0;
+        m_axi_rresp[p]   <= '0;
+        m_axi_rlast[p]   <= 1'b0;
+      end else begin
+        // Address channel
+        if (m_axi_arvalid[p] && m_axi_arready[p]) begin
+          int     id;
+          longint addr;
+          int     beats;
+          id    = int'(m_axi_arid[p]);
+          addr  = longint'(m_axi_araddr[p]);
+          beats = int'(m_axi_arlen[p]) + 1;
+          if (m_axi_arsize[p] != 3'd6 || m_axi_arburst[p] != 2'b01) begin
+            $error("port %0d: AR with size %0d burst %0d", p, m_axi_arsize[p], m_axi_arburst[p]);
+          end
+          if (beats > 16) $error("port %0d: AR of %0d beats", p, beats);
+          if (addr % 64 != 0) $error("port %0d: AR address %h not aligned", p, addr);
+          if ((addr % 4096) + beats * 64 > 4096) begin
+            $error("port %0d: AR at %h of %0d beats crosses 4 KiB", p, addr, beats);
+          end
+          if (id_outstanding[id]) $error("port %0d: AR reuses outstanding ID %0d", p, id);
+          id_outstanding[id] = 1'b1;
+          burst_addr[id]     = addr;
+          burst_beats[id]    = beats;
+          burst_sent[id]     = 0;
+          burst_due[id]      = cycle + $urandom_range(latency_max, latency_min);
+        end
+        m_axi_arready[p] <= (perf_mode || $urandom_range(99, 0) < 75);
+
+        // Data channel: any due burst may go next, one beat a cycle. The
+        // bandwidth case returns bursts whole, oldest first.
+        if (m_axi_rvalid[p] && !m_axi_rready[p]) $error("port %0d: RREADY low", p);
+        m_axi_rvalid[p] <= 1'b0;
+        if (perf_mode || $urandom_range(99, 0) < 92) begin
+          int pick[$];
+          pick.delete();
+          for (int i = 0; i < 64; i++) begin
+            if (id_outstanding[i] && burst_due[i] <= cycle) pick.push_back(i);
+          end
+          if (pick.size() != 0) begin
+            int     id;
+            longint addr;
+            id = pick[$urandom_range(pick.size()-1, 0)];
+            if (perf_mode) begin
+              foreach (pick[i]) if (burst_due[pick[i]] < burst_due[id]) id = pick[i];
+              if (burst_sent[last_id] != 0 && id_outstanding[last_id]) id = last_id;
+              last_id = id;
+            end
+            addr = burst_addr[id] + 64 * burst_sent[id];
+            m_axi_rvalid[p] <= 1'b1;
+            m_axi_rid[p]    <= 6'(id);
+            m_axi_rdata[p]  <= memory_beat(addr);
+            m_axi_rresp[p]  <= error_at(addr) ? AXI_SLVERR : AXI_OKAY;
+            m_axi_rlast[p]  <= (burst_sent[id] == burst_beats[id] - 1);
+            burst_sent[id]++;
+            if (burst_sent[id] == burst_beats[id]) id_outstanding[id] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Nothing is offered or accepted while reset is held
+  // ==========================================================================
+
+  logic in_reset;
+
+  always @(posedge clk) begin
+    in_reset <= !rst_n;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && in_reset) begin
+      if (m_axi_arvalid != '0 || m_axi_rready != '0 || desc_rd.req_ready || desc_rd.rsp_valid
+          || fill_rd.req_valid || fill_rd.req_ready || fill_rd.rsp_valid || fetch_job_err.valid
+          || xlate_job_err.valid || fetch_fault.valid || xlate_fault.valid) begin
+        $error("build %0d: shared valid or ready output high in reset", BUILD);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_reset_check
+    always @(posedge clk) begin
+      if (!rst_n && in_reset) begin
+        if (query_rd[c].req_ready || query_rd[c].rsp_valid || vrun[c].req_ready
+            || vrun[c].beat_valid || key_beat[c].valid || slot[c].reserve_valid
+            || slot[c].alloc_valid || slot[c].release_valid || retire[c].valid
+            || tile_ctrl[c].open_valid) begin
+          $error("build %0d: cluster %0d valid or ready output high in reset", BUILD, c);
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_reset_port
+    always @(posedge clk) begin
+      if (!rst_n && in_reset) begin
+        if (xlate[p].req_valid || xlate[p].req_ready || xlate[p].rsp_valid || xlate[p].rsp_ready
+            || xlate[p].release_valid) begin
+          $error("build %0d: port %0d translation handshake active in reset", BUILD, p);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Invalidates through the translator's internal hook
+  // ==========================================================================
+
+  // The command has no register yet, so the bench drives the hook. An
+  // invalidate flips the epoch and drops every cached line. The next one
+  // starts only after the old epoch has drained.
+  bit          inv_enable;
+  int unsigned invalidates;
+  longint      inv_longest;
+
+  initial begin
+    invalidates = 0;
+    inv_longest = 0;
+    forever begin
+      @(posedge clk);
+      if (inv_enable && rst_n && $urandom_range(999, 0) < 2) begin
+        bit     old_epoch;
+        longint started;
+        old_epoch = epoch;
+        started   = cycle;
+        force u_xlate.inv_start = 1'b1;
+        force u_xlate.inv_all = 1'b1;
+        @(posedge clk);
+        release u_xlate.inv_start;
+        release u_xlate.inv_all;
+        while (rst_n && epoch_count[old_epoch] != 0) begin
+          @(posedge clk);
+          if (cycle - started > 20000) begin
+            $error("build %0d: epoch %0d still counts %0d after 20000 cycles", BUILD, old_epoch,
+                   epoch_count[old_epoch]);
+            break;
+          end
+        end
+        if (cycle - started > inv_longest) inv_longest = cycle - started;
+        invalidates++;
+      end
+    end
+  end
+
+  // A translated burst is issued only while its epoch still counts it
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_epoch_check
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_port[p].u_issue.take && u_dut.g_port[p].u_issue.take_xlated) begin
+        if (epoch_count[u_dut.g_port[p].u_issue.xlated_xlate.epoch] == 0) begin
+          $error("build %0d: port %0d issues a burst of epoch %0d, which counts nothing", BUILD, p,
+                 u_dut.g_port[p].u_issue.xlated_xlate.epoch);
+        end
+      end
+    end
+  end
+
+  // Read IDs held per port, for the end of the run
+  logic [RD_PORTS-1:0][6:0] ids_held;
+
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_ids
+    assign ids_held[p] = u_dut.g_port[p].u_issue.ids_used;
+  end
+
+  // ==========================================================================
+  // Clusters
+  // ==========================================================================
+
+  logic  [CLUSTERS-1:0] round_done;
+  logic                 round_go;
+  mode_e                round_mode [CLUSTERS];
+  int                   resets;
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
+    localparam int unsigned P = c % RD_PORTS;
+
+    logic fetch_err;
+    logic xlate_err;
+    logic fetch_fault_take;
+    logic xlate_fault_take;
+
+    assign fetch_err = fetch_job_err.valid && (fetch_job_err.cluster == CLUSTER_W'(c));
+    assign xlate_err = xlate_job_err.valid && (xlate_job_err.cluster == CLUSTER_W'(c));
+    assign fetch_fault_take = fetch_fault.valid && fetch_fault.ready
+                           && (fetch_fault.rec.cluster == 8'(c));
+    assign xlate_fault_take = xlate_fault.valid && xlate_fault.ready
+                           && (xlate_fault.rec.cluster == 8'(c));
+
+    tb_fetch_cluster #(
+        .CLUSTER(c),
+        .GROUP  (GROUP)
+    ) u_cluster (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cycle           (cycle),
+        .settings        (settings),
+        .perf_mode       (perf_mode),
+        .perf_survival   (perf_survival),
+        .round_go        (round_go),
+        .round_mode      (round_mode[c]),
+        .resets          (resets),
+        .round_done      (round_done[c]),
+        .ar_take         (m_axi_arvalid[P] && m_axi_arready[P]),
+        .ar_addr         (m_axi_araddr[P]),
+        .ar_len          (m_axi_arlen[P]),
+        .idle            (idle[c]),
+        .xlate_idle      (xlate_idle[c]),
+        .key_beats       (key_beats[c]),
+        .fetch_err       (fetch_err),
+        .fetch_err_status(fetch_job_err.status),
+        .xlate_err       (xlate_err),
+        .xlate_err_status(xlate_job_err.status),
+        .fetch_fault_take(fetch_fault_take),
+        .fetch_fault_rec (fetch_fault.rec),
+        .xlate_fault_take(xlate_fault_take),
+        .xlate_fault_rec (xlate_fault.rec),
+        .err_inject_valid(err_inject_valid[c]),
+        .err_inject_addr (err_inject_addr[c]),
+        .bad_entry_valid (bad_entry_valid[c]),
+        .bad_entry_table (bad_entry_table[c]),
+        .bad_entry_lpage (bad_entry_lpage[c]),
+        .bad_entry_kind  (bad_entry_kind[c]),
+        .job             (job[c]),
+        .query           (query[c]),
+        .key_beat        (key_beat[c]),
+        .beat_result     (beat_result[c]),
+        .slot            (slot[c]),
+        .retire          (retire[c]),
+        .tile_ctrl       (tile_ctrl[c]),
+        .vrun            (vrun[c]),
+        .query_rd        (query_rd[c])
+    );
+  end
+
+  // ==========================================================================
+  // Descriptor reads and fault record acceptance
+  // ==========================================================================
+
+  int          desc_pending[$];
+  int          desc_beat;
+  int unsigned desc_count;
+  bit          traffic;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // A descriptor read is offered all through reset, so it is taken in the
+      // first cycle after reset ends
+      desc_rd.req_valid <= 1'b1;
+      desc_rd.req_addr  <= DESC_BASE + 128 * 4001;
+      desc_rd.req_beats <= 9'd2;
+      desc_rd.req_tag   <= 16'd4001;
+      desc_pending.delete();
+      desc_beat = 0;
+      fetch_fault.ready <= 1'b0;
+      xlate_fault.ready <= 1'b0;
+    end else begin
+      fetch_fault.ready <= ($urandom_range(99, 0) < 50);
+      xlate_fault.ready <= ($urandom_range(99, 0) < 50);
+      if (desc_rd.req_valid && desc_rd.req_ready) begin
+        desc_rd.req_valid <= 1'b0;
+        desc_pending.push_back(int'(desc_rd.req_tag));
+      end
+      if (desc_rd.rsp_valid) begin
+        if (desc_pending.size() == 0) begin
+          $error("descriptor beat without a request");
+        end else begin
+          longint a;
+          a = DESC_BASE + 128 * desc_pending[0];
+          if (int'(desc_rd.rsp_tag) != desc_pending[0]) $error("descriptor tag wrong");
+          if (desc_rd.rsp_data !== pattern(a + 64 * desc_beat)) $error("descriptor data wrong");
+          if (desc_rd.rsp_last != (desc_beat == 1)) $error("descriptor last flag wrong");
+          desc_beat++;
+          if (desc_beat == 2) begin
+            desc_beat = 0;
+            void'(desc_pending.pop_front());
+            desc_count++;
+          end
+        end
+      end
+      if (!desc_rd.req_valid && traffic && !perf_mode && $urandom_range(999, 0) < 3) begin
+        int tag;
+        tag = $urandom_range(4000, 0);
+        desc_rd.req_valid <= 1'b1;
+        desc_rd.req_addr  <= DESC_BASE + 128 * tag;
+        desc_rd.req_beats <= 9'd2;
+        desc_rd.req_tag   <= 16'(tag);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rounds: every cluster runs one job, settings change between rounds
+  // ==========================================================================
+
+  localparam int unsigned STEPS = 17;
+  localparam mode_e SEQUENCE[STEPS] = '{
+      MODE_NORMAL,
+      MODE_NORMAL,
+      MODE_KEY_ERROR,
+      MODE_NORMAL,
+      MODE_STOP,
+      MODE_NORMAL,
+      MODE_QUERY_ERROR,
+      MODE_ENTRY_FAULT,
+      MODE_NORMAL,
+      MODE_RESET,
+      MODE_NORMAL,
+      MODE_VALUE_ERROR,
+      MODE_TENANT_FAULT,
+      MODE_NORMAL,
+      MODE_PAGE_FAULT,
+      MODE_FILL_ERROR,
+      MODE_POOL_FAULT
+  };
+
+  longint perf_phase_cycles;
+  longint perf_beat_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && perf_mode) begin
+      perf_phase_cycles += longint'(perf_key_phase[0]);
+      perf_beat_cycles += longint'(perf_beat[0]);
+    end
+  end
+
+  task automatic apply_reset();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    resets++;
+    repeat ($urandom_range(4, 1)) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic run_round(int round);
+    bit reset_round;
+    settings             = SETTINGS_RESET;
+    settings.pool_limit  = (PPN_W + 1)'(POOL_LIMIT);
+    settings.lookahead   = $urandom_range(1, 0);
+    settings.burst_cap   = ($urandom_range(1, 0) != 0) ? 5'd16 : 5'($urandom_range(16, 0));
+    settings.rd_id_limit = ($urandom_range(1, 0) != 0) ? 7'd64 : 7'($urandom_range(64, 1));
+    latency_min          = $urandom_range(40, 5);
+    latency_max          = latency_min + $urandom_range(160, 0);
+    reset_round          = 1'b0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      round_mode[c] = SEQUENCE[(round+5*c)%STEPS];
+      if (round_mode[c] == MODE_RESET) round_mode[c] = MODE_NORMAL;
+    end
+    if (SEQUENCE[round%STEPS] == MODE_RESET) begin
+      reset_round   = 1'b1;
+      round_mode[0] = MODE_RESET;
+    end
+    append_enable = !perf_mode && (round % 3 != 2);
+    inv_enable    = !perf_mode && (round % 2 == 1);
+    if (perf_mode) begin
+      settings            = SETTINGS_RESET;
+      settings.pool_limit = (PPN_W + 1)'(POOL_LIMIT);
+      latency_min         = 200;
+      latency_max         = 200;
+      round_mode[0]       = MODE_PERF;
+    end
+    $display("build %0d round %0d: lookahead %0d, cap %0d, ids %0d, latency %0d..%0d", BUILD,
+             round, settings.lookahead, settings.burst_cap, settings.rd_id_limit, latency_min,
+             latency_max);
+    @(posedge clk);
+    round_go <= 1'b1;
+    traffic = 1'b1;
+    @(posedge clk);
+    round_go <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (reset_round) begin
+      repeat ($urandom_range(3000, 10)) @(posedge clk);
+      apply_reset();
+    end
+    while (round_done != '1) @(posedge clk);
+    traffic       = 1'b0;
+    append_enable = 1'b0;
+    inv_enable    = 1'b0;
+  endtask
+
+  initial begin
+    int seed;
+    seed = $urandom;
+    void'($urandom(seed + 104729 * BUILD));
+    done              = 1'b0;
+    rst_n             = 1'b0;
+    round_go          = 1'b0;
+    resets            = 0;
+    traffic           = 1'b0;
+    perf_mode         = 1'b0;
+    append_enable     = 1'b0;
+    inv_enable        = 1'b0;
+    perf_survival     = 80;
+    perf_phase_cycles = 0;
+    perf_beat_cycles  = 0;
+    desc_count        = 0;
+    settings          = SETTINGS_RESET;
+    latency_min       = 10;
+    latency_max       = 20;
+    for (int c = 0; c < CLUSTERS; c++) round_mode[c] = MODE_NORMAL;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    if ($test$plusargs("perf")) begin
+      if (BUILD == BUILD_SMALL) begin
+        perf_mode = 1'b1;
+        if (!$value$plusargs("survival=%d", perf_survival)) perf_survival = 80;
+        run_round(0);
+        $display("port use in the key phase: %0d of %0d cycles (%0d.%01d%%), survival %0d%%",
+                 perf_beat_cycles, perf_phase_cycles, perf_beat_cycles * 100 / perf_phase_cycles,
+                 (perf_beat_cycles * 1000 / perf_phase_cycles) % 10, perf_survival);
+      end
+    end else begin
+      for (int round = 0; round < int'(ROUNDS); round++) begin
+        run_round(round);
+      end
+    end
+    // Every credit and epoch count comes back once the traffic has ended
+    repeat (600) @(posedge clk);
+    for (int p = 0; p < RD_PORTS; p++) begin
+      if (ids_held[p] != 0) begin
+        $error("port %0d: %0d read IDs still held", p, ids_held[p]);
+      end
+    end
+    if (epoch_count[0] != 0 || epoch_count[1] != 0) begin
+      $error("epoch counts %0d and %0d after the last job", epoch_count[0], epoch_count[1]);
+    end
+    $display(
+        "build %0d done: %0d descriptors, %0d append episodes, %0d invalidates (longest drain %0d cycles) at cycle %0d",
+        BUILD, desc_count, append_episodes, invalidates, inv_longest, cycle);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,245 @@
+// ============================================================================
+// bsk_ar_issue.sv : read ID and reorder space allocation, AR channel
+// ============================================================================
+
+module bsk_ar_issue
+  import bsk_pkg::*;
+  import bsk_fetch_pkg::*;
+#(
+    parameter int unsigned RD_PORTS = 1,
+    parameter int unsigned STREAMS  = 1
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [6:0] rd_id_limit,
+
+    // Block-table fill, one beat
+    input  logic                fill_valid,
+    output logic                fill_ready,
+    input  logic [  ADDR_W-1:0] fill_addr,
+    input  logic [RD_TAG_W-1:0] fill_tag,
+
+    // Bursts that need no translation
+    input  logic       direct_valid,
+    output logic       direct_ready,
+    input  fetch_req_t direct_req,
+
+    // Translated key and value bursts
+    input  logic         xlated_valid,
+    output logic         xlated_ready,
+    input  fetch_req_t   xlated_req,
+    input  burst_xlate_t xlated_xlate,
+
+    // AR channel
+    output logic               m_axi_arvalid,
+    input  logic               m_axi_arready,
+    output logic [RD_ID_W-1:0] m_axi_arid,
+    output logic [ ADDR_W-1:0] m_axi_araddr,
+    output logic [  LEN_W-1:0] m_axi_arlen,
+    output logic [        2:0] m_axi_arsize,
+    output logic [        1:0] m_axi_arburst,
+    output logic [        3:0] m_axi_arcache,
+    output logic [        2:0] m_axi_arprot,
+
+    // Burst records by read ID
+    output fetch_req_t   [ RD_IDS-1:0]                                        id_req,
+    output burst_xlate_t [ RD_IDS-1:0]                                        id_xlate,
+    output logic         [ RD_IDS-1:0][$clog2(STREAMS > 1 ? STREAMS : 2)-1:0] id_stream,
+    output logic         [ RD_IDS-1:0][                        ROB_IDX_W-1:0] id_rob_base,
+    output logic                                                              issue_valid,
+    output logic         [RD_ID_W-1:0]                                        issue_id,
+
+    // Returns from the reorder buffer
+    input logic                                         id_free_valid,
+    input logic [                          RD_ID_W-1:0] id_free_id,
+    input logic                                         rob_free_valid,
+    input logic [$clog2(STREAMS > 1 ? STREAMS : 2)-1:0] rob_free_stream,
+
+    // Key runs issued, for lookahead
+    output logic                 key_issued_valid,
+    output logic [CLUSTER_W-1:0] key_issued_cluster,
+    output logic [    RUN_W-1:0] key_issued_run,
+
+    output logic [ID_COUNT_W-1:0]              ids_free,
+    output logic [   STREAMS-1:0][ROB_IDX_W:0] rob_free
+);
+
+  localparam int unsigned STREAM_W = $clog2(STREAMS > 1 ? STREAMS : 2);
+  localparam int unsigned STREAM_BEATS = ROB_BEATS / STREAMS;
+  localparam int unsigned STREAM_IDX_W = $clog2(STREAM_BEATS);
+
+  // A one-stream port indexes its single entry with a constant
+  function automatic logic [STREAM_W-1:0] stream_index(input logic [STREAM_W-1:0] stream);
+    return (STREAMS > 1) ? stream : '0;
+  endfunction
+  localparam int unsigned PORT_SHIFT = $clog2(RD_PORTS);
+
+  // ==========================================================================
+  // Read IDs
+  // ==========================================================================
+
+  logic [    RD_IDS-1:0] id_busy;
+  logic [ID_COUNT_W-1:0] ids_used;
+  logic [ID_COUNT_W-1:0] limit;
+  logic                  id_found;
+  logic [   RD_ID_W-1:0] id_next;
+
+  assign limit    = id_limit(rd_id_limit);
+  assign ids_free = (ids_used >= limit) ? '0 : limit - ids_used;
+
+  always_comb begin
+    id_found = 1'b0;
+    id_next  = '0;
+    for (int i = RD_IDS - 1; i >= 0; i--) begin
+      if (!id_busy[i]) begin
+        id_found = 1'b1;
+        id_next  = RD_ID_W'(i);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Selection: fills first, then direct and translated bursts in turn
+  // ==========================================================================
+
+  logic                        ar_free;
+  logic                        prefer_xlated;
+  fetch_req_t                  fill_req;
+  fetch_req_t                  pick_req;
+  burst_xlate_t                pick_xlate;
+  logic                        pick_valid;
+  logic         [STREAM_W-1:0] pick_stream;
+  logic                        pick_fits;
+  logic                        take;
+  logic                        take_fill;
+  logic                        take_direct;
+  logic                        take_xlated;
+
+  always_comb begin
+    fill_req       = '0;
+    fill_req.kind  = CL_FILL;
+    fill_req.addr  = fill_addr;
+    fill_req.beats = REQ_BEATS_W'(1);
+    fill_req.tag   = fill_tag;
+    fill_req.last  = 1'b1;
+  end
+
+  assign ar_free = !m_axi_arvalid || m_axi_arready;
+
+  always_comb begin
+    take_fill   = 1'b0;
+    take_direct = 1'b0;
+    take_xlated = 1'b0;
+    pick_req    = fill_req;
+    pick_xlate  = '0;
+    pick_valid  = 1'b0;
+    if (fill_valid) begin
+      pick_valid = 1'b1;
+      take_fill  = 1'b1;
+    end else if (xlated_valid && (prefer_xlated || !direct_valid)) begin
+      pick_valid  = 1'b1;
+      take_xlated = 1'b1;
+      pick_req    = xlated_req;
+      pick_xlate  = xlated_xlate;
+    end else if (direct_valid) begin
+      pick_valid  = 1'b1;
+      take_direct = 1'b1;
+      pick_req    = direct_req;
+    end
+    if (STREAMS > 1) begin
+      pick_stream = STREAM_W'(pick_req.cluster >> PORT_SHIFT);
+    end else begin
+      pick_stream = '0;
+    end
+  end
+
+  assign pick_fits    = (rob_free[stream_index(pick_stream)] >= (ROB_IDX_W + 1)'(pick_req.beats));
+  assign take         = rst_n && pick_valid && ar_free && id_found && (ids_free != '0) && pick_fits;
+
+  assign fill_ready   = take && take_fill;
+  assign direct_ready = take && take_direct;
+  assign xlated_ready = take && take_xlated;
+
+  // ==========================================================================
+  // Reorder space per stream
+  // ==========================================================================
+
+  logic [STREAMS-1:0][STREAM_IDX_W-1:0] rob_tail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rob_tail      <= '0;
+      prefer_xlated <= 1'b0;
+      id_busy       <= '0;
+      ids_used      <= '0;
+      for (int s = 0; s < STREAMS; s++) begin
+        rob_free[s] <= (ROB_IDX_W + 1)'(STREAM_BEATS);
+      end
+    end else begin
+      if (take && (take_direct || take_xlated)) begin
+        prefer_xlated <= take_direct;
+      end
+      for (int s = 0; s < STREAMS; s++) begin
+        rob_free[s] <= rob_free[s]
+                     - ((take && (pick_stream == STREAM_W'(s))) ? (ROB_IDX_W + 1)'(pick_req.beats) : '0)
+                     + (ROB_IDX_W + 1)'(rob_free_valid && (rob_free_stream == STREAM_W'(s)));
+      end
+      if (take) begin
+        rob_tail[stream_index(
+            pick_stream
+        )] <= rob_tail[stream_index(
+            pick_stream
+        )] + STREAM_IDX_W'(pick_req.beats);
+        id_busy[id_next] <= 1'b1;
+      end
+      if (id_free_valid) begin
+        id_busy[id_free_id] <= 1'b0;
+      end
+      ids_used <= ids_used + ID_COUNT_W'(take) - ID_COUNT_W'(id_free_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      id_req[id_next]      <= pick_req;
+      id_xlate[id_next]    <= pick_xlate;
+      id_stream[id_next]   <= pick_stream;
+      id_rob_base[id_next] <= ROB_IDX_W'(rob_tail[stream_index(pick_stream)]);
+    end
+  end
+
+  assign issue_valid        = take;
+  assign issue_id           = id_next;
+  assign key_issued_valid   = take && take_xlated && (pick_req.kind == CL_KEY);
+  assign key_issued_cluster = pick_req.cluster;
+  assign key_issued_run     = pick_req.run;
+
+  // ==========================================================================
+  // AR channel
+  // ==========================================================================
+
+  assign m_axi_arsize       = 3'd6;
+  assign m_axi_arburst      = 2'b01;
+  assign m_axi_arcache      = 4'b0011;
+  assign m_axi_arprot       = 3'b000;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_arvalid <= 1'b0;
+      m_axi_arid    <= '0;
+      m_axi_araddr  <= '0;
+      m_axi_arlen   <= '0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        m_axi_arvalid <= 1'b0;
+      end
+      if (take) begin
+        m_axi_arvalid <= 1'b1;
+        m_axi_arid    <= id_next;
+        m_axi_araddr  <= pick_req.addr;
+        m_axi_arlen   <= LEN_W'(pick_req.beats - REQ_BEATS_W'(1));
+      end
+    end
+  end
+
+endmodule

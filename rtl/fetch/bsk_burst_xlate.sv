@@ -1,0 +1,384 @@
+// ============================================================================
+// bsk_burst_xlate.sv : per-burst translation and append hazard check
+// ============================================================================
+
+module bsk_burst_xlate
+  import bsk_pkg::*;
+  import bsk_fetch_pkg::*;
+#(
+    parameter int unsigned CLUSTERS = 1,
+    parameter int unsigned ENTRIES  = 8,
+    parameter int unsigned DEPTH    = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Job context per cluster
+    input logic [CLUSTERS-1:0][ADDR_W-1:0] job_bt_base,
+    input logic [CLUSTERS-1:0][      31:0] job_bt_length,
+    input logic [CLUSTERS-1:0][       7:0] job_tenant,
+    input logic [CLUSTERS-1:0][ADDR_W-1:0] job_kv_base,
+    input logic [CLUSTERS-1:0]             halted,
+
+    // Bursts from the splitter
+    input  logic       in_valid,
+    output logic       in_ready,
+    input  fetch_req_t in_req,
+
+    // Translator
+    output logic                           xl_req_valid,
+    input  logic                           xl_req_ready,
+    output logic         [  CLUSTER_W-1:0] xl_req_cluster,
+    output logic         [     ADDR_W-1:0] xl_req_bt_base,
+    output logic         [    LPAGE_W-1:0] xl_req_lpage,
+    output logic         [           31:0] xl_req_bt_length,
+    output logic         [            7:0] xl_req_tenant,
+    output logic         [XLATE_TAG_W-1:0] xl_req_tag,
+    input  logic                           xl_rsp_valid,
+    output logic                           xl_rsp_ready,
+    input  logic         [      PPN_W-1:0] xl_rsp_ppn,
+    input  logic                           xl_rsp_fault,
+    input  fault_cause_e                   xl_rsp_cause,
+    input  logic                           xl_rsp_epoch,
+    // verilator lint_off UNUSEDSIGNAL
+    // The response tag is compared with the queue head in the bound checker.
+    input  logic         [XLATE_TAG_W-1:0] xl_rsp_tag,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                           xl_release_valid,
+    output logic                           xl_release_epoch,
+
+    // Append in-flight table
+    input logic [ENTRIES-1:0]             at_valid,
+    input logic [ENTRIES-1:0]             at_translated,
+    input logic [ENTRIES-1:0][ADDR_W-1:0] at_kv_base,
+    input logic [ENTRIES-1:0][ PPN_W-1:0] at_ppn,
+    input logic [ENTRIES-1:0][       3:0] at_sector,
+
+    // Translated bursts towards AR issue
+    output logic         out_valid,
+    input  logic         out_ready,
+    output fetch_req_t   out_req,
+    output burst_xlate_t out_xlate,
+
+    // Accesses that ended after the reorder buffer
+    input logic beat_release_valid,
+    input logic beat_release_epoch,
+
+    // Dropped bursts and translation faults
+    output logic                 drop_valid,
+    output logic [CLUSTER_W-1:0] drop_cluster,
+    output logic                 fault_valid,
+    output logic [CLUSTER_W-1:0] fault_cluster
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned CIDX_W = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1;
+
+  // A one-cluster build indexes its single entry with a constant. Builds with
+  // fewer than four clusters leave upper bits of the field unused.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [CIDX_W-1:0] cluster_index(input logic [CLUSTER_W-1:0] cluster);
+    return (CLUSTERS > 1) ? CIDX_W'(cluster) : '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+  localparam int unsigned RELEASE_W = 8;
+  localparam int unsigned REPLAYS = 8;
+  localparam int unsigned RQ_PTR_W = $clog2(REPLAYS);
+  localparam int unsigned RETRY_WAIT = 15;
+
+  // ==========================================================================
+  // Replay queue of held bursts
+  // ==========================================================================
+
+  // A held burst releases its translation and waits here in order. Only the
+  // head is looked up again, and value bursts of a cluster that has one
+  // waiting queue up behind it, so value beats keep their run order.
+  fetch_req_t [ REPLAYS-1:0]             rq_req;
+  logic       [RQ_PTR_W-1:0]             rq_wr_ptr;
+  logic       [RQ_PTR_W-1:0]             rq_rd_ptr;
+  logic       [  RQ_PTR_W:0]             rq_count;
+  logic       [CLUSTERS-1:0][RQ_PTR_W:0] rq_values;
+  logic                                  rq_outstanding;
+  logic       [         3:0]             rq_wait;
+  logic                                  rq_push;
+  logic                                  rq_pop;
+  fetch_req_t                            rq_push_req;
+  fetch_req_t                            rq_head;
+
+  assign rq_head = rq_req[rq_rd_ptr];
+
+  // ==========================================================================
+  // Lookup requests
+  // ==========================================================================
+
+  fetch_req_t             lookup_req;
+  logic                   lookup_valid;
+  logic                   hold;
+  logic                   room;
+  logic                   replay_ready;
+  logic                   replay_room;
+  logic                   s2_valid;
+  logic                   lookup_held;
+  logic                   held_replay;
+  logic                   from_replay;
+  logic                   lookup_take;
+
+  fetch_req_t [DEPTH-1:0] wait_req;
+  logic       [DEPTH-1:0] wait_replay;
+  logic       [PTR_W-1:0] wait_wr_ptr;
+  logic       [PTR_W-1:0] wait_rd_ptr;
+  logic       [  PTR_W:0] wait_count;
+  logic                   wait_pop;
+
+  assign hold = |(at_valid & ~at_translated);
+  // New lookups leave room in the replay queue for every burst that could
+  // still be held, so a held burst never stalls the responses behind it.
+  assign room = (wait_count < (PTR_W + 1)'(DEPTH))
+             && (32'(rq_count) + 32'(wait_count) + 32'(s2_valid) < REPLAYS);
+  assign replay_ready = (rq_count != '0) && !rq_outstanding && (rq_wait == '0);
+
+  // A request once shown is held, with its source, until it is taken
+  assign from_replay = lookup_held ? held_replay : replay_ready;
+  assign lookup_req = from_replay ? rq_head : in_req;
+  assign lookup_valid = lookup_held || (replay_ready && !hold && replay_room)
+                       || (in_valid && !hold && room);
+  assign lookup_take = lookup_valid && xl_req_ready;
+  assign in_ready = !from_replay && xl_req_ready && (lookup_held || (!hold && room));
+  assign replay_room = (wait_count < (PTR_W + 1)'(DEPTH));
+
+  assign xl_req_valid = lookup_valid;
+  assign xl_req_cluster = lookup_req.cluster;
+  assign xl_req_bt_base = job_bt_base[cluster_index(lookup_req.cluster)];
+  assign xl_req_lpage = lookup_req.lpage;
+  assign xl_req_bt_length = job_bt_length[cluster_index(lookup_req.cluster)];
+  assign xl_req_tenant = job_tenant[cluster_index(lookup_req.cluster)];
+  assign xl_req_tag = XLATE_TAG_W'(wait_wr_ptr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_held <= 1'b0;
+      held_replay <= 1'b0;
+    end else begin
+      lookup_held <= lookup_valid && !xl_req_ready;
+      held_replay <= from_replay;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_wr_ptr <= '0;
+      wait_rd_ptr <= '0;
+      wait_count  <= '0;
+    end else begin
+      if (lookup_take) begin
+        wait_wr_ptr <= wait_wr_ptr + 1'b1;
+      end
+      if (wait_pop) begin
+        wait_rd_ptr <= wait_rd_ptr + 1'b1;
+      end
+      wait_count <= wait_count + (PTR_W + 1)'(lookup_take) - (PTR_W + 1)'(wait_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_take) begin
+      wait_req[wait_wr_ptr]    <= lookup_req;
+      wait_replay[wait_wr_ptr] <= from_replay;
+    end
+  end
+
+  // ==========================================================================
+  // Responses, page base and hazard check
+  // ==========================================================================
+
+  logic                    advance;
+  fetch_req_t              s2_req;
+  logic                    s2_replay;
+  logic                    s2_epoch;
+  logic       [ PPN_W-1:0] s2_ppn;
+  logic       [PPN_W+14:0] s2_ppn_bytes;
+  logic                    s2_hazard;
+  logic                    s2_behind;
+  logic                    s2_divert;
+  logic                    s2_retry;
+  logic                    s2_pass;
+
+  logic                    s3_valid;
+  fetch_req_t              s3_req;
+  logic                    s3_epoch;
+  logic       [ PPN_W-1:0] s3_ppn;
+  logic       [ADDR_W-1:0] s3_page_base;
+  fetch_req_t              head_req;
+  logic                    head_replay;
+  logic                    rsp_take;
+  logic                    rsp_drop;
+
+  assign head_req      = wait_req[wait_rd_ptr];
+  assign head_replay   = wait_replay[wait_rd_ptr];
+  assign advance       = !out_valid || out_ready;
+  assign xl_rsp_ready  = rst_n && advance;
+  assign rsp_take      = xl_rsp_valid && xl_rsp_ready;
+  assign wait_pop      = rsp_take;
+  assign rsp_drop      = rsp_take && (xl_rsp_fault || halted[cluster_index(head_req.cluster)]);
+
+  assign drop_valid    = rsp_drop;
+  assign drop_cluster  = head_req.cluster;
+  assign fault_valid   = rsp_take && xl_rsp_fault && (xl_rsp_cause != FC_NONE);
+  assign fault_cluster = head_req.cluster;
+
+  // A run covering a sector with append writes outstanding is held
+  always_comb begin
+    logic [3:0] span_last;
+    logic [4:0] span_end;
+    span_end  = 5'(s2_req.sector) + ((s2_req.kind == CL_KEY) ? 5'(s2_req.beats) - 5'd1 : 5'd2);
+    span_last = (span_end > 5'd15) ? 4'd15 : 4'(span_end);
+    s2_hazard = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (at_valid[e] && !at_translated[e]) begin
+        s2_hazard = 1'b1;
+      end
+      if (at_valid[e] && at_translated[e] && (at_kv_base[e] == job_kv_base[cluster_index(
+              s2_req.cluster
+          )]) && (at_ppn[e] == s2_ppn) && (at_sector[e] >= s2_req.sector) &&
+              (at_sector[e] <= span_last)) begin
+        s2_hazard = 1'b1;
+      end
+    end
+  end
+
+  assign s2_behind = (s2_req.kind == CL_VALUE) && !s2_replay && (rq_values[cluster_index(
+      s2_req.cluster
+  )] != '0);
+  assign s2_divert = s2_valid && !s2_replay && (s2_hazard || s2_behind);
+  assign s2_retry = s2_valid && s2_replay && s2_hazard;
+  assign s2_pass = s2_valid && !s2_hazard && !s2_behind;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid     <= 1'b0;
+      s2_req       <= '0;
+      s2_replay    <= 1'b0;
+      s2_epoch     <= 1'b0;
+      s2_ppn       <= '0;
+      s2_ppn_bytes <= '0;
+      s3_valid     <= 1'b0;
+      s3_req       <= '0;
+      s3_epoch     <= 1'b0;
+      s3_ppn       <= '0;
+      s3_page_base <= '0;
+      out_valid    <= 1'b0;
+      out_req      <= '0;
+      out_xlate    <= '0;
+    end else begin
+      if (out_valid && out_ready) begin
+        out_valid <= 1'b0;
+      end
+      if (advance) begin
+        s2_valid  <= rsp_take && !rsp_drop;
+        s2_req    <= head_req;
+        s2_replay <= head_replay;
+        s2_epoch  <= xl_rsp_epoch;
+        s2_ppn    <= xl_rsp_ppn;
+        if (head_req.h128) begin
+          s2_ppn_bytes <= ({15'd0, xl_rsp_ppn} << 14) + ({15'd0, xl_rsp_ppn} << 13);
+        end else begin
+          s2_ppn_bytes <= ({15'd0, xl_rsp_ppn} << 13) + ({15'd0, xl_rsp_ppn} << 12);
+        end
+
+        s3_valid     <= s2_pass;
+        s3_req       <= s2_req;
+        s3_epoch     <= s2_epoch;
+        s3_ppn       <= s2_ppn;
+        s3_page_base <= job_kv_base[cluster_index(s2_req.cluster)] + ADDR_W'(s2_ppn_bytes);
+
+        if (s3_valid) begin
+          out_valid            <= 1'b1;
+          out_req              <= s3_req;
+          out_req.addr         <= s3_page_base + s3_req.addr;
+          out_xlate.translated <= 1'b1;
+          out_xlate.epoch      <= s3_epoch;
+          out_xlate.ppn        <= s3_ppn;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Replay queue updates
+  // ==========================================================================
+
+  assign rq_push     = advance && s2_divert;
+  assign rq_push_req = s2_req;
+  assign rq_pop      = (advance && s2_valid && s2_replay && s2_pass) || (rsp_drop && head_replay);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_wr_ptr      <= '0;
+      rq_rd_ptr      <= '0;
+      rq_count       <= '0;
+      rq_values      <= '0;
+      rq_outstanding <= 1'b0;
+      rq_wait        <= '0;
+    end else begin
+      if (rq_wait != '0) begin
+        rq_wait <= rq_wait - 4'd1;
+      end
+      if (lookup_take && from_replay) begin
+        rq_outstanding <= 1'b1;
+      end
+      if (advance && s2_retry) begin
+        rq_outstanding <= 1'b0;
+        rq_wait        <= 4'(RETRY_WAIT);
+      end
+      if (rq_pop) begin
+        rq_outstanding <= 1'b0;
+        rq_rd_ptr      <= rq_rd_ptr + 1'b1;
+      end
+      if (rq_push) begin
+        rq_wr_ptr <= rq_wr_ptr + 1'b1;
+      end
+      rq_count <= rq_count + (RQ_PTR_W + 1)'(rq_push) - (RQ_PTR_W + 1)'(rq_pop);
+      for (int c = 0; c < CLUSTERS; c++) begin
+        rq_values[c] <= rq_values[c]
+                      + (RQ_PTR_W + 1)'(rq_push && (rq_push_req.kind == CL_VALUE)
+                                        && (rq_push_req.cluster == CLUSTER_W'(c)))
+                      - (RQ_PTR_W + 1)'(rq_pop && (rq_head.kind == CL_VALUE)
+                                        && (rq_head.cluster == CLUSTER_W'(c)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rq_push) begin
+      rq_req[rq_wr_ptr] <= rq_push_req;
+    end
+  end
+
+  // ==========================================================================
+  // Epoch releases, one a cycle to the translator
+  // ==========================================================================
+
+  logic [1:0][RELEASE_W-1:0] release_owed;
+  logic                      release_pick;
+  logic                      release_hazard;
+
+  assign release_hazard   = advance && (s2_divert || s2_retry);
+  assign release_pick     = (release_owed[0] == '0);
+  assign xl_release_valid = (release_owed[0] != '0) || (release_owed[1] != '0);
+  assign xl_release_epoch = release_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_owed <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        release_owed[e] <= release_owed[e]
+                         + RELEASE_W'(rsp_drop && (xl_rsp_epoch == e[0]))
+                         + RELEASE_W'(release_hazard && (s2_epoch == e[0]))
+                         + RELEASE_W'(beat_release_valid && (beat_release_epoch == e[0]))
+                         - RELEASE_W'(xl_release_valid && (release_pick == e[0]));
+      end
+    end
+  end
+
+endmodule

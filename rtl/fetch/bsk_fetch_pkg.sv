@@ -1,0 +1,124 @@
+// ============================================================================
+// bsk_fetch_pkg.sv : fetch scheduler internal request and burst records
+// ============================================================================
+
+package bsk_fetch_pkg;
+
+  import bsk_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned RUN_W = 6;
+  localparam int unsigned RUNS = 1 << RUN_W;
+  localparam int unsigned SECTOR_ID_W = OPEN_TILE_W + 2 + 4;
+  localparam int unsigned TILE_SECTORS = PAGES_PER_TILE * SECTORS_PER_PLANE_MAX;
+  localparam int unsigned SLOT_WORD_W = SLOTS_PER_BEAT_MAX * SB_SLOT_W;
+  localparam int unsigned PAGE_OFFSET_W = 15;
+  localparam int unsigned REQ_BEATS_W = 9;
+  localparam int unsigned RD_TAG_W = 16;
+  localparam int unsigned STAGE_W = 5;
+  localparam int unsigned XLATE_TAG_W = 8;
+  localparam int unsigned ID_COUNT_W = 7;
+
+  // ==========================================================================
+  // Read clients
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    CL_DESC  = 3'd0,
+    CL_FILL  = 3'd1,
+    CL_QUERY = 3'd2,
+    CL_KEY   = 3'd3,
+    CL_VALUE = 3'd4
+  } client_e;
+
+  // A client request, and after splitting one AXI burst. For key and value
+  // traffic addr holds the byte offset within the physical page until the
+  // translation adds the page base.
+  typedef struct packed {
+    client_e                kind;
+    logic [CLUSTER_W-1:0]   cluster;
+    logic [ADDR_W-1:0]      addr;
+    logic [REQ_BEATS_W-1:0] beats;
+    logic [RD_TAG_W-1:0]    tag;
+    logic                   last;
+    logic [LPAGE_W-1:0]     lpage;
+    logic [RUN_W-1:0]       run;
+    logic [OPEN_TILE_W-1:0] tile;
+    logic [3:0]             sector;
+    logic [PLANE_W-1:0]     plane;
+    logic [STAGE_W-1:0]     stage;
+    logic                   lookahead;
+    logic                   h128;
+  } fetch_req_t;
+
+  // Translation result carried with a burst
+  typedef struct packed {
+    logic             translated;
+    logic             epoch;
+    logic [PPN_W-1:0] ppn;
+  } burst_xlate_t;
+
+  // Key run waiting for issue: sectors first .. first + count - 1 of one page
+  typedef struct packed {
+    logic [OPEN_TILE_W-1:0] tile;
+    logic [1:0]             page;
+    logic [3:0]             first;
+    logic [4:0]             count;
+    logic [PLANE_W-1:0]     plane;
+  } ready_run_t;
+
+  // Beat leaving the reorder buffer towards its client
+  typedef struct packed {
+    client_e                kind;
+    logic [CLUSTER_W-1:0]   cluster;
+    logic [RD_TAG_W-1:0]    tag;
+    logic                   last;
+    logic                   burst_end;
+    logic                   err;
+    logic [ADDR_W-1:0]      addr;
+    logic [LPAGE_W-1:0]     lpage;
+    logic [PLANE_W-1:0]     plane;
+    logic [OPEN_TILE_W-1:0] tile;
+    logic [TOKEN_W-1:0]     token_base;
+    logic [2:0]             slot_count;
+    logic [RUN_W-1:0]       run;
+    logic [3:0]             run_sector;
+    logic                   lookahead;
+    logic [STAGE_W-1:0]     stage;
+  } beat_meta_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic [4:0] burst_cap_beats(input logic [4:0] cap);
+    if (cap == 5'd0) begin
+      return 5'd1;
+    end
+    if (cap > 5'd16) begin
+      return 5'd16;
+    end
+    return cap;
+  endfunction
+
+  function automatic logic [ID_COUNT_W-1:0] id_limit(input logic [6:0] limit);
+    if (limit == 7'd0) begin
+      return ID_COUNT_W'(1);
+    end
+    if (limit > 7'(RD_IDS)) begin
+      return ID_COUNT_W'(RD_IDS);
+    end
+    return limit;
+  endfunction
+
+  // Scoreboard slots holding one key sector
+  function automatic logic [2:0] slots_per_sector(input logic h128, input int unsigned group);
+    logic [3:0] tokens;
+    tokens = h128 ? 4'd4 : 4'd8;
+    return (group == 16) ? 3'(tokens >> 1) : 3'(tokens >> 2);
+  endfunction
+
+endpackage

@@ -1,0 +1,603 @@
+// ============================================================================
+// bsk_tile_ring.sv : open tiles, their slots, releases and retirement
+// ============================================================================
+
+module bsk_tile_ring
+  import bsk_pkg::*;
+  import bsk_fetch_pkg::*;
+#(
+    parameter int unsigned GROUP = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Job
+    input logic                 job_start,
+    input logic                 job_stop,
+    input logic                 halt,
+    input logic                 query_valid,
+    input logic                 query_h128,
+    input logic [CONTEXT_W-1:0] visible_max,
+    input logic [          4:0] burst_cap,
+    input logic [          2:0] sps,
+    input logic [          1:0] sps_shift,
+
+    // Plane 0 runs towards the ready queue
+    output logic       gen_want,
+    output ready_run_t gen_run,
+    input  logic       gen_push,
+
+    // Completed runs
+    input  logic                                             done_tile_update,
+    input  logic [                          OPEN_TILE_W-1:0] done_tile,
+    input  logic [                                      6:0] done_settled,
+    input  logic [                         TILE_SECTORS-1:0] done_finished,
+    input  logic                                             rel_push,
+    input  logic [OPEN_TILE_W+2+4+SECTORS_PER_PLANE_MAX-1:0] rel_entry,
+    output logic                                             release_room,
+
+    // Scoreboard slots
+    input  logic [  SB_SLOT_W:0] slot_free_count,
+    output logic                 slot_reserve_valid,
+    output logic [  SB_SLOT_W:0] slot_reserve_count,
+    output logic                 slot_alloc_valid,
+    input  logic                 slot_alloc_ready,
+    input  logic [SB_SLOT_W-1:0] slot_alloc_slot,
+    output logic                 slot_release_valid,
+    output logic [SB_SLOT_W-1:0] slot_release_slot,
+
+    // Threshold tile open
+    output logic                   open_valid,
+    output logic [OPEN_TILE_W-1:0] open_tile,
+
+    // Retirement
+    output logic                   retire_valid,
+    input  logic                   retire_ready,
+    output logic [OPEN_TILE_W-1:0] retire_tile,
+    output logic                   retire_slot_valid,
+    output logic [  SB_SLOT_W-1:0] retire_slot,
+    output logic [    TOKEN_W-1:0] retire_token_base,
+    output logic                   retire_last,
+    output logic                   retire_job_last,
+
+    // Slot lookup for beats leaving the reorder buffer
+    input  logic                   beat_slot_rd_en,
+    input  logic [SECTOR_ID_W-1:0] beat_slot_rd_addr,
+    output logic [SLOT_WORD_W-1:0] beat_slot_rd_data,
+
+    output logic                                   job_active,
+    output logic [OPEN_TILE_W-1:0]                 tile_head,
+    output logic [ OPEN_TILES-1:0][TILE_NUM_W-1:0] tile_number,
+    output logic                                   walks_busy
+);
+
+  localparam int unsigned TPS = LANES / GROUP;
+  localparam int unsigned TPS_SHIFT = $clog2(TPS);
+  localparam int unsigned REL_DEPTH = 16;
+  localparam int unsigned REL_PTR_W = 4;
+  localparam int unsigned TILE_SEC_W = 6;
+
+  logic                flush;
+  logic [TILE_NUM_W:0] next_tile;
+  logic [TILE_NUM_W:0] tile_total;
+
+  assign flush = job_stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_total <= '0;
+    end else begin
+      tile_total <= (TILE_NUM_W + 1)'((visible_max + CONTEXT_W'(TILE_TOKENS - 1)) >> 8);
+    end
+  end
+
+  // ==========================================================================
+  // Open tile ring
+  // ==========================================================================
+
+  logic [ OPEN_TILES-1:0]                   tile_valid;
+  logic [ OPEN_TILES-1:0]                   tile_opened;
+  logic [ OPEN_TILES-1:0]                   tile_last;
+  logic [ OPEN_TILES-1:0][    TILE_SEC_W:0] tile_unfinished;
+  logic [ OPEN_TILES-1:0][TILE_SECTORS-1:0] tile_finished;
+  logic [OPEN_TILE_W-1:0]                   tile_tail;
+  logic [  OPEN_TILE_W:0]                   tile_count;
+
+  // ==========================================================================
+  // Tile open sequence
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    OPEN_IDLE,
+    OPEN_ALLOC,
+    OPEN_GEN
+  } open_state_e;
+
+  open_state_e                   open_state;
+  logic        [  CONTEXT_W-1:0] tile_rem_tokens;
+  logic        [   TILE_SEC_W:0] tile_live_sectors;
+  logic        [    SB_SLOT_W:0] tile_need;
+  logic                          open_go;
+  logic        [   TILE_SEC_W:0] alloc_index;
+  logic        [            1:0] alloc_part;
+  logic        [SLOT_WORD_W-1:0] alloc_word;
+  logic                          alloc_word_done;
+  logic        [SECTOR_ID_W-1:0] alloc_sector_id;
+  logic        [            1:0] gen_page;
+  logic        [            4:0] gen_first;
+  logic        [            4:0] gen_page_live;
+  logic        [            4:0] gen_len;
+  logic        [            4:0] spp;
+  logic        [            2:0] sector_shift;
+
+  assign spp          = query_h128 ? 5'd16 : 5'd8;
+  assign sector_shift = query_h128 ? 3'd2 : 3'd3;
+
+  // Size of the next tile, three register stages behind next_tile
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_rem_tokens   <= '0;
+      tile_live_sectors <= '0;
+      tile_need         <= '0;
+    end else begin
+      if (visible_max > CONTEXT_W'({next_tile, 8'd0})) begin
+        tile_rem_tokens <= visible_max - CONTEXT_W'({next_tile, 8'd0});
+      end else begin
+        tile_rem_tokens <= '0;
+      end
+      if (tile_rem_tokens >= CONTEXT_W'(TILE_TOKENS)) begin
+        tile_live_sectors <= query_h128 ? (TILE_SEC_W + 1)'(64) : (TILE_SEC_W + 1)'(32);
+      end else begin
+        tile_live_sectors <= (TILE_SEC_W + 1)'(
+          (tile_rem_tokens + (CONTEXT_W'(1) << sector_shift) - CONTEXT_W'(1)) >> sector_shift);
+      end
+      tile_need <= (SB_SLOT_W + 1)'(tile_live_sectors) << sps_shift;
+    end
+  end
+
+  // A tile opens only once the size stages have settled after next_tile or
+  // visible_max moved, so the reservation never uses a stale count.
+  logic [2:0] open_settle;
+
+  assign open_go = job_active && query_valid && !halt && (open_state == OPEN_IDLE)
+                && (open_settle == 3'd0) && (next_tile < tile_total)
+                && (tile_count < (OPEN_TILE_W + 1)'(OPEN_TILES))
+                && (slot_free_count >= tile_need) && !tile_valid[tile_tail];
+
+  assign slot_reserve_valid = open_go;
+  assign slot_reserve_count = tile_need;
+  assign open_valid = open_go;
+  assign open_tile = tile_tail;
+
+  assign slot_alloc_valid = (open_state == OPEN_ALLOC);
+  assign alloc_word_done = slot_alloc_valid && slot_alloc_ready && (alloc_part == 2'(sps - 3'd1));
+  assign alloc_sector_id    = query_h128
+                            ? {tile_tail, alloc_index[5:4], alloc_index[3:0]}
+                            : {tile_tail, alloc_index[4:3], 1'b0, alloc_index[2:0]};
+
+  // Plane 0 runs of a page are generated once its sectors hold their slots,
+  // while the next page is still being allocated
+  logic page_ready;
+
+  always_comb begin
+    logic [TILE_SEC_W:0] page_start;
+    logic [TILE_SEC_W:0] page_end;
+    page_start = (TILE_SEC_W + 1)'(gen_page) << (query_h128 ? 4 : 3);
+    page_end   = page_start + (TILE_SEC_W + 1)'(spp);
+    if (tile_live_sectors >= page_end) begin
+      gen_page_live = spp;
+    end else if (tile_live_sectors > page_start) begin
+      gen_page_live = 5'(tile_live_sectors - page_start);
+    end else begin
+      gen_page_live = 5'd0;
+    end
+    if ((gen_page_live - gen_first) > burst_cap) begin
+      gen_len = burst_cap;
+    end else begin
+      gen_len = gen_page_live - gen_first;
+    end
+    page_ready = (open_state == OPEN_GEN)
+              || ((open_state == OPEN_ALLOC) && (alloc_index >= page_start + (TILE_SEC_W + 1)'(gen_page_live)));
+  end
+
+  assign gen_want      = page_ready && (gen_first < gen_page_live);
+  assign gen_run.tile  = tile_tail;
+  assign gen_run.page  = gen_page;
+  assign gen_run.first = 4'(gen_first);
+  assign gen_run.count = gen_len;
+  assign gen_run.plane = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      open_state  <= OPEN_IDLE;
+      open_settle <= '0;
+      alloc_index <= '0;
+      alloc_part  <= '0;
+      alloc_word  <= '0;
+      gen_page    <= '0;
+      gen_first   <= '0;
+      next_tile   <= '0;
+      tile_tail   <= '0;
+    end else begin
+      if (open_settle != 3'd0) begin
+        open_settle <= open_settle - 3'd1;
+      end
+      if (job_start || !query_valid) begin
+        open_settle <= 3'd3;
+      end
+      if (job_start) begin
+        next_tile <= '0;
+        tile_tail <= '0;
+      end
+      case (open_state)
+        OPEN_IDLE: begin
+          if (open_go) begin
+            open_state  <= (tile_live_sectors == '0) ? OPEN_GEN : OPEN_ALLOC;
+            alloc_index <= '0;
+            alloc_part  <= '0;
+            alloc_word  <= '0;
+            gen_page    <= '0;
+            gen_first   <= '0;
+          end
+        end
+        OPEN_ALLOC, OPEN_GEN: begin
+          if ((open_state == OPEN_ALLOC) && slot_alloc_ready) begin
+            alloc_word[alloc_part*SB_SLOT_W+:SB_SLOT_W] <= slot_alloc_slot;
+            alloc_part <= alloc_part + 2'd1;
+            if (alloc_word_done) begin
+              alloc_part  <= '0;
+              alloc_word  <= '0;
+              alloc_index <= alloc_index + (TILE_SEC_W + 1)'(1);
+              if (alloc_index + (TILE_SEC_W + 1)'(1) == tile_live_sectors) begin
+                open_state <= OPEN_GEN;
+              end
+            end
+          end
+          if (gen_push) begin
+            gen_first <= gen_first + gen_len;
+          end
+          if (page_ready && !gen_want) begin
+            gen_first <= '0;
+            if (gen_page == 2'd3) begin
+              open_state  <= OPEN_IDLE;
+              open_settle <= 3'd3;
+              next_tile   <= next_tile + (TILE_NUM_W + 1)'(1);
+              tile_tail   <= tile_tail + OPEN_TILE_W'(1);
+            end else begin
+              gen_page <= gen_page + 2'd1;
+            end
+          end
+        end
+        default: open_state <= OPEN_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Slot RAMs: one copy for beats, one for retirement and release
+  // ==========================================================================
+
+  logic [SLOT_WORD_W-1:0] alloc_word_next;
+  logic                   walk_rd_en;
+  logic [SECTOR_ID_W-1:0] walk_rd_addr;
+  logic [SLOT_WORD_W-1:0] walk_rd_data;
+
+  always_comb begin
+    alloc_word_next = alloc_word;
+    alloc_word_next[alloc_part*SB_SLOT_W+:SB_SLOT_W] = slot_alloc_slot;
+  end
+
+  bsk_ram_1r1w #(
+      .WIDTH(SLOT_WORD_W),
+      .DEPTH(1 << SECTOR_ID_W)
+  ) u_beat_slots (
+      .clk    (clk),
+      .wr_en  (alloc_word_done),
+      .wr_addr(alloc_sector_id),
+      .wr_data(alloc_word_next),
+      .rd_en  (beat_slot_rd_en),
+      .rd_addr(beat_slot_rd_addr),
+      .rd_data(beat_slot_rd_data)
+  );
+
+  bsk_ram_1r1w #(
+      .WIDTH(SLOT_WORD_W),
+      .DEPTH(1 << SECTOR_ID_W)
+  ) u_walk_slots (
+      .clk    (clk),
+      .wr_en  (alloc_word_done),
+      .wr_addr(alloc_sector_id),
+      .wr_data(alloc_word_next),
+      .rd_en  (walk_rd_en),
+      .rd_addr(walk_rd_addr),
+      .rd_data(walk_rd_data)
+  );
+
+  // ==========================================================================
+  // Tile bookkeeping
+  // ==========================================================================
+
+  logic retire_tile_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      tile_valid  <= '0;
+      tile_opened <= '0;
+      tile_last   <= '0;
+      tile_head   <= '0;
+      tile_count  <= '0;
+    end else begin
+      if (job_start) begin
+        tile_head <= '0;
+      end
+      if (open_go) begin
+        tile_valid[tile_tail]  <= 1'b1;
+        tile_opened[tile_tail] <= 1'b0;
+        tile_last[tile_tail]   <= (next_tile + (TILE_NUM_W + 1)'(1) == tile_total);
+      end
+      if (page_ready && !gen_want && (gen_page == 2'd3)) begin
+        tile_opened[tile_tail] <= 1'b1;
+      end
+      if (retire_tile_done) begin
+        tile_valid[tile_head] <= 1'b0;
+        tile_head             <= tile_head + OPEN_TILE_W'(1);
+      end
+      tile_count <= tile_count + (OPEN_TILE_W + 1)'(open_go) - (OPEN_TILE_W + 1)'(retire_tile_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_number     <= '0;
+      tile_unfinished <= '0;
+      tile_finished   <= '0;
+    end else begin
+      if (done_tile_update) begin
+        tile_unfinished[done_tile] <= tile_unfinished[done_tile] - done_settled;
+        tile_finished[done_tile]   <= tile_finished[done_tile] | done_finished;
+      end
+      if (open_go) begin
+        tile_number[tile_tail]     <= TILE_NUM_W'(next_tile);
+        tile_unfinished[tile_tail] <= tile_live_sectors;
+        tile_finished[tile_tail]   <= '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot walks: dead sector release and tile retirement
+  // ==========================================================================
+
+  localparam int unsigned REL_WORDS = 2;
+
+  logic [REL_DEPTH-1:0][OPEN_TILE_W+2+4+SECTORS_PER_PLANE_MAX-1:0] rel_fifo;
+  logic [REL_PTR_W-1:0]                                            rel_wr_ptr;
+  logic [REL_PTR_W-1:0]                                            rel_rd_ptr;
+  logic [  REL_PTR_W:0]                                            rel_count;
+  logic                                                            rel_pop;
+
+  assign release_room = (rel_count < (REL_PTR_W + 1)'(REL_DEPTH));
+
+  logic [OPEN_TILE_W+2+4+SECTORS_PER_PLANE_MAX-1:0]                  rel_head;
+  logic [                SECTORS_PER_PLANE_MAX-1:0]                  rel_mask;
+  logic [                          OPEN_TILE_W+1:0]                  rel_tile_page;
+  logic [                                      3:0]                  rel_first;
+  logic [                                      3:0]                  rel_lead;
+  logic                                                              rel_rd_req;
+  logic                                                              rel_rd_grant;
+  logic                                                              rel_word_load;
+  logic [                            REL_WORDS-1:0][SLOT_WORD_W-1:0] rel_words;
+  logic [                                      1:0]                  rel_word_count;
+  logic                                                              rel_word_wr;
+  logic                                                              rel_word_rd;
+  logic [                                      1:0]                  rel_part;
+  logic                                                              rel_word_done;
+
+  assign rel_head = rel_fifo[rel_rd_ptr];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rel_wr_ptr <= '0;
+      rel_rd_ptr <= '0;
+      rel_count  <= '0;
+    end else begin
+      if (rel_push) begin
+        rel_wr_ptr <= rel_wr_ptr + 1'b1;
+      end
+      if (rel_pop) begin
+        rel_rd_ptr <= rel_rd_ptr + 1'b1;
+      end
+      rel_count <= rel_count + (REL_PTR_W + 1)'(rel_push) - (REL_PTR_W + 1)'(rel_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rel_push) begin
+      rel_fifo[rel_wr_ptr] <= rel_entry;
+    end
+  end
+
+  always_comb begin
+    rel_lead = '0;
+    for (int i = SECTORS_PER_PLANE_MAX - 1; i >= 0; i--) begin
+      if (rel_mask[i]) begin
+        rel_lead = 4'(i);
+      end
+    end
+  end
+
+  // Dead sectors are read one a cycle while the word queue has room, and
+  // their slots leave one a cycle from the oldest word
+  assign rel_pop = (rel_mask == '0) && (rel_count != '0);
+  assign rel_rd_req    = (rel_mask != '0)
+                      && ((rel_word_count + 2'(rel_word_load) - 2'(rel_word_done)) < 2'(REL_WORDS));
+  assign rel_word_done = (rel_word_count != '0) && (rel_part == 2'(sps - 3'd1));
+
+  assign slot_release_valid = (rel_word_count != '0);
+  assign slot_release_slot = rel_words[rel_word_rd][rel_part*SB_SLOT_W+:SB_SLOT_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rel_mask       <= '0;
+      rel_tile_page  <= '0;
+      rel_first      <= '0;
+      rel_word_load  <= 1'b0;
+      rel_word_count <= '0;
+      rel_word_wr    <= 1'b0;
+      rel_word_rd    <= 1'b0;
+      rel_part       <= '0;
+    end else begin
+      rel_word_load <= rel_rd_grant;
+      if (rel_pop) begin
+        rel_tile_page <= rel_head[OPEN_TILE_W+2+4+SECTORS_PER_PLANE_MAX-1-:OPEN_TILE_W+2];
+        rel_first     <= rel_head[SECTORS_PER_PLANE_MAX+:4];
+        rel_mask      <= rel_head[SECTORS_PER_PLANE_MAX-1:0];
+      end
+      if (rel_rd_grant) begin
+        rel_mask[rel_lead] <= 1'b0;
+      end
+      if (rel_word_load) begin
+        rel_word_wr <= !rel_word_wr;
+      end
+      if (rel_word_count != '0) begin
+        rel_part <= rel_part + 2'd1;
+      end
+      if (rel_word_done) begin
+        rel_part    <= '0;
+        rel_word_rd <= !rel_word_rd;
+      end
+      rel_word_count <= rel_word_count + 2'(rel_word_load) - 2'(rel_word_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rel_word_load) begin
+      rel_words[rel_word_wr] <= walk_rd_data;
+    end
+  end
+
+  // Retirement of the oldest tile
+  typedef enum logic [1:0] {
+    RET_IDLE,
+    RET_FIND,
+    RET_READ,
+    RET_SEND
+  } retire_state_e;
+
+  retire_state_e                    ret_state;
+  logic          [TILE_SECTORS-1:0] ret_mask;
+  logic          [  TILE_SEC_W-1:0] ret_lead;
+  logic          [  TILE_SEC_W-1:0] ret_sector;
+  logic                             ret_rd_req;
+  logic                             ret_rd_grant;
+  logic          [ SLOT_WORD_W-1:0] ret_word;
+  logic          [             1:0] ret_part;
+  logic                             ret_empty;
+  logic                             ret_ready_tile;
+  logic                             ret_last_slot;
+  logic                             walk_prefer_retire;
+
+  assign ret_ready_tile = job_active && tile_valid[tile_head] && tile_opened[tile_head]
+                       && (tile_unfinished[tile_head] == '0);
+
+  always_comb begin
+    ret_lead = '0;
+    for (int i = TILE_SECTORS - 1; i >= 0; i--) begin
+      if (ret_mask[i]) begin
+        ret_lead = TILE_SEC_W'(i);
+      end
+    end
+  end
+
+  assign ret_rd_req = (ret_state == RET_FIND) && (ret_mask != '0);
+  assign ret_rd_grant = ret_rd_req && (!rel_rd_req || walk_prefer_retire);
+  assign rel_rd_grant = rel_rd_req && !ret_rd_grant;
+  assign walk_rd_en = ret_rd_grant || rel_rd_grant;
+  assign walk_rd_addr = ret_rd_grant
+                      ? {tile_head, ret_lead}
+                      : {rel_tile_page, rel_first + rel_lead};
+
+  assign ret_last_slot = (ret_part == 2'(sps - 3'd1)) && (ret_mask == '0);
+  assign retire_valid = (ret_state == RET_SEND) || ((ret_state == RET_FIND) && ret_empty);
+  assign retire_tile = tile_head;
+  assign retire_slot_valid = (ret_state == RET_SEND);
+  assign retire_slot = ret_word[ret_part*SB_SLOT_W+:SB_SLOT_W];
+  assign retire_token_base = TOKEN_W'({tile_number[tile_head], ret_sector[5:4], 6'd0})
+                           + (TOKEN_W'(ret_sector[3:0]) << sector_shift)
+                           + (TOKEN_W'(ret_part) << TPS_SHIFT);
+  assign retire_last = (ret_state == RET_SEND) ? ret_last_slot : 1'b1;
+  assign retire_job_last = tile_last[tile_head];
+  assign retire_tile_done = retire_valid && retire_ready && retire_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ret_state          <= RET_IDLE;
+      ret_mask           <= '0;
+      ret_sector         <= '0;
+      ret_word           <= '0;
+      ret_part           <= '0;
+      ret_empty          <= 1'b0;
+      walk_prefer_retire <= 1'b0;
+    end else begin
+      if (ret_rd_req && rel_rd_req) begin
+        walk_prefer_retire <= !walk_prefer_retire;
+      end
+      case (ret_state)
+        RET_IDLE: begin
+          if (ret_ready_tile) begin
+            ret_state <= RET_FIND;
+            ret_mask  <= tile_finished[tile_head];
+            ret_empty <= (tile_finished[tile_head] == '0);
+          end
+        end
+        RET_FIND: begin
+          if (ret_empty) begin
+            if (retire_ready) begin
+              ret_state <= RET_IDLE;
+              ret_empty <= 1'b0;
+            end
+          end else if (ret_rd_grant) begin
+            ret_state          <= RET_READ;
+            ret_sector         <= ret_lead;
+            ret_mask[ret_lead] <= 1'b0;
+          end
+        end
+        RET_READ: begin
+          ret_state <= RET_SEND;
+          ret_word  <= walk_rd_data;
+          ret_part  <= '0;
+        end
+        RET_SEND: begin
+          if (retire_ready) begin
+            ret_part <= ret_part + 2'd1;
+            if (ret_part == 2'(sps - 3'd1)) begin
+              ret_state <= (ret_mask == '0) ? RET_IDLE : RET_FIND;
+            end
+          end
+        end
+        default: ret_state <= RET_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Job state
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      job_active <= 1'b0;
+    end else begin
+      if (job_start) begin
+        job_active <= 1'b1;
+      end else if (retire_tile_done && tile_last[tile_head]) begin
+        job_active <= 1'b0;
+      end
+    end
+  end
+
+  // Dead-sector releases may still be walking after the last tile retires
+  assign walks_busy = (rel_count != '0) || (rel_mask != '0) || rel_word_load
+                   || (rel_word_count != '0);
+
+endmodule

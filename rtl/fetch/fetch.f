@@ -1,0 +1,13 @@
+// ============================================================================
+// fetch.f : plane fetch scheduler sources
+// ============================================================================
+rtl/fetch/bsk_fetch_pkg.sv
+rtl/fetch/bsk_rd_arbiter.sv
+rtl/fetch/bsk_burst_split.sv
+rtl/fetch/bsk_burst_xlate.sv
+rtl/fetch/bsk_ar_issue.sv
+rtl/fetch/bsk_rob.sv
+rtl/fetch/bsk_beat_router.sv
+rtl/fetch/bsk_tile_ring.sv
+rtl/fetch/bsk_run_engine.sv
+rtl/fetch/bsk_fetch_sched.sv
