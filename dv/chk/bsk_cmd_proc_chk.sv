@@ -46,6 +46,17 @@ module bsk_cmd_proc_chk
     input logic               rec_rsp_valid,
     input logic               rec_rsp_fault,
     input logic [QUEUE_W-1:0] rec_rsp_queue,
+    input logic               rec_rsp_err,
+
+    // Ring tails and the register bus that may reset them
+    input logic                   reg_wr,
+    input logic [AXIL_ADDR_W-1:0] reg_waddr,
+    input logic [           31:0] cq_tail    [QUEUES],
+    input logic [           31:0] cq_head    [QUEUES],
+    input logic [           31:0] cq_size    [QUEUES],
+    input logic                   fetch_start,
+    input logic [    QUEUE_W-1:0] fetch_queue,
+    input logic [           31:0] fault_tail,
 
     // Fault records and writeback done
     input logic                       fault_valid,
@@ -85,8 +96,9 @@ module bsk_cmd_proc_chk
   // ==========================================================================
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
-  else $error("AXI4-Lite ready or valid while in reset");
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid &&
+                   !irq)
+  else $error("AXI4-Lite ready or valid, or irq, while in reset");
 
   // Internal handshakes are registered and quiet from the second reset cycle
   a_reset_internal :
@@ -117,6 +129,10 @@ module bsk_cmd_proc_chk
       araddr
   ))
   else $error("AR dropped or changed before arready");
+
+  a_aw_after_b :
+  assert property (@(posedge clk) disable iff (!active) bvalid |-> !awready && !wready)
+  else $error("write address or data taken while a response waits");
 
   a_b_hold :
   assert property (@(posedge clk) disable iff (!active) bvalid && !bready |=> bvalid && $stable(
@@ -217,6 +233,49 @@ module bsk_cmd_proc_chk
   assert property (@(posedge clk) disable iff (!active)
                    rec_rsp_valid && rec_rsp_fault |-> fault_due != '0)
   else $error("fault record response without a record in flight");
+
+  // FAULT_TAIL follows responses in ring order only with one record in flight
+  a_fault_one :
+  assert property (@(posedge clk) disable iff (!active)
+                   rec_req_valid && rec_req_fault |-> fault_due == '0)
+  else $error("second fault record in flight");
+
+  // ==========================================================================
+  // Ring tails move on a landed record or a size write only
+  // ==========================================================================
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    localparam logic [AXIL_ADDR_W-1:0] CQ_SIZE_ADDR =
+        REG_QUEUE_BASE + AXIL_ADDR_W'(q) * REG_QUEUE_STRIDE + AXIL_ADDR_W'(QREG_CQ_SIZE);
+
+    a_cq_tail :
+    assert property (@(posedge clk) disable iff (!active) !$stable(
+        cq_tail[q]
+    ) |-> $past(
+        rec_rsp_valid && !rec_rsp_fault && !rec_rsp_err && rec_rsp_queue == QUEUE_W'(q)
+    ) || $past(
+        reg_wr && reg_waddr == CQ_SIZE_ADDR
+    ))
+    else $error("CQ_TAIL of queue %0d moved without a landed record", q);
+
+    // Landed records count against completion space at fetch
+    a_cq_space :
+    assert property (@(posedge clk) disable iff (!active)
+                     fetch_start && fetch_queue == QUEUE_W'(q) |->
+                     cq_size[q] != 32'd0 &&
+                     ((cq_tail[q] + 32'd1 == cq_size[q]) ? 32'd0 : cq_tail[q] + 32'd1) != cq_head[q])
+    else $error("queue %0d fetched with its completion ring full", q);
+  end
+
+  a_fault_tail :
+  assert property (@(posedge clk) disable iff (!active) !$stable(
+      fault_tail
+  ) |-> $past(
+      rec_rsp_valid && rec_rsp_fault && !rec_rsp_err
+  ) || $past(
+      reg_wr && reg_waddr == REG_FAULT_SIZE
+  ))
+  else $error("FAULT_TAIL moved without a landed record");
 
   a_cpl_aligned :
   assert property (@(posedge clk) disable iff (!active) rec_req_valid |-> rec_req_addr[4:0] == 5'd0)
@@ -323,6 +382,15 @@ bind bsk_cmd_proc bsk_cmd_proc_chk #(
     .rec_rsp_valid (rec.rsp_valid),
     .rec_rsp_fault (rec.rsp_fault),
     .rec_rsp_queue (rec.rsp_queue),
+    .rec_rsp_err   (rec.rsp_err),
+    .reg_wr        (reg_wr),
+    .reg_waddr     (reg_waddr),
+    .cq_tail       (cq_tail),
+    .cq_head       (u_queue_ctrl.cq_head),
+    .cq_size       (u_queue_ctrl.cq_size),
+    .fetch_start   (grant_valid),
+    .fetch_queue   (grant_queue),
+    .fault_tail    (u_fault_ring.tail),
     .fault_valid   (fault.valid),
     .fault_ready   (fault.ready),
     .fault_rec     (fault.rec),

@@ -89,6 +89,7 @@ module bsk_cmd_proc
   logic       [     QUEUES-1:0] eligible;
   logic       [     QUEUES-1:0] backlog;
   logic       [     QUEUES-1:0] running;
+  logic       [     QUEUES-1:0] released;
   logic                         cluster_available;
   logic                         grant_valid;
   logic       [    QUEUE_W-1:0] grant_queue;
@@ -143,12 +144,20 @@ module bsk_cmd_proc
   logic                         irq_quiesce;
   logic                         irq_abort;
   logic                         irq_record_error;
+  logic                         irq_cpl_error;
+  logic                         irq_fault_error;
+  logic                         fault_stop;
+  logic       [    QUEUE_W-1:0] fault_stop_queue;
   logic                         irq_queue_stop;
   logic                         irq_idle;
   logic                         irq_fault;
   logic                         irq_overflow;
+  logic                         drain_request;
   logic                         drain_start;
   logic                         drain_end;
+  logic       [     QUEUES-1:0] quiesce_prev;
+  logic       [     QUEUES-1:0] abort_prev;
+  logic       [            3:0] fence_prev;
 
   logic                         cpl_accept;
   logic                         rec_handshake;
@@ -218,15 +227,24 @@ module bsk_cmd_proc
     irq_set[IRQ_IDLE]             = irq_idle;
   end
 
+  // Stop requests and their ends, for the drain counter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fence_done_prev <= '0;
+      quiesce_prev    <= '0;
+      abort_prev      <= '0;
+      fence_prev      <= '0;
     end else begin
       fence_done_prev <= fence_done;
+      quiesce_prev    <= quiesce_pend;
+      abort_prev      <= abort_pend;
+      fence_prev      <= fence;
     end
   end
 
-  assign drain_end = irq_quiesce || irq_abort || |(fence_done & ~fence_done_prev);
+  assign drain_request = |(quiesce_pend & ~quiesce_prev) || |(abort_pend & ~abort_prev) ||
+                         |(fence & ~fence_prev) || inv_start;
+  assign drain_end = irq_quiesce || irq_abort || |(fence_done & ~fence_done_prev) || inv_done;
 
   // ==========================================================================
   // Queues, arbitration and descriptor fetch
@@ -271,6 +289,7 @@ module bsk_cmd_proc
       .dispatch_queue  (dispatch_queue),
       .quiesce_pend    (quiesce_pend),
       .abort_pend      (abort_pend),
+      .released        (released),
       .requeue_valid   (requeue_valid),
       .requeue_queue   (requeue_queue),
       .requeue_index   (requeue_index),
@@ -280,10 +299,12 @@ module bsk_cmd_proc
       .rsp_fault       (rec.rsp_fault),
       .rsp_queue       (rec.rsp_queue),
       .rsp_err         (rec.rsp_err),
+      .fault_stop      (fault_stop),
+      .fault_stop_queue(fault_stop_queue),
       .irq_complete    (irq_complete),
       .irq_quiesce     (irq_quiesce),
       .irq_abort       (irq_abort),
-      .irq_record_error(irq_record_error),
+      .irq_record_error(irq_cpl_error),
       .irq_queue_stop  (irq_queue_stop),
       .irq_idle        (irq_idle),
       .error_set       (error_set)
@@ -358,6 +379,7 @@ module bsk_cmd_proc
       .sq_head          (sq_head),
       .cluster_available(cluster_available),
       .running          (running),
+      .released         (released),
       .dispatch_valid   (dispatch_valid),
       .dispatch_queue   (dispatch_queue),
       .quiesce_pend     (quiesce_pend),
@@ -379,25 +401,33 @@ module bsk_cmd_proc
   // ==========================================================================
 
   bsk_fault_ring u_fault_ring (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .reg_wr      (reg_wr),
-      .reg_waddr   (reg_waddr),
-      .reg_wdata   (reg_wdata),
-      .reg_wstrb   (reg_wstrb),
-      .reg_raddr   (reg_raddr),
-      .reg_rdata   (fault_rdata),
-      .fault       (fault),
-      .local_valid (local_fault_valid),
-      .local_rec   (local_fault),
-      .local_ready (local_fault_ready),
-      .frec_valid  (frec_valid),
-      .frec_addr   (frec_addr),
-      .frec        (frec),
-      .frec_accept (frec_accept),
-      .irq_fault   (irq_fault),
-      .irq_overflow(irq_overflow)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_wr          (reg_wr),
+      .reg_waddr       (reg_waddr),
+      .reg_wdata       (reg_wdata),
+      .reg_wstrb       (reg_wstrb),
+      .reg_raddr       (reg_raddr),
+      .reg_rdata       (fault_rdata),
+      .fault           (fault),
+      .local_valid     (local_fault_valid),
+      .local_rec       (local_fault),
+      .local_ready     (local_fault_ready),
+      .frec_valid      (frec_valid),
+      .frec_addr       (frec_addr),
+      .frec            (frec),
+      .frec_accept     (frec_accept),
+      .rsp_valid       (rec.rsp_valid),
+      .rsp_fault       (rec.rsp_fault),
+      .rsp_err         (rec.rsp_err),
+      .fault_stop      (fault_stop),
+      .fault_stop_queue(fault_stop_queue),
+      .irq_fault       (irq_fault),
+      .irq_overflow    (irq_overflow),
+      .irq_record_error(irq_fault_error)
   );
+
+  assign irq_record_error = irq_cpl_error || irq_fault_error;
 
   // ==========================================================================
   // Record writes
@@ -511,10 +541,12 @@ module bsk_cmd_proc
   assign rec_handshake = rec.req_valid && rec.req_ready;
   assign cpl_accept    = rec_handshake && !req_fault;
 
-  // Record underflow, summed a cycle later
+  // Job counts follow the record's write response, and the underflow count
+  // of the record in flight is kept per queue until then.
   /* verilator lint_off UNUSEDSIGNAL */  // only weight_underflow of the record is used
   cpl_rec_t        written;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic     [31:0] underflow_held [QUEUES];
   logic            job_written;
   logic     [31:0] underflow_step;
 
@@ -522,11 +554,17 @@ module bsk_cmd_proc
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        underflow_held[q] <= '0;
+      end
       job_written    <= 1'b0;
       underflow_step <= '0;
     end else begin
-      job_written    <= cpl_accept;
-      underflow_step <= cpl_accept ? written.weight_underflow + perf_underflow_add : '0;
+      if (cpl_accept) begin
+        underflow_held[req_queue] <= written.weight_underflow;
+      end
+      job_written    <= rec.rsp_valid && !rec.rsp_fault && !rec.rsp_err;
+      underflow_step <= underflow_held[rec.rsp_queue] + perf_underflow_add;
     end
   end
 
@@ -552,6 +590,7 @@ module bsk_cmd_proc
       .value_stall  (perf_value_stall),
       .job_record   (job_written),
       .underflow_add(underflow_step),
+      .drain_request(drain_request),
       .drain_start  (drain_start),
       .drain_end    (drain_end)
   );

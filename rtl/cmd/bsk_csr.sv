@@ -126,8 +126,9 @@ module bsk_csr
   logic                   b_valid;
   logic [            1:0] b_resp;
 
-  assign s_axil_awready = rst_n && !aw_held;
-  assign s_axil_wready  = rst_n && !w_held;
+  // No new address or data is taken while a response waits
+  assign s_axil_awready = rst_n && !aw_held && !b_valid;
+  assign s_axil_wready  = rst_n && !w_held && !b_valid;
   assign s_axil_bvalid  = rst_n && b_valid;
   assign s_axil_bresp   = b_resp;
 
@@ -320,9 +321,10 @@ module bsk_csr
         settings.weights      <= set_weights;
       end
 
-      // Invalidate start and pending tracker
-      inv_start <= inv_range_write || inv_all_write;
-      if (inv_range_write || inv_all_write) begin
+      // Invalidate start and pending tracker, a start while one waits is
+      // dropped
+      inv_start <= (inv_range_write || inv_all_write) && !inv_pending;
+      if ((inv_range_write || inv_all_write) && !inv_pending) begin
         inv_all <= inv_all_write;
       end
       if ((inv_range_write || inv_all_write) && (inv_busy || inv_start)) begin
@@ -333,7 +335,7 @@ module bsk_csr
     end
   end
 
-  assign irq      = irq_level;
+  assign irq      = rst_n && irq_level;
   assign inv_base = {inv_base_hi, inv_base_lo};
   assign fence    = fence_bits & FENCE_MASK;
 

@@ -49,6 +49,7 @@ module bsk_desc_fetch
   localparam int unsigned GROUP = build_group(BUILD);
   localparam int unsigned DESC_BEATS = 2;
   localparam logic [31:0] CONTEXT_MAX = 32'(MAX_CONTEXT);
+  localparam logic [7:0] CLUSTER_NONE = 8'hFF;
 
   typedef enum logic [2:0] {
     F_IDLE,
@@ -243,10 +244,10 @@ module bsk_desc_fetch
 
   always_comb begin
     fault_rec         = '0;
-    fault_rec.tag     = tag;
     fault_rec.cause   = FC_DESC_READ;
     fault_rec.qid     = 4'(queue);
     fault_rec.source  = FS_CMD;
+    fault_rec.cluster = CLUSTER_NONE;
     fault_rec.address = error_addr;
   end
 

@@ -26,6 +26,7 @@ module bsk_dispatch
     input  logic [       31:0] sq_head          [QUEUES],
     output logic               cluster_available,
     output logic [ QUEUES-1:0] running,
+    output logic [ QUEUES-1:0] released,
     output logic               dispatch_valid,
     output logic [QUEUE_W-1:0] dispatch_queue,
     input  logic [ QUEUES-1:0] quiesce_pend,
@@ -132,6 +133,18 @@ module bsk_dispatch
       end
     end
   end
+
+  // Queues whose job a stop can no longer reach: in writeback, or stopped
+  // with its cluster idle and waiting to write its record
+  always_comb begin
+    released = '0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if ((state[c] == C_RUN && entered[c]) || state[c] == C_REC) begin
+        released[job_reg[c].qid] = 1'b1;
+      end
+    end
+  end
+
   assign dispatch_valid = load_state == D_IDLE && any_ready && any_free && !commit_pending;
   assign dispatch_queue = ready_queue;
 

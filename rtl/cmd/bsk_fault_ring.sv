@@ -28,13 +28,24 @@ module bsk_fault_ring
     output fault_rec_t              frec,
     input  logic                    frec_accept,
 
+    // Record write response
+    input logic rsp_valid,
+    input logic rsp_fault,
+    input logic rsp_err,
+
+    // Queue named by a fault record that failed to write
+    output logic               fault_stop,
+    output logic [QUEUE_W-1:0] fault_stop_queue,
+
     output logic irq_fault,
-    output logic irq_overflow
+    output logic irq_overflow,
+    output logic irq_record_error
 );
 
   localparam int unsigned DEPTH = 4;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned WORDS = 8;
+  localparam logic [31:0] RING_MAX = 32'd65536;
 
   function automatic logic [31:0] ring_next(input logic [31:0] index, input logic [31:0] size);
     return (index + 32'd1 >= size) ? 32'd0 : index + 32'd1;
@@ -52,6 +63,10 @@ module bsk_fault_ring
   logic       [31:0] size;
   logic       [31:0] tail;
   logic       [31:0] head;
+  logic       [31:0] write_index;
+  logic              in_flight;
+  logic              lost;
+  fault_rec_t        lost_rec;
   logic              overflow;
   fault_rec_t        last;
 
@@ -61,8 +76,8 @@ module bsk_fault_ring
 
   logic              in_valid;
   fault_rec_t        in_rec;
-
   logic              accepting;
+  logic              taking;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,10 +87,28 @@ module bsk_fault_ring
     end
   end
 
-  assign local_ready = accepting;
-  assign fault.ready = accepting && !local_valid;
-  assign in_valid    = local_valid || fault.valid;
+  // A failed ring write puts its RECORD_WRITE record into FAULT_LAST, so the
+  // inputs pause for that cycle.
+  assign lost        = rsp_valid && rsp_fault && rsp_err;
+  assign taking      = accepting && !lost;
+  assign local_ready = taking;
+  assign fault.ready = taking && !local_valid;
+  assign in_valid    = taking && (local_valid || fault.valid);
   assign in_rec      = local_valid ? local_rec : fault.rec;
+
+  always_comb begin
+    lost_rec         = '0;
+    lost_rec.tag     = frec.tag;
+    lost_rec.cause   = FC_RECORD_WRITE;
+    lost_rec.qid     = frec.qid;
+    lost_rec.source  = FS_WB;
+    lost_rec.cluster = frec.cluster;
+    lost_rec.address = frec_addr;
+  end
+
+  assign fault_stop       = lost && (32'(frec.qid) < QUEUES);
+  assign fault_stop_queue = QUEUE_W'(frec.qid);
+  assign irq_record_error = lost;
 
   // ==========================================================================
   // Buffer
@@ -98,8 +131,8 @@ module bsk_fault_ring
   assign empty      = count == '0;
   assign push       = in_valid && !full;
   assign drop_full  = in_valid && full;
-  assign ring_space = (size != 32'd0) && (ring_next(tail, size) != head);
-  assign send       = !empty && ring_space && !frec_valid;
+  assign ring_space = (size != 32'd0) && (ring_next(write_index, size) != head);
+  assign send       = !empty && ring_space && !in_flight;
   assign drop_ring  = !empty && !ring_space;
   assign pop        = send || drop_ring;
 
@@ -129,56 +162,94 @@ module bsk_fault_ring
   // Ring write and registers
   // ==========================================================================
 
-  logic register_write;
+  logic        register_write;
+  logic [31:0] write_value;
+
   assign register_write = reg_wr && (reg_waddr[11:5] == REG_FAULT_BASE_LO[11:5]);
 
+  always_comb begin
+    write_value = '0;
+    case (reg_waddr)
+      REG_FAULT_SIZE: write_value = merge(size, reg_wdata, reg_wstrb);
+      REG_FAULT_HEAD: write_value = merge(head, reg_wdata, reg_wstrb);
+      default:        write_value = '0;
+    endcase
+  end
+
+  // One record is written at a time, so that FAULT_TAIL moves in ring order
+  // although write responses may return in any order.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      base_lo    <= '0;
-      base_hi    <= '0;
-      size       <= '0;
-      tail       <= '0;
-      head       <= '0;
-      overflow   <= 1'b0;
-      last       <= '0;
-      frec_valid <= 1'b0;
-      frec_addr  <= '0;
-      frec       <= '0;
+      base_lo     <= '0;
+      base_hi     <= '0;
+      size        <= '0;
+      tail        <= '0;
+      head        <= '0;
+      write_index <= '0;
+      in_flight   <= 1'b0;
+      overflow    <= 1'b0;
+      last        <= '0;
+      frec_valid  <= 1'b0;
+      frec_addr   <= '0;
+      frec        <= '0;
     end else begin
+      if (in_valid) begin
+        last <= in_rec;
+      end else if (lost) begin
+        last <= lost_rec;
+      end
+      // Ring write and its response
+      if (send) begin
+        frec_valid  <= 1'b1;
+        frec_addr   <= {base_hi, base_lo[31:5], 5'd0} + {27'd0, write_index, 5'd0};
+        frec        <= entry[read_ptr];
+        write_index <= ring_next(write_index, size);
+        in_flight   <= 1'b1;
+      end else if (frec_accept) begin
+        frec_valid <= 1'b0;
+      end
+      if (rsp_valid && rsp_fault) begin
+        in_flight <= 1'b0;
+        if (rsp_err) begin
+          write_index <= tail;
+        end else begin
+          tail <= write_index;
+        end
+      end
+
+      // Host writes come last, so that a new size wins over a response
       if (register_write) begin
         case (reg_waddr)
           REG_FAULT_BASE_LO: base_lo <= merge(base_lo, reg_wdata, reg_wstrb);
           REG_FAULT_BASE_HI: base_hi <= merge(base_hi, reg_wdata, reg_wstrb);
-          REG_FAULT_SIZE:    size <= merge(size, reg_wdata, reg_wstrb);
-          REG_FAULT_HEAD:    head <= merge(head, reg_wdata, reg_wstrb);
+          REG_FAULT_SIZE: begin
+            if (write_value <= RING_MAX) begin
+              size        <= write_value;
+              head        <= '0;
+              tail        <= '0;
+              write_index <= '0;
+            end
+          end
+          REG_FAULT_HEAD: begin
+            if (write_value < size) begin
+              head <= write_value;
+            end
+          end
           REG_FAULT_STATUS: begin
             if (reg_wstrb[0] && reg_wdata[0]) begin
               overflow <= 1'b0;
             end
           end
-          default: ;
+          default:           ;
         endcase
-      end
-
-      if (in_valid) begin
-        last <= in_rec;
       end
       if (drop_full || (drop_ring && size != 32'd0)) begin
         overflow <= 1'b1;
       end
-
-      if (send) begin
-        frec_valid <= 1'b1;
-        frec_addr  <= {base_hi, base_lo[31:5], 5'd0} + {27'd0, tail, 5'd0};
-        frec       <= entry[read_ptr];
-        tail       <= ring_next(tail, size);
-      end else if (frec_accept) begin
-        frec_valid <= 1'b0;
-      end
     end
   end
 
-  assign irq_fault    = in_valid;
+  assign irq_fault    = in_valid || lost;
   assign irq_overflow = drop_full || (drop_ring && size != 32'd0);
 
   // ==========================================================================

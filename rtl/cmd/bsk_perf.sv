@@ -26,6 +26,7 @@ module bsk_perf
     input logic                value_stall,
     input logic                job_record,
     input logic [        31:0] underflow_add,
+    input logic                drain_request,
     input logic                drain_start,
     input logic                drain_end
 );
@@ -33,7 +34,7 @@ module bsk_perf
   logic [PERF_COUNTERS-1:0][31:0] counter;
   logic [PERF_COUNTERS-1:0][31:0] increment;
   logic                           clear;
-  logic                           draining;
+  logic [             31:0]       drain_count;
 
   assign clear = reg_wr && reg_waddr == REG_PERF_CTRL && reg_wstrb[0] && reg_wdata[0];
 
@@ -45,7 +46,6 @@ module bsk_perf
     increment[PERF_VALUE_BEATS]    = 32'(value_beat);
     increment[PERF_JOBS]           = 32'(job_record);
     increment[PERF_UNDERFLOW]      = job_record ? underflow_add : '0;
-    increment[PERF_DRAIN_CYCLES]   = 32'(draining);
     increment[PERF_VALUE_STALLS]   = 32'(value_stall);
     if (RD_PORTS > 1) begin
       increment[PERF_KEY_CYCLES_P1] = 32'(key_phase[RD_PORTS-1]);
@@ -53,19 +53,19 @@ module bsk_perf
     end
   end
 
-  // Drain time runs from the end of a stopped job to the end of its quiesce
+  // Drain time restarts at each request and again when a stopped job's last
+  // read has returned, and the latest operation to finish overwrites it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      counter  <= '0;
-      draining <= 1'b0;
+      counter     <= '0;
+      drain_count <= '0;
     end else begin
-      if (drain_start) begin
-        draining <= 1'b1;
-      end else if (drain_end) begin
-        draining <= 1'b0;
-      end
+      drain_count <= (drain_request || drain_start) ? 32'd1 : drain_count + 32'd1;
       for (int n = 0; n < PERF_COUNTERS; n++) begin
         counter[n] <= clear ? '0 : counter[n] + increment[n];
+      end
+      if (drain_end && !clear) begin
+        counter[PERF_DRAIN_CYCLES] <= (drain_request || drain_start) ? '0 : drain_count;
       end
     end
   end

@@ -55,6 +55,7 @@ module bsk_queue_ctrl
     input  logic [QUEUE_W-1:0] dispatch_queue,
     output logic [ QUEUES-1:0] quiesce_pend,
     output logic [ QUEUES-1:0] abort_pend,
+    input  logic [ QUEUES-1:0] released,
 
     // Job left in its ring by a quiesce or fence
     input logic [CLUSTERS-1:0] requeue_valid,
@@ -68,6 +69,10 @@ module bsk_queue_ctrl
     input logic               rsp_fault,
     input logic [QUEUE_W-1:0] rsp_queue,
     input logic               rsp_err,
+
+    // Queue stopped by a failed fault record write
+    input logic               fault_stop,
+    input logic [QUEUE_W-1:0] fault_stop_queue,
 
     // Causes
     output logic [QUEUES-1:0] irq_complete,
@@ -93,6 +98,9 @@ module bsk_queue_ctrl
 
   localparam int unsigned STATUS_QUIESCE_DONE = 2;
   localparam int unsigned STATUS_ABORT_DONE = 3;
+
+  localparam logic [31:0] RING_MAX = 32'd65536;
+  localparam logic [7:0] CLUSTER_NONE = 8'hFF;
 
   function automatic logic [31:0] ring_next(input logic [31:0] index, input logic [31:0] size);
     return (index + 32'd1 == size) ? 32'd0 : index + 32'd1;
@@ -145,13 +153,19 @@ module bsk_queue_ctrl
   logic                       wait_abort_valid;
   logic         [QUEUE_W-1:0] wait_abort_queue;
   logic                       qrec_fill;
+  logic         [ QUEUES-1:0] affected;
   logic         [ QUEUES-1:0] done_quiesce;
   logic         [ QUEUES-1:0] done_abort;
+  logic         [ QUEUES-1:0] cpl_written;
+  logic         [ QUEUES-1:0] cpl_failed;
+  logic         [ QUEUES-1:0] self_stall;
 
   assign queue_write  = reg_wr && (reg_waddr[11:9] == REG_QUEUE_BASE[11:9]);
   assign write_queue  = reg_waddr[8:6];
   assign write_offset = reg_waddr[5:0];
 
+  // The ring flags are registered, and CQ_TAIL moves in the cycle busy falls,
+  // so a queue waits one cycle after busy before it is eligible again.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       busy[q] = state[q] != Q_IDLE;
@@ -159,11 +173,18 @@ module bsk_queue_ctrl
                           !quiesce_pend[q] && !abort_pend[q] && !stopped[q];
       fence_wait[q] = state[q] == Q_WAIT && fence_en[q] && !fence_met[q];
       backlog[q] = ctrl_ok[q] && ring_has_desc[q] && cq_has_space[q] && !fence_wait[q];
-      eligible[q] = backlog[q] && !busy[q];
+      eligible[q] = backlog[q] && !busy[q] && !busy_prev[q];
       dispatch_ready[q] = state[q] == Q_WAIT && fence_met[q] && !quiesce_pend[q] && !abort_pend[q];
       wait_abort[q] = state[q] == Q_WAIT && abort_pend[q];
-      done_quiesce[q] = quiesce_pend[q] && !busy[q];
-      done_abort[q] = abort_pend[q] && !busy[q];
+      affected[q]       = state[q] == Q_FETCH || state[q] == Q_WAIT ||
+                          (state[q] == Q_RUN && !released[q]);
+      done_quiesce[q] = quiesce_pend[q] && !affected[q];
+      done_abort[q] = abort_pend[q] && !affected[q];
+      cpl_written[q] = rsp_valid && !rsp_fault && !rsp_err && rsp_queue == QUEUE_W'(q);
+      cpl_failed[q] = rsp_valid && !rsp_fault && rsp_err && rsp_queue == QUEUE_W'(q);
+      self_stall[q]     = !ring_has_desc[q] || !ctrl[q][CTRL_ENABLE] || stopped[q] ||
+                          ctrl[q][CTRL_QUIESCE] || ctrl[q][CTRL_ABORT] || quiesce_pend[q] ||
+                          abort_pend[q];
       sq_base[q] = {sq_base_hi[q], sq_base_lo[q][31:7], 7'd0};
       cq_base[q] = {cq_base_hi[q], cq_base_lo[q][31:5], 5'd0};
     end
@@ -198,6 +219,7 @@ module bsk_queue_ctrl
       qrec.tag      <= end_tag;
       qrec.status   <= end_status;
       qrec.qid      <= 8'(end_queue);
+      qrec.cluster  <= CLUSTER_NONE;
       qrec.sq_index <= sq_head[end_queue];
     end else if (!qrec_valid && wait_abort_valid) begin
       qrec_valid    <= 1'b1;
@@ -205,6 +227,7 @@ module bsk_queue_ctrl
       qrec.tag      <= job_tag[wait_abort_queue];
       qrec.status   <= ST_ABORTED;
       qrec.qid      <= 8'(wait_abort_queue);
+      qrec.cluster  <= CLUSTER_NONE;
       qrec.sq_index <= sq_head[wait_abort_queue];
     end else if (qrec_accept) begin
       qrec_valid <= 1'b0;
@@ -261,16 +284,36 @@ module bsk_queue_ctrl
             case (write_offset)
               QREG_SQ_BASE_LO: sq_base_lo[q] <= merge(sq_base_lo[q], reg_wdata, reg_wstrb);
               QREG_SQ_BASE_HI: sq_base_hi[q] <= merge(sq_base_hi[q], reg_wdata, reg_wstrb);
-              QREG_SQ_SIZE:    sq_size[q] <= merge(sq_size[q], reg_wdata, reg_wstrb);
               QREG_CQ_BASE_LO: cq_base_lo[q] <= merge(cq_base_lo[q], reg_wdata, reg_wstrb);
               QREG_CQ_BASE_HI: cq_base_hi[q] <= merge(cq_base_hi[q], reg_wdata, reg_wstrb);
-              QREG_CQ_SIZE:    cq_size[q] <= merge(cq_size[q], reg_wdata, reg_wstrb);
-              default:         ;
+              QREG_SQ_SIZE: begin
+                if (merge(sq_size[q], reg_wdata, reg_wstrb) <= RING_MAX) begin
+                  sq_size[q] <= merge(sq_size[q], reg_wdata, reg_wstrb);
+                  sq_head[q] <= '0;
+                  sq_tail[q] <= '0;
+                end
+              end
+              QREG_CQ_SIZE: begin
+                if (merge(cq_size[q], reg_wdata, reg_wstrb) <= RING_MAX) begin
+                  cq_size[q] <= merge(cq_size[q], reg_wdata, reg_wstrb);
+                  cq_head[q] <= '0;
+                  cq_tail[q] <= '0;
+                end
+              end
+              default: ;
             endcase
           end
           case (write_offset)
-            QREG_SQ_TAIL: sq_tail[q] <= merge(sq_tail[q], reg_wdata, reg_wstrb);
-            QREG_CQ_HEAD: cq_head[q] <= merge(cq_head[q], reg_wdata, reg_wstrb);
+            QREG_SQ_TAIL: begin
+              if (merge(sq_tail[q], reg_wdata, reg_wstrb) < sq_size[q]) begin
+                sq_tail[q] <= merge(sq_tail[q], reg_wdata, reg_wstrb);
+              end
+            end
+            QREG_CQ_HEAD: begin
+              if (merge(cq_head[q], reg_wdata, reg_wstrb) < cq_size[q]) begin
+                cq_head[q] <= merge(cq_head[q], reg_wdata, reg_wstrb);
+              end
+            end
             QREG_CTRL: begin
               if (reg_wstrb[0]) begin
                 ctrl[q] <= reg_wdata[2:0];
@@ -295,11 +338,13 @@ module bsk_queue_ctrl
                 abort_done[q] <= 1'b0;
               end
             end
-            default:      ;
+            default: ;
           endcase
         end
 
-        // Quiesce and abort end once the queue holds no job
+        // Quiesce and abort end once the queue's job is out of their reach. A
+        // job in writeback keeps only busy set until its record responds, to
+        // keep write latency out of the done time.
         if (done_quiesce[q]) begin
           quiesce_pend[q] <= 1'b0;
           quiesce_done[q] <= 1'b1;
@@ -355,18 +400,20 @@ module bsk_queue_ctrl
           end
         end
 
-        // Completion record written
+        // Completion record landed or failed
         if (cpl_accept && cpl_queue == QUEUE_W'(q)) begin
-          cq_tail[q] <= ring_next(cq_tail[q], cq_size[q]);
-          state[q]   <= Q_REC;
+          state[q] <= Q_REC;
         end
-        if (rsp_valid && rsp_queue == QUEUE_W'(q)) begin
-          if (!rsp_fault) begin
-            state[q] <= Q_IDLE;
-          end
-          if (rsp_err) begin
-            stopped[q] <= 1'b1;
-          end
+        if (cpl_written[q]) begin
+          cq_tail[q] <= ring_next(cq_tail[q], cq_size[q]);
+          state[q]   <= Q_IDLE;
+        end
+        if (cpl_failed[q]) begin
+          state[q]   <= Q_IDLE;
+          stopped[q] <= 1'b1;
+        end
+        if (fault_stop && fault_stop_queue == QUEUE_W'(q)) begin
+          stopped[q] <= 1'b1;
         end
       end
     end
@@ -377,17 +424,15 @@ module bsk_queue_ctrl
   // ==========================================================================
 
   always_comb begin
-    irq_complete     = '0;
-    irq_record_error = 1'b0;
+    irq_complete     = cpl_written;
+    irq_record_error = |cpl_failed;
     irq_queue_stop   = 1'b0;
     error_set        = '0;
     irq_idle         = 1'b0;
-    if (rsp_valid && rsp_err) begin
-      irq_record_error = 1'b1;
-      error_set[4'(rsp_queue)] = 1'b1;
-    end
-    if (rsp_valid && !rsp_fault && !rsp_err) begin
-      irq_complete[rsp_queue] = 1'b1;
+    for (int q = 0; q < QUEUES; q++) begin
+      if (cpl_failed[q] || (fault_stop && fault_stop_queue == QUEUE_W'(q))) begin
+        error_set[q] = 1'b1;
+      end
     end
     if (end_valid && end_error) begin
       irq_queue_stop = 1'b1;
@@ -395,7 +440,7 @@ module bsk_queue_ctrl
     end
     // Judged a cycle after busy falls, once the ring flag has seen the new head
     for (int q = 0; q < QUEUES; q++) begin
-      if (busy_fall[q] && !busy[q] && !ring_has_desc[q]) begin
+      if (busy_fall[q] && !busy[q] && self_stall[q]) begin
         irq_idle = 1'b1;
       end
     end

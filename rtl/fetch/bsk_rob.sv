@@ -83,10 +83,9 @@ module bsk_rob
   logic [   ROB_BEATS-1:0][        3:0] entry_index;
   logic [   ROB_BEATS-1:0]              entry_err;
 
-  // Low in every reset cycle, including the first, whatever the flop holds
-  logic ready_q;
-
-  assign m_axi_rready  = ready_q && rst_n;
+  // Reorder space is reserved at issue, so the port takes every beat whenever
+  // it is out of reset
+  assign m_axi_rready  = rst_n;
   assign beat_accepted = m_axi_rvalid && m_axi_rready;
   assign write_offset = STREAM_IDX_W'(id_rob_base[r_id]) + STREAM_IDX_W'(beat_count[r_id]);
 
@@ -94,12 +93,10 @@ module bsk_rob
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready_q      <= 1'b0;
       r_valid      <= 1'b0;
       r_id         <= '0;
       r_err        <= 1'b0;
     end else begin
-      ready_q      <= 1'b1;
       r_valid      <= beat_accepted;
       r_id         <= m_axi_rid;
       r_err        <= (m_axi_rresp == AXI_SLVERR) || (m_axi_rresp == AXI_DECERR);

@@ -257,6 +257,7 @@ module tb_cmd_proc_bench
     bit          idle_after_stop;
     bit          allow_aborted;
     bit          allow_requeue;
+    bit          landed;
     int unsigned starts;
     int unsigned cluster;
     job_stats_t  stats;
@@ -470,11 +471,13 @@ module tb_cmd_proc_bench
 
   record_req_t record_queue[$];
   int unsigned rec_ready_pct;
+  int unsigned rec_latency;
   int unsigned cpl_error_next;
   int unsigned fault_error_next;
   int unsigned cq_expect_tail[QUEUES];
   int unsigned cq_size_shadow[QUEUES];
   fault_rec_t fault_written[$];
+  int unsigned fault_landed;
   int unsigned records_total;
 
   always @(posedge clk) begin
@@ -489,7 +492,7 @@ module tb_cmd_proc_bench
         request.data     = rec.req_data;
         request.is_fault = rec.req_fault;
         request.queue    = rec.req_queue;
-        request.due      = now + $urandom_range(2, 40);
+        request.due      = now + rec_latency + $urandom_range(2, 40);
         request.error    = 1'b0;
         if (rec.req_fault && fault_error_next != 0) begin
           request.error = 1'b1;
@@ -516,9 +519,19 @@ module tb_cmd_proc_bench
         rec.rsp_queue <= QUEUE_W'(answer.queue);
         rec.rsp_err   <= answer.error;
         if (!answer.error) write_bytes(answer.addr, answer.data, 32);
+        if (answer.is_fault && !answer.error) fault_landed++;
+        if (!answer.is_fault) record_landed(answer.queue, cpl_rec_t'(answer.data), answer.error);
       end
     end
   end
+
+  // The ring tail moves only for a record that has landed
+  function automatic void record_landed(input int unsigned q, input cpl_rec_t record,
+                                        input bit error);
+    if (error) return;
+    cq_expect_tail[q] = (cq_expect_tail[q] + 1 == cq_size_shadow[q]) ? 0 : cq_expect_tail[q] + 1;
+    if (jobs.exists(record.tag)) jobs[record.tag].landed = 1'b1;
+  endfunction
 
   // Record checks against the job table and the bench's own ring pointers
   function automatic void check_completion(input int unsigned q, input logic [63:0] addr,
@@ -527,7 +540,6 @@ module tb_cmd_proc_bench
     records_total++;
     want_addr = cq_base_of(q) + 64'(32 * cq_expect_tail[q]);
     expect_eq("completion record address", addr, want_addr);
-    cq_expect_tail[q] = (cq_expect_tail[q] + 1 == cq_size_shadow[q]) ? 0 : cq_expect_tail[q] + 1;
     expect_eq("record queue field", record.qid, q);
     expect_eq("record reserved word", record.reserved, 0);
     if (!jobs.exists(record.tag)) begin
@@ -543,6 +555,12 @@ module tb_cmd_proc_bench
          (record.status == ST_ABORTED && jobs[record.tag].starts != 0)) &&
         !jobs[record.tag].idle_after_stop) begin
       fail($sformatf("record for tag 0x%0h before its cluster was stopped and idle", record.tag));
+    end
+    if (record.status == ST_DESC_ERROR || (record.status == ST_ABORTED &&
+                                           jobs[record.tag].starts == 0)) begin
+      expect_eq("record cluster of a job without one", record.cluster, 8'hFF);
+    end else begin
+      expect_eq("record cluster", record.cluster, jobs[record.tag].cluster);
     end
     if (record.status == ST_ABORTED && jobs[record.tag].allow_aborted) begin
       return;
@@ -564,7 +582,6 @@ module tb_cmd_proc_bench
       default:          fail("record for a job without a plan");
     endcase
     if (record.status == ST_OK || record.status == ST_WRITE_ERROR) begin
-      expect_eq("record cluster", record.cluster, jobs[record.tag].cluster);
       expect_eq("record survivors", record.survivors, jobs[record.tag].stats.survivors);
       expect_eq("record key_beats", record.key_beats, jobs[record.tag].stats.key_beats);
       expect_eq("record value_beats", record.value_beats, jobs[record.tag].stats.value_beats);
@@ -700,6 +717,13 @@ module tb_cmd_proc_bench
     write_reg(qreg(q, 6'h1C), cq_size);
     sq_size_shadow[q] = sq_size;
     cq_size_shadow[q] = cq_size;
+    sq_tail_shadow[q] = 0;
+    cq_head_shadow[q] = 0;
+    cq_expect_tail[q] = 0;
+    check_reg(qreg(q, 6'h10), 0, "SQ_HEAD after a size write");
+    check_reg(qreg(q, 6'h0C), 0, "SQ_TAIL after a size write");
+    check_reg(qreg(q, 6'h20), 0, "CQ_HEAD after a size write");
+    check_reg(qreg(q, 6'h24), 0, "CQ_TAIL after a size write");
     write_reg(qreg(q, 6'h28), 32'h1);
   endtask
 
@@ -780,8 +804,8 @@ module tb_cmd_proc_bench
     read_reg(qreg(q, 6'h24), tail);
     while (cq_head_shadow[q] != tail) begin
       cpl_rec_t record = cpl_rec_t'(read_record(cq_base_of(q) + 64'(32 * cq_head_shadow[q])));
-      if (!jobs.exists(record.tag) || !jobs[record.tag].retired) begin
-        fail($sformatf("queue %0d ring entry %0d holds no retired job", q, cq_head_shadow[q]));
+      if (!jobs.exists(record.tag) || !jobs[record.tag].landed) begin
+        fail($sformatf("queue %0d ring entry %0d holds no landed record", q, cq_head_shadow[q]));
       end
       cq_head_shadow[q] = (cq_head_shadow[q] + 1 == cq_size_shadow[q]) ? 0 : cq_head_shadow[q] + 1;
     end
@@ -862,6 +886,8 @@ module tb_cmd_proc_bench
     read_error.delete();
     cpl_error_next   = 0;
     fault_error_next = 0;
+    fault_landed     = 0;
+    rec_latency      = 0;
     append_count <= '0;
   endtask
 
@@ -874,7 +900,9 @@ module tb_cmd_proc_bench
     ACC_RW,
     ACC_W1C,
     ACC_WO,
-    ACC_CMD
+    ACC_CMD,
+    ACC_SIZE,
+    ACC_INDEX
   } access_e;
 
   typedef struct {
@@ -922,9 +950,9 @@ module tb_cmd_proc_bench
     add_reg(12'h074, ACC_RO, 0, 0);
     add_reg(12'h080, ACC_RW, 0, 32'hFFFF_FFFF);
     add_reg(12'h084, ACC_RW, 0, 32'hFFFF_FFFF);
-    add_reg(12'h088, ACC_RW, 0, 32'hFFFF_FFFF);
+    add_reg(12'h088, ACC_SIZE, 0, 32'hFFFF_FFFF);
     add_reg(12'h08C, ACC_RO, 0, 0);
-    add_reg(12'h090, ACC_RW, 0, 32'hFFFF_FFFF);
+    add_reg(12'h090, ACC_INDEX, 0, 32'hFFFF_FFFF);
     add_reg(12'h094, ACC_W1C, 0, 0);
     for (int word = 0; word < 8; word++) add_reg(12'h0A0 + 12'(4 * word), ACC_RO, 0, 0);
     add_reg(12'h0C0, ACC_RO, 0, 0);
@@ -933,13 +961,13 @@ module tb_cmd_proc_bench
     for (int q = 0; q < QUEUES; q++) begin
       add_reg(qreg(q, 6'h00), ACC_RW, 0, 32'hFFFF_FFFF);
       add_reg(qreg(q, 6'h04), ACC_RW, 0, 32'hFFFF_FFFF);
-      add_reg(qreg(q, 6'h08), ACC_RW, 0, 32'hFFFF_FFFF);
-      add_reg(qreg(q, 6'h0C), ACC_RW, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h08), ACC_SIZE, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h0C), ACC_INDEX, 0, 32'hFFFF_FFFF);
       add_reg(qreg(q, 6'h10), ACC_RO, 0, 0);
       add_reg(qreg(q, 6'h14), ACC_RW, 0, 32'hFFFF_FFFF);
       add_reg(qreg(q, 6'h18), ACC_RW, 0, 32'hFFFF_FFFF);
-      add_reg(qreg(q, 6'h1C), ACC_RW, 0, 32'hFFFF_FFFF);
-      add_reg(qreg(q, 6'h20), ACC_RW, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h1C), ACC_SIZE, 0, 32'hFFFF_FFFF);
+      add_reg(qreg(q, 6'h20), ACC_INDEX, 0, 32'hFFFF_FFFF);
       add_reg(qreg(q, 6'h24), ACC_RO, 0, 0);
       add_reg(qreg(q, 6'h28), ACC_RW, 0, 32'h7);
       add_reg(qreg(q, 6'h2C), ACC_W1C, 0, 0);
@@ -997,6 +1025,37 @@ module tb_cmd_proc_bench
         ACC_WO: begin
           write_reg(entry.addr, 32'hFFFF_FFFF);
           check_reg(entry.addr, 0, "write-only reads zero");
+        end
+        ACC_SIZE: begin
+          write_reg(entry.addr, 32'd65536);
+          check_reg(entry.addr, 32'd65536, "largest ring size");
+          write_reg(entry.addr, 32'd65537);
+          check_reg(entry.addr, 32'd65536, "ring size above the limit");
+          write_reg(entry.addr, 32'hFFFF_FFFF);
+          check_reg(entry.addr, 32'd65536, "ring size of all ones");
+          axil_write(entry.addr, 32'h0000_0300, 4'b0010, resp);
+          check_reg(entry.addr, 32'd65536, "strobed ring size above the limit");
+          axil_write(entry.addr, 32'h0000_0000, 4'b0100, resp);
+          check_reg(entry.addr, 32'd0, "strobed ring size");
+          write_reg(entry.addr, entry.reset);
+        end
+        ACC_INDEX: begin
+          // The ring size sits one word below SQ_TAIL and CQ_HEAD, two below FAULT_HEAD
+          logic [11:0] size_addr = (entry.addr == 12'h090) ? 12'h088 : entry.addr - 12'h4;
+          write_reg(entry.addr, 32'd3);
+          check_reg(entry.addr, 32'd0, "ring index with no ring");
+          write_reg(size_addr, 32'd8);
+          write_reg(entry.addr, 32'd7);
+          check_reg(entry.addr, 32'd7, "last ring index");
+          write_reg(entry.addr, 32'd8);
+          check_reg(entry.addr, 32'd7, "ring index at the size");
+          write_reg(entry.addr, 32'hFFFF_FFFF);
+          check_reg(entry.addr, 32'd7, "ring index of all ones");
+          axil_write(entry.addr, 32'h0000_0005, 4'b0001, resp);
+          check_reg(entry.addr, 32'd5, "strobed ring index");
+          write_reg(size_addr, 32'd8);
+          check_reg(entry.addr, 32'd0, "ring index after a size write");
+          write_reg(size_addr, 32'd0);
         end
         default: ;
       endcase
@@ -1150,6 +1209,30 @@ module tb_cmd_proc_bench
     read_reg(12'h010, data);
     expect_eq("completion cause cleared", data[0], 0);
     wait_all_retired("ring wrap");
+  endtask
+
+  // A full completion ring holds the queue back, counting every landed record
+  task automatic test_cq_full();
+    int unsigned tags[5];
+    $display("[%s %0d] %s", NAME, now, "test_cq_full");
+    apply_reset(2);
+    setup_queue(0, 8, 4);
+    for (int n = 0; n < 5; n++) begin
+      desc_beat0_t desc;
+      tags[n] = new_tag(0, PLAN_OK, $urandom_range(1, 20));
+      desc    = good_desc(tags[n]);
+      void'(place_desc(0, desc, good_positions(desc)));
+    end
+    ring_doorbell(0);
+    wait_retired(tags[2], "full completion ring");
+    repeat (500) @(posedge clk);
+    check_reg(qreg(0, 6'h24), 32'd3, "CQ_TAIL of a full ring");
+    check_reg(qreg(0, 6'h10), 32'd3, "SQ_HEAD held by a full ring");
+    if (jobs[tags[3]].starts != 0) fail("job started with the completion ring full");
+    drain_completions(0);
+    wait_retired(tags[4], "ring freed by the host");
+    wait_not_busy(0, "ring freed by the host");
+    check_reg(qreg(0, 6'h24), 32'd1, "CQ_TAIL after the wrap");
   endtask
 
   task automatic test_desc_errors();
@@ -1328,10 +1411,12 @@ module tb_cmd_proc_bench
     read_reg(12'h010, data);
     expect_eq("IRQ queue stop cause", data[15], 1);
     expect_eq("IRQ fault cause", data[8], 1);
+    check_reg(12'h0A0, 32'd0, "FAULT_LAST tag of a descriptor read");
     read_reg(12'h0A4, data);
     expect_eq("FAULT_LAST cause", data[7:0], FC_DESC_READ);
     expect_eq("FAULT_LAST queue", data[11:8], 0);
     expect_eq("FAULT_LAST source", data[15:12], FS_CMD);
+    expect_eq("FAULT_LAST cluster", data[23:16], 8'hFF);
     check_reg(12'h0A8, bad_line[31:0], "FAULT_LAST address low");
     check_reg(12'h0AC, bad_line[63:32], "FAULT_LAST address high");
     check_reg(12'h08C, 32'd1, "FAULT_TAIL after descriptor fault");
@@ -1500,6 +1585,7 @@ module tb_cmd_proc_bench
     write_reg(qreg(0, 6'h28), 32'h3);
     wait_status_bit(0, 2, 1'b1, "quiesce of a running job");
     if (!jobs[tag].stop_seen) fail("quiesce did not stop the job");
+    if (!jobs[tag].idle_after_stop) fail("quiesce done before the cluster was idle");
     if (jobs[tag].retired) fail("quiesced job got a record");
     read_reg(qreg(0, 6'h2C), data);
     expect_eq("busy after quiesce", data[1], 0);
@@ -1596,6 +1682,7 @@ module tb_cmd_proc_bench
 
   task automatic test_record_error();
     int unsigned tag;
+    int unsigned other;
     logic [31:0] data;
     fault_rec_t record;
     $display("[%s %0d] %s", NAME, now, "test_record_error");
@@ -1609,13 +1696,19 @@ module tb_cmd_proc_bench
     read_reg(12'h010, data);
     expect_eq("record error cause", data[14], 1);
     expect_eq("no completion cause", data[3], 0);
-    check_reg(qreg(3, 6'h24), 32'd1, "CQ_TAIL after failed record");
+    expect_eq("queue idle cause of a stopped queue", data[17], 1);
+    check_reg(qreg(3, 6'h24), 32'd0, "CQ_TAIL after failed record");
+    read_reg(qreg(3, 6'h2C), data);
+    expect_eq("busy after failed record", data[1], 0);
+    if (jobs[tag].landed) fail("failed record counted as landed");
     write_reg(qreg(3, 6'h28), 32'h0);
     write_reg(qreg(3, 6'h28), 32'h1);
     submit(3, PLAN_OK, 10, tag);
     wait_retired(tag, "after record write error");
+    wait_not_busy(3, "after record write error");
+    check_reg(qreg(3, 6'h24), 32'd1, "CQ_TAIL after a good record");
 
-    // Fault record write error stops the record's queue
+    // Fault record write error stops the record's queue and moves no tail
     write_reg(12'h080, FAULT_REGION[31:0]);
     write_reg(12'h084, FAULT_REGION[63:32]);
     write_reg(12'h088, 32'd8);
@@ -1625,10 +1718,226 @@ module tb_cmd_proc_bench
     record.qid       = 4'd5;
     record.cause     = FC_KEY_READ;
     record.source    = FS_FETCH;
+    record.cluster   = 8'd0;
     fault_send.push_back(record);
     wait_status_bit(5, 4, 1'b1, "stopped by fault record write error");
     read_reg(12'h018, data);
     expect_eq("ERROR bit of queue 5", data[5], 1);
+    check_reg(12'h08C, 32'd0, "FAULT_TAIL after a failed fault record");
+    check_reg(12'h0A0, 32'hFEED_0001, "FAULT_LAST tag of RECORD_WRITE");
+    check_reg(12'h0A4, {8'd0, 8'd0, 4'(FS_WB), 4'd5, 8'(FC_RECORD_WRITE)},
+              "FAULT_LAST RECORD_WRITE");
+    check_reg(12'h0A8, FAULT_REGION[31:0], "FAULT_LAST address of the failed entry");
+    check_reg(12'h0AC, FAULT_REGION[63:32], "FAULT_LAST address high");
+
+    // An append fault names no queue, so its failed record stops none
+    write_reg(12'h018, 32'hFFFF_FFFF);
+    write_reg(12'h010, 32'hFFFF_FFFF);
+    setup_queue(7, 8, 8);
+    submit(7, PLAN_LONG, 600, other);
+    fault_error_next = 1;
+    record           = '0;
+    record.tag       = 32'hFEED_0002;
+    record.qid       = 4'hF;
+    record.cause     = FC_APPEND_XLATE;
+    record.source    = FS_APPEND;
+    record.cluster   = 8'hFF;
+    fault_send.push_back(record);
+    for (int polls = 0; polls < 200; polls++) begin
+      read_reg(12'h010, data);
+      if (data[14]) break;
+    end
+    expect_eq("record error cause of an append fault", data[14], 1);
+    check_reg(12'h018, 32'd0, "ERROR after an append fault record failed");
+    read_reg(qreg(7, 6'h2C), data);
+    expect_eq("queue 7 not stopped by an append fault", data[4], 0);
+    check_reg(12'h0A4, {8'd0, 8'hFF, 4'(FS_WB), 4'hF, 8'(FC_RECORD_WRITE)},
+              "FAULT_LAST of an append RECORD_WRITE");
+    check_reg(12'h08C, 32'd0, "FAULT_TAIL after two failed fault records");
+
+    // The next record takes the entry the failed ones left
+    record.tag = 32'hFEED_0003;
+    fault_send.push_back(record);
+    for (int waited = 0; waited < 2000 && fault_landed == 0; waited++) @(posedge clk);
+    check_reg(12'h08C, 32'd1, "FAULT_TAIL after a good fault record");
+    expect_eq("fault ring entry 0", read_record(FAULT_REGION) == record, 1);
+    wait_retired(other, "queue 7 beside append faults");
+    expect_eq("queue 7 job status", jobs[other].status, ST_OK);
+  endtask
+
+  // ==========================================================================
+  // Slow writes: done bits, busy, CQ_TAIL and the queue-idle cause
+  // ==========================================================================
+
+  // Polls QSTATUS until a done bit is set, and returns the cycles it took
+  task automatic time_done(input int unsigned q, input int unsigned bit_index,
+                           output int unsigned cycles, output logic [31:0] status);
+    int unsigned start = now;
+    do begin
+      read_reg(qreg(q, 6'h2C), status);
+    end while (!status[bit_index] && now - start < 5000);
+    cycles = now - start;
+  endtask
+
+  task automatic test_slow_writes();
+    int unsigned tag;
+    int unsigned long_tag;
+    int unsigned cycles;
+    logic [31:0] data;
+    logic [31:0] status;
+    $display("[%s %0d] %s", NAME, now, "test_slow_writes");
+    apply_reset(2);
+    setup_queue(2, 8, 8);
+    rec_latency = 600;
+
+    // Quiesce and abort of a job in writeback end without waiting for its
+    // record, and busy holds until the record has landed
+    for (int n = 0; n < 2; n++) begin
+      submit(2, PLAN_OK, 10, tag);
+      jobs[tag].write_cycles = 600;
+      wait_started(tag, "slow writeback start");
+      for (int waited = 0; waited < WAIT_LIMIT && !cl_entered[jobs[tag].cluster]; waited++) begin
+        @(posedge clk);
+      end
+      write_reg(12'h010, 32'hFFFF_FFFF);
+      write_reg(qreg(2, 6'h28), (n == 0) ? 32'h3 : 32'h5);
+      time_done(2, (n == 0) ? 2 : 3, cycles, status);
+      if (!status[(n==0)?2 : 3]) fail("done never set for a job in writeback");
+      if (cycles > 100) fail($sformatf("done took %0d cycles for a job in writeback", cycles));
+      expect_eq("busy at done with the record outstanding", status[1], 1);
+      if (jobs[tag].landed) fail("record landed before the done check");
+      read_reg(12'h010, data);
+      expect_eq("no queue idle cause while busy", data[17], 0);
+      while (status[1]) read_reg(qreg(2, 6'h2C), status);
+      if (!jobs[tag].landed) fail("busy cleared before the record landed");
+      expect_eq("writeback job status", jobs[tag].status, ST_OK);
+      read_reg(12'h010, data);
+      expect_eq("completion cause after the record", data[2], 1);
+      expect_eq("queue idle cause with a stop requested", data[17], 1);
+      expect_eq("quiesce or abort cause", data[(n==0)?9 : 10], 1);
+      write_reg(qreg(2, 6'h28), 32'h1);
+    end
+
+    // CQ_TAIL and the completion cause wait for the record's response
+    write_reg(12'h010, 32'hFFFF_FFFF);
+    submit(2, PLAN_OK, 10, tag);
+    wait_retired(tag, "slow record");
+    read_reg(qreg(2, 6'h24), data);
+    if (!jobs[tag].landed) begin
+      expect_eq("CQ_TAIL before the record landed", data, cq_expect_tail[2]);
+      read_reg(12'h010, data);
+      expect_eq("no completion cause before the record landed", data[2], 0);
+      read_reg(qreg(2, 6'h2C), status);
+      expect_eq("busy before the record landed", status[1], 1);
+    end else begin
+      fail("record landed before CQ_TAIL was read");
+    end
+    wait_not_busy(2, "slow record");
+    if (!jobs[tag].landed) fail("slow record never landed");
+    check_reg(qreg(2, 6'h24), cq_expect_tail[2], "CQ_TAIL after the record landed");
+    drain_completions(2);
+
+    // No queue-idle cause while the ring still holds work
+    rec_latency = 0;
+    write_reg(12'h010, 32'hFFFF_FFFF);
+    tag = new_tag(2, PLAN_OK, 10);
+    begin
+      desc_beat0_t desc = good_desc(tag);
+      void'(place_desc(2, desc, good_positions(desc)));
+    end
+    long_tag = new_tag(2, PLAN_LONG, 1500);
+    begin
+      desc_beat0_t desc = good_desc(long_tag);
+      void'(place_desc(2, desc, good_positions(desc)));
+    end
+    ring_doorbell(2);
+    wait_started(long_tag, "second job of a pair");
+    read_reg(12'h010, data);
+    expect_eq("no queue idle cause between two jobs", data[17], 0);
+    expect_eq("completion cause of the first", data[2], 1);
+    wait_retired(long_tag, "second job of a pair");
+    wait_not_busy(2, "second job of a pair");
+    read_reg(12'h010, data);
+    expect_eq("queue idle cause with an empty ring", data[17], 1);
+
+    // Disabling a queue lets its job finish and then reports it idle
+    write_reg(12'h010, 32'hFFFF_FFFF);
+    tag = new_tag(2, PLAN_LONG, 800);
+    begin
+      desc_beat0_t desc = good_desc(tag);
+      void'(place_desc(2, desc, good_positions(desc)));
+    end
+    submit(2, PLAN_OK, 10, long_tag);
+    write_reg(qreg(2, 6'h0C), sq_tail_shadow[2]);
+    wait_started(tag, "job of a queue being disabled");
+    write_reg(qreg(2, 6'h28), 32'h0);
+
+    // Ring registers of a busy queue keep their values
+    write_reg(qreg(2, 6'h08), 32'd4);
+    write_reg(qreg(2, 6'h1C), 32'd4);
+    check_reg(qreg(2, 6'h08), 32'd8, "SQ_SIZE written while busy");
+    check_reg(qreg(2, 6'h1C), 32'd8, "CQ_SIZE written while busy");
+    wait_retired(tag, "job of a disabled queue");
+    wait_not_busy(2, "disabled queue");
+    read_reg(12'h010, data);
+    expect_eq("queue idle cause of a disabled queue", data[17], 1);
+    if (jobs[long_tag].starts != 0) fail("disabled queue took a descriptor");
+    jobs[long_tag].allow_requeue = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Fault ring: records in flight
+  // ==========================================================================
+
+  task automatic test_fault_in_flight();
+    fault_rec_t first;
+    fault_rec_t second;
+    fault_rec_t third;
+    $display("[%s %0d] %s", NAME, now, "test_fault_in_flight");
+    apply_reset(2);
+    write_reg(12'h080, FAULT_REGION[31:0]);
+    write_reg(12'h084, FAULT_REGION[63:32]);
+    write_reg(12'h088, 32'd2);
+    rec_latency = 400;
+    first = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    second = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    third = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    fault_send.push_back(first);
+    for (int waited = 0; waited < 2000 && fault_written.size() == 0; waited++) @(posedge clk);
+    check_reg(12'h08C, 32'd0, "FAULT_TAIL while the record is in flight");
+
+    // A two-entry ring is full while its one record is in flight
+    fault_send.push_back(second);
+    repeat (20) @(posedge clk);
+    check_reg(12'h094, 32'd1, "overflow with the record in flight");
+    for (int waited = 0; waited < 2000 && fault_landed == 0; waited++) @(posedge clk);
+    check_reg(12'h08C, 32'd1, "FAULT_TAIL after the response");
+    expect_eq("fault records written", fault_written.size(), 1);
+    expect_eq("fault ring entry 0", read_record(FAULT_REGION) == first, 1);
+    for (int word = 0; word < 8; word++) begin
+      check_reg(12'h0A0 + 12'(4 * word), second[32*word+:32], "FAULT_LAST of the dropped record");
+    end
+
+    // Freed by the host, the ring takes the next record and wraps
+    write_reg(12'h090, 32'd1);
+    write_reg(12'h094, 32'd1);
+    fault_send.push_back(third);
+    for (int waited = 0; waited < 2000 && fault_landed < 2; waited++) @(posedge clk);
+    check_reg(12'h08C, 32'd0, "FAULT_TAIL after the wrap");
+    expect_eq("fault ring entry 1", read_record(FAULT_REGION + 64'd32) == third, 1);
+    check_reg(12'h094, 32'd0, "no overflow with room");
+
+    // A size write empties the ring
+    write_reg(12'h088, 32'd4);
+    check_reg(12'h08C, 32'd0, "FAULT_TAIL after a size write");
+    check_reg(12'h090, 32'd0, "FAULT_HEAD after a size write");
+    rec_latency = 0;
   endtask
 
   // ==========================================================================
@@ -1909,6 +2218,13 @@ module tb_cmd_proc_bench
     read_reg(12'h120, data);
     if (data == 0 || data > 1000) fail($sformatf("DRAIN_CYCLES %0d after a quiesce", data));
 
+    // A quiesce that stops no job overwrites it with zero
+    write_reg(qreg(0, 6'h28), 32'h0);
+    write_reg(qreg(0, 6'h2C), 32'h4);
+    write_reg(qreg(0, 6'h28), 32'h2);
+    wait_status_bit(0, 2, 1'b1, "perf quiesce of an idle queue");
+    check_reg(12'h120, 32'd0, "DRAIN_CYCLES after a quiesce that stopped nothing");
+
     // Clear
     write_reg(12'h0FC, 32'h1);
     for (int n = 0; n < 10; n++) check_reg(12'h100 + 12'(4 * n), 0, "PERF after clear");
@@ -1943,6 +2259,10 @@ module tb_cmd_proc_bench
     expect_eq("invalidate starts while busy", inv_starts, starts_before + 2);
     expect_eq("invalidate all", inv_last_all, 1);
     check_reg(12'h06C, 32'h3, "INV_CMD busy and pending");
+    write_reg(12'h06C, 32'h1);
+    repeat (3) @(posedge clk);
+    expect_eq("start while one is pending", inv_starts, starts_before + 2);
+    expect_eq("pending range kept", inv_last_all, 1);
     inv_done <= 1'b1;
     @(posedge clk);
     inv_done <= 1'b0;
@@ -1963,6 +2283,7 @@ module tb_cmd_proc_bench
     test_unmapped();
     test_first_cycle();
     test_ring_wrap();
+    test_cq_full();
     test_desc_errors();
     test_wrr();
     if (BUILD == BUILD_LARGE) test_wrr_long_job();
@@ -1973,6 +2294,8 @@ module tb_cmd_proc_bench
     test_job_errors();
     test_record_error();
     test_fault_ring();
+    test_fault_in_flight();
+    test_slow_writes();
     test_irq();
     if (BUILD == BUILD_LARGE) test_cluster_fence();
     test_perf();
@@ -2006,6 +2329,7 @@ module tb_cmd_proc_bench
     inv_done           = 1'b0;
     read_ready_pct     = 70;
     rec_ready_pct      = 70;
+    rec_latency        = 0;
     host_delay_max     = 3;
     perf_drive         = 1'b0;
     inv_starts         = 0;
