@@ -453,8 +453,10 @@ Arbitration
 
 The arbiter serves eligible queues by weighted round robin. In one arbitration
 round a queue may start as many jobs as its weight in ``ACT_WEIGHTS``. A round
-ends when no eligible queue has weight left, and every queue's weight is then
-reloaded. The order in which eligible queues are served within this rule is
+ends when no queue that holds a descriptor has weight left. It also ends early
+when a cluster is free, an eligible queue has no weight left, and every queue
+that holds a descriptor and weight has its job running. Every queue's weight is
+then reloaded. The order in which eligible queues are served within this rule is
 free, and no result depends on it.
 
 Job Flow
@@ -895,7 +897,14 @@ writes are still outstanding. A record that finds the ring full is dropped,
 FAULT_STATUS.overflow and IRQ_CAUSE.fault_overflow are set, and the record is
 still held in FAULT_LAST. Nothing in the block waits for fault ring space. With
 FAULT_SIZE 0 no record is written to memory and no overflow is reported.
-FAULT_TAIL advances when a record's write response returns. The low 5 bits of
+FAULT_TAIL advances when a record's write response returns. The block writes
+one fault record at a time, and up to four more wait in the block. A record
+that arrives while four wait is dropped and reported as for a full ring. A
+fault record whose write fails advances nothing, and the next record is
+written to the same entry. The RECORD_WRITE record of that failure carries the
+failed record's tag, queue and cluster and the failed entry's address. It is
+held in FAULT_LAST, sets IRQ_CAUSE.fault and is not written to the ring. A
+write of FAULT_SIZE above 65,536 is ignored. The low 5 bits of
 FAULT_BASE are ignored. Writing FAULT_SIZE sets FAULT_HEAD and FAULT_TAIL to 0,
 and a FAULT_HEAD value at or above FAULT_SIZE is ignored. The fault ring must be programmed before any queue is
 enabled or any packet is appended, because a record being written while
@@ -1080,7 +1089,9 @@ Quiesce and Abort
 =================
 
 A quiesce or abort of a queue stops its job at a plane-round boundary. A job
-parked on its fence is removed at once. A quiesce leaves it in its ring, and an
+parked on its fence, or fetched and still waiting for a cluster, is removed at
+once. A job whose descriptor read is in flight is stopped when the read
+returns. A quiesce leaves it in its ring, and an
 abort retires it with an ABORTED record whose cluster field is 0xFF. A running
 job that has not entered writeback issues no more runs, and every read it has
 issued returns and is dropped. Its slots, tiles, reorder entries, staging buffers, epoch counts and
@@ -1205,10 +1216,11 @@ n   Name                Counts
 3   KEY_BEATS_P1        As KEY_BEATS_P0 for port 1, 0 in the small build
 4   KEY_DATA_BEATS      Key beats received on all ports
 5   VALUE_BEATS         Value beats received on all ports
-6   JOBS                Completion records written
+6   JOBS                Completion records written, counted at their write response
 7   UNDERFLOW           weight_underflow summed over jobs
 8   DRAIN_CYCLES        For the latest quiesce, abort, fence or invalidate to complete, the cycles
-                        from the last affected read's return to its done
+                        from the last affected read's return to its done. For an invalidate it
+                        counts from the command
 9   VALUE_STALLS        Cycles in which the V unit held a ready weight tile and no value beat
 === =================== =============================================================================
 
