@@ -1,0 +1,214 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutate.py : draw, apply and run one-line RTL mutants
+# ============================================================================
+"""Deliberate test bugs.
+
+draw:  pick lines of a unit's RTL with shuf (half control, half data) and a
+       fault for each from the fixed operator list; append rows to the table.
+run:   apply each row of the table to a copy of the repository and run the
+       row's test there; a failing test kills the mutant.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "unit", "kind", "operator", "file", "line", "old", "new", "test", "disposition"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("not-dropped", r"!(?!=)", ""),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|credit|count|pending|busy|idle|grant|stall|last)\b")
+SKIP = re.compile(r"^\s*(//|$|module\b|endmodule|import\b|parameter\b|localparam\b|input\b|output\b|"
+                  r"logic\b|typedef\b|end\b|begin\b|else\b|`|\)|\(|assert\b|bind\b)")
+
+
+def unit_files(unit_list):
+    if unit_list.endswith(".sv"):
+        return unit_list.split(",")
+    if "," in unit_list:
+        return [path for item in unit_list.split(",") for path in unit_files(item)]
+    files = []
+    with open(unit_list) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if line.endswith(".sv"):
+                files.append(line)
+    return files
+
+
+def candidates(files):
+    control, data = [], []
+    for path in files:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                if SKIP.match(text) or "$" in text:
+                    continue
+                if not any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
+                    continue
+                (control if CONTROL_WORDS.search(text) else data).append((path, number))
+    return control, data
+
+
+def shuf(items, count, seed):
+    lines = "\n".join(f"{path}:{number}" for path, number in items)
+    # shuf reads its random source from a file; a seeded stream keeps draws repeatable
+    source = f"/tmp/mutate-seed-{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", "-n", str(count), "--random-source", source],
+                            input=lines, capture_output=True, text=True, check=True)
+    os.unlink(source)
+    picked = []
+    for row in result.stdout.split():
+        path, number = row.rsplit(":", 1)
+        picked.append((path, int(number)))
+    return picked
+
+
+def fault(text):
+    for name, pattern, replacement in OPERATORS:
+        match = re.search(pattern, text)
+        if match:
+            new = text[:match.start()] + replacement + text[match.end():]
+            return name, new
+    return None, None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")),
+                                   delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL mutants, each applied to a copy of\n")
+        handle.write("# the repository and run against its test. Generated rows are drawn by\n")
+        handle.write("# dv/mutants/mutate.py. disposition is what the run must find: killed,\n")
+        handle.write("# or a survivor's waiver or equivalence proof with its reason.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    control, data = candidates(unit_files(args.file_list))
+    control = [item for item in control if (item[0], str(item[1])) not in taken]
+    data = [item for item in data if (item[0], str(item[1])) not in taken]
+    half = args.count // 2
+    picked = [(item, "control") for item in shuf(control, args.count - half, args.seed)]
+    picked += [(item, "data") for item in shuf(data, half, args.seed + 1)]
+    next_id = max([int(row["id"]) for row in rows] or [0]) + 1
+    for (path, number), kind in picked:
+        with open(path) as handle:
+            text = handle.read().split("\n")[number - 1]
+        name, new = fault(text)
+        rows.append({"id": next_id, "unit": args.unit, "kind": kind, "file": path,
+                     "line": number, "old": text.strip(), "new": new.strip(),
+                     "test": args.test, "disposition": "killed", "operator": name})
+        next_id += 1
+    write_table(rows)
+
+
+def apply(root, row):
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def outcome(root, row, timeout):
+    if not apply(root, row):
+        return "line gone"
+    try:
+        result = subprocess.run(["make", "--no-print-directory", row["test"],
+                                 "BUILD_DIR=build", "SEEDS=1"],
+                                cwd=root, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    log = result.stdout + result.stderr
+    if result.returncode == 0:
+        return "survived"
+    built = not re.search(r"(?i)(syntax error|cannot find|unknown module|failed to compile)", log)
+    checked = re.search(r"(?i)(assert|mismatch|watchdog|expected)", log)
+    return "killed" if built or checked else "does not build"
+
+
+def run(args):
+    rows = read_table()
+    failures = 0
+    os.makedirs(args.work, exist_ok=True)
+    report = open(os.path.join(args.work, "results.txt"), "w")
+    for row in rows:
+        if args.unit and row["unit"] != args.unit:
+            continue
+        root = os.path.join(args.work, f"mutant{row['id']}")
+        shutil.rmtree(root, ignore_errors=True)
+        shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git"))
+        row["result"] = outcome(root, row, args.timeout)
+        expected = row["disposition"].split(":")[0]
+        accepted = row["result"] == "killed" or (row["result"] == "survived"
+                                                 and expected in ("waived", "equivalent"))
+        if not accepted:
+            failures += 1
+        line = f"{row['id']:>3} {row['unit']:<12} {row['result']:<15} {row['file']}:{row['line']}"
+        print(line + ("" if accepted else "  UNEXPECTED"))
+        report.write(line + "\n")
+        shutil.rmtree(root, ignore_errors=True)
+    report.close()
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("unit")
+    draw_parser.add_argument("file_list")
+    draw_parser.add_argument("test")
+    draw_parser.add_argument("--count", type=int, default=4)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--unit", default="")
+    run_parser.add_argument("--work", default="build/mutants")
+    run_parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return 1 if run(args) else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
