@@ -15,7 +15,7 @@ TOP_TESTS    := $(shell awk '!/^\#/ && NF && $$3 == "pass" && !seen[$$1]++ {prin
 PERF_TESTS   := $(shell awk '!/^\#/ && NF && $$3 == "perf" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
 TOP_FILES    := rtl/bsk_small.f -f dv/tb/tb_top.f
 
-.PHONY: all lint test elab synth model perf mutants unit top \
+.PHONY: all lint test elab synth model perf mutants unit top $(addprefix model-,bsk_xlate_msgs bsk_xlate_pipe) \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
         $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
@@ -85,11 +85,30 @@ synth:
 	$(call synth_run,$(TOP),rtl/bsk_small.f,syn/bsk_attn.sdc,$(BUILD_DIR)/synth/small)
 
 # ----------------------------------------------------------------------------
-# Protocol models (outside CI)
+# Murphi models of translation and append ordering (outside CI)
 # ----------------------------------------------------------------------------
 
-model:
-	@echo "model: not yet available"; exit 1
+MODELS      := bsk_xlate_msgs bsk_xlate_pipe
+MODEL_DIR   := $(BUILD_DIR)/model
+MODEL_LIMIT := 300
+
+model: $(addprefix model-,$(MODELS))
+
+$(addprefix model-,$(MODELS)): model-%: formal/murphi/%.m
+	@mkdir -p $(MODEL_DIR)
+	rumur --quiet --deadlock-detection stuck --output $(MODEL_DIR)/$*.c $<
+	cc -O2 -mcx16 -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread
+	@start=$$(date +%s); \
+	timeout $(MODEL_LIMIT) $(MODEL_DIR)/$* > $(MODEL_DIR)/$*.log 2>&1; \
+	status=$$?; \
+	echo "model $*: $$(grep -E 'states, ' $(MODEL_DIR)/$*.log | tail -1 | sed -e 's/^[[:space:]]*//' -e 's/ in [0-9]*s\.//'), $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -eq 124 ]; then \
+	  echo "model $* ran past $(MODEL_LIMIT) s"; exit 1; \
+	fi; \
+	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(MODEL_DIR)/$*.log; then \
+	  grep -A2 'error trace for' $(MODEL_DIR)/$*.log; \
+	  echo "model $* failed, trace in $(MODEL_DIR)/$*.log"; exit 1; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults of the units whose own tests pass
