@@ -51,10 +51,15 @@ set_design_rules -same_polarity
 link_design $top
 read_sdc $constraints
 
+# The reset net reaches every register and gets its buffer tree only at
+# placement, so before that only data pins are timed.
+set_false_path -from [get_ports rst_n]
+
 synthesize -effort medium -goal speed
 
 write_verilog $prefix.v
 report_design_area
+report_estimate -path_count 10
 report_checks -path_count 20 -format end
 report_checks -path_count 1
 report_wns -max
