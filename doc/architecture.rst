@@ -121,6 +121,12 @@ descriptor fetch, dispatch, fault ring and counter modules, and the fetch
 scheduler into run engine, burst translation, burst split, read arbiter and AR
 issue modules, to keep each file within its size limit.
 
+The append unit and the invalidate command are not built in this release.
+The top level ties ``s_axis_tready`` low and the in-flight table empty, and it
+feeds an append count of 0 to the command processor. The translator's
+invalidate inputs are tied off, so its epoch never flips, and the command
+processor sees the invalidate as never busy and never done.
+
 =====================
 Unit Interfaces
 =====================
@@ -195,6 +201,13 @@ array reports whether any pair of the slot is still live, and the scheduler
 combines the slots of a sector. A sector with no live pair releases its slot
 once no beat for it is in flight.
 
+After a read error the scheduler withholds every later key beat of the job
+from the lanes, so a lookahead plane never arrives without the plane below it.
+A cluster is in its key phase from the cycle the read arbiter takes its first
+key request until its last tile retires. The port-use counters sample the key
+phases of the clusters on each port, and ``m_axi_rready`` is simply ``rst_n``
+because reorder-buffer space is reserved at AR issue.
+
 Threshold
 =========
 
@@ -222,9 +235,16 @@ Softmax
 
 The softmax turns each kept pair into a weight carried as a 16-bit mantissa
 and a 6-bit exponent, and computes one rescale factor per query and tile in
-the same form. The exp2 path has five stages: subtract and clamp, scale
-multiply, table lookup, interpolation multiply, and add and shift. It
-evaluates about eight weights a cycle, so a tile's weights take less time than
+the same form. The exp2 path has six stages:
+
+1. subtract and clamp,
+2. the scale multiply of the low and high halves of the difference,
+3. the sum of the two partial products,
+4. shift, clamp and table lookup,
+5. the interpolation multiply,
+6. add and shift into the output entry.
+
+It evaluates eight weights a cycle, so a tile's weights take less time than
 its key phase. A weight is never rounded to zero and no pair is dropped for a
 small weight. Pairs whose weight exponent is 28 or more are counted for the
 completion record.
@@ -250,11 +270,20 @@ Writeback
 Writeback takes each query's accumulator row in chunks of 32 elements,
 computes the reciprocal of the denominator from a table and one Newton step,
 multiplies, rounds to BF16 to nearest even and writes full 64-byte lines.
-A job has entered writeback when its first accumulator chunk is accepted. The
-write master carries output rows, completion and fault records and append
-writes, arbitrated by burst. Record writes report their response to the
-command processor, and the end of a job's output rows is reported with its
-write error flag.
+A job has entered writeback when its first accumulator chunk is accepted.
+Writeback takes one job at a time and picks the next job's cluster in round
+robin. Normalized lines wait in a 64-beat buffer, and the output of up to two
+jobs can be queued for the write port. Output rows go out in bursts of at most
+16 beats, split at every 4 KiB boundary.
+
+The write master carries output rows and completion and fault records,
+arbitrated by burst in round robin, and append writes will join the same round
+robin as a third source. Record writes report their response to the command
+processor, and the end of a job's output rows is reported with its write error
+flag. A completion record whose write fails makes writeback emit a
+RECORD_WRITE fault record (source 4). A fault record whose write fails emits
+none, so that a broken fault ring cannot loop, and the fault ring logic puts
+that failure into FAULT_LAST itself.
 
 ========================
 Control and Ordering
@@ -285,22 +314,31 @@ mix of the two.
 Translator
 ==========
 
-The translator caches 64 block-table entries. A miss issues a fill of the
-64-byte line that holds the entry. Every translation carries a one-bit epoch,
-and the translator counts per epoch the translated reads and append writes
-still outstanding. A lookup takes its epoch and increments that epoch's count
-in the cycle it reads the cache, so no translation slips between an epoch flip
-and its count.
+The translator caches 64 block-table entries as four lines of 16 entries.
+Each line is filled by one 64-byte read and is replaced in round-robin order.
+Up to four fills are in flight. They are read through port 0, whose reorder
+buffer returns them in order. Each read port has its own lookup pipeline. The
+first stage forms the entry address and checks the page bound, and the second
+answers a hit or waits for the fill of its line, so a miss stalls the later
+lookups of that port until the fill returns. When a lookup is answered, the translator also fetches the line that
+holds the entry of the next tile's first page, if that page is below
+bt_length and the line is neither cached nor being filled. Misses take the
+fill port before this read-ahead.
 
-An invalidate drops the matching cache entries, marks fills in flight as
-stale, flips the epoch and waits for the old epoch's count to reach zero. A
-stale fill is not installed. The lookups waiting on it are replayed as new
-lookups in the current epoch, and their counts move to the current epoch, so
-a lookup that missed just before the flip is served with the new entry rather
-than left waiting. Each fill is counted in its own epoch until it returns.
-Aborts, quiesces and fences remove their job's waiting lookups, so a fill
-error reaches only jobs still waiting. One invalidate runs and one more may
-be pending.
+Every translation carries a one-bit epoch, and the translator counts per
+epoch the lookups, fills, translated reads and append writes still
+outstanding. A lookup takes its epoch and increments that epoch's count at the
+edge where it enters the second stage, so no translation slips between an
+epoch flip and its count. A fill is counted in its own epoch until it returns.
+
+An invalidate drops the matching cache lines, flips the epoch and waits for
+the old epoch's count to reach zero. A fill from the old epoch is not
+installed. A lookup waiting in the second stage when the epoch flips moves its
+count to the current epoch and reads again, so a lookup that missed just
+before the flip is served with the new entry rather than left waiting. Aborts,
+quiesces and fences remove their job's waiting lookups, so a fill error
+reaches only jobs still waiting. One invalidate runs and one more may be
+pending.
 
 Append Unit
 ===========
@@ -309,22 +347,70 @@ The append unit parses packets from the stream, transposes each K and V row
 into 12 plane sectors and writes only the token's bytes with strobes. A packet
 is registered in the in-flight table in the cycle its header is accepted,
 before it is translated. The header acceptance is the ordering point for
-attention reads.
+attention reads. The unit counts accepted headers for the append fence and
+backpressures the stream while the table is full. It is not built in this
+release.
 
 The fetch scheduler checks every key and value run against the table after
-translation. It holds every run while any registered packet is still
+translation. It takes no new lookup while any registered packet is still
 untranslated, and it holds a run whose physical sector (kv_base, ppn, sector)
 matches a translated packet. Comparing physical sectors catches a run that
 reaches the same page through another block table, as after a fork or a table
-copy. A held run releases its translation and repeats the lookup. A packet's
-entry clears when all of its issued writes have responded. A dropped packet,
-after a format error or a translation fault, clears as soon as the writes it
-already issued have responded, and at once when it issued none, so a fault
-never leaves a sector locked. The unit counts accepted headers for the append
-fence and backpressures the stream while the table is full.
+copy. A held run releases its translation and count and waits in a replay
+queue of eight runs. Only the head of the queue is looked up again, at most
+once every 16 cycles, ahead of new lookups, and the value runs of a cluster
+queue behind a held value run so that value beats keep their run order.
 
-The ordering of append, translation and invalidate is model-checked in Murphi
-before the RTL that implements it. The models run with ``make model``.
+A packet's entry clears when all of its issued writes have responded. A
+dropped packet, after a format error or a translation fault, clears as soon as
+the writes it already issued have responded, and at once when it issued none,
+so a fault never leaves a sector locked.
+
+Protocol Models
+===============
+
+The ordering of append, translation and invalidate is checked by two Murphi
+models at the smallest sizes at which requests collide. ``make model`` runs
+both outside CI. The models,
+their sizes, their properties and the counterexamples of the rules they
+rejected are described in formal/murphi/README.rst. The rules they fixed are
+stated in sections "Append and Attention Reads" and "Invalidate and Lookups"
+of the interface specification.
+
+The message model treats key runs and append packets as clients of the
+translator, and takes each lookup, fill, invalidate, packet and read as an
+atomic step. A message that its receiver does not expect stops the run with
+an error. It checks that no client or cache entry holds a translation whose
+invalidate has completed, that the epoch counts equal their holders, that no
+read is issued to a sector with an accepted, unfinished append, that a fenced
+read returns every packet its fence covers, and that every run, packet and
+invalidate can finish without deadlock. The pipeline model follows the
+translator's lookup pipeline one clock edge per rule, with the cache entry,
+fill table, waiting lookups and both epoch counters as registers. It checks
+the same translation properties and that waiting lookups wait only on fills
+in flight.
+
+The models leave the following out:
+
+* the message model runs two start states apart, so the remap case has no
+  append traffic and the append case has no aborts and no fill read errors,
+* its held runs wait for the holding entry to change instead of retrying,
+* a run covers one sector of one page, and an append writes two planes of one
+  sector rather than 24 sector writes,
+* bounds, tenant and pool checks are folded into one fault,
+* key read errors, quiesce, fence and settings commits are not modelled,
+  because they release counts the way an abort does,
+* the pipeline model has one block-table entry and no append traffic, a read
+  is one event, and the order between fills is free.
+
+The results of a run of ``make model`` are given in the following table.
+
+=================== =============== =========================================
+Model               States          Result
+=================== =============== =========================================
+Message model       3,876,628       No error, within the five-minute limit
+Pipeline model      21,350          No error, within the five-minute limit
+=================== =============== =========================================
 
 Quiesce, Abort and Fence
 ========================
@@ -372,29 +458,42 @@ RAMs
 ======
 
 RAMs are instantiated only through the wrappers ``bsk_ram_1r1w`` and
-``bsk_ram_1rw``. The wrapper maps an array of more than 4,096 bits onto ASAP7
-fakeregfile_128x64 macros (128 words of 64 bits, one read and one write port)
-in synthesis and uses a behavioural model in simulation. Read data is
-registered and returns one cycle after the read. The large RAMs are listed in
-the following table.
+``bsk_ram_1rw``. In synthesis the wrapper maps an array of more than 4,096
+bits onto ASAP7 fakeregfile_128x64 macros (128 words of 64 bits, one read and
+one write port), in rows of 128 words and columns of 64 bits, and in
+simulation it uses a behavioural model. Read data is registered and returns
+one cycle after the read. The RAMs that map to macros are listed in the
+following table, where the last two columns give the macros of one instance
+in each build.
 
-======================= =============== =============================== =============== ======================================
-RAM                     Instances       Size                            Ports           ASAP7 mapping
-======================= =============== =============================== =============== ======================================
-Scoreboard              per cluster     2 banks × 128 × 1,024 bits      1R1W per bank   32 macros, 16 per bank
-Reorder buffer          per port        256 × 512 bits                  1R1W            16 macros, 2 deep by 8 wide
-Value staging           per cluster     240 × 512 bits (20 sectors)     1R1W            16 macros, 2 deep by 8 wide
-Weight buffer           per cluster     2 tiles of 32-lane slot         1R1W            12 macros (small), 24 macros (large)
-                                        records, 736 bits each
-======================= =============== =============================== =============== ======================================
+======================= =============== =============================== ======= =======
+RAM                     Instances       Words × bits                    Small   Large
+======================= =============== =============================== ======= =======
+Scoreboard              2 per cluster   128 × 1,024                     16      16
+Value staging           per cluster     256 × 512                       16      16
+Weight buffer           per cluster     256 × 761 (small),              24      36
+                                        384 × 761 (large)
+Beat slot table         per cluster     1,024 × 32                      8       8
+Walk slot table         per cluster     1,024 × 32                      8       8
+Ready runs              per cluster     256 × 19                        2       2
+Reorder buffer          per read port   256 × 512                       16      16
+Descriptor buffer       1               16 × 512                        8       8
+Writeback beat buffer   1               64 × 512                        8       8
+======================= =============== =============================== ======= =======
 
-A scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
-bits. A weight buffer record holds a 16-bit mantissa, a 6-bit exponent and a
-keep bit for each of 32 lanes, and a tile is 64 records in the small build and
-128 in the large build. Smaller arrays, such as the run engines' sector tables,
-the descriptor buffer and the writeback line buffer, use the same wrappers.
-Query rows, accumulators, the translation cache and the in-flight append table
-are flip-flops.
+The small build therefore holds 122 macros and the large build 456. A
+scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
+bits. Value staging holds 20 sectors of 12 beats in 240 of its words. A weight
+buffer record holds a 16-bit mantissa, a 6-bit exponent and a keep bit for
+each of 32 lanes, with its kind, a last-of-job flag, the token base and the
+staging index. The buffer holds two tiles of records, 64 per tile in the small
+build and 128 in the large build, with their tile start and end marks,
+rounded up to whole rows of 128 words. A tile start record carries the
+rescale factor of query q in lane q. The two slot tables of a run engine give
+the scoreboard slots of every sector of the open tiles, one copy for the beat
+path and one for the release walk. The descriptor buffer holds only 16 words
+but exceeds 4,096 bits, so it takes a full row of eight macros. Query rows,
+accumulators, the translation cache and the fill table are flip-flops.
 
 =====================
 Bandwidth Budget
@@ -446,8 +545,9 @@ Path                    Stages  Content
 ======================= ======= ===========================================================
 Lane                    6       Three tree stages, accumulate, bounds, compare and write
 Threshold               2       Per-query maximum of the slot's bounds, registered broadcast
-exp2                    5       Subtract and clamp, scale multiply, table, interpolation
-                                multiply, add and shift
+exp2                    6       Subtract and clamp, scale multiply in two halves, sum of
+                                the halves, shift and table, interpolation multiply, add
+                                and shift
 MAC                     2       Multiply, shift and accumulate
 ======================= ======= ===========================================================
 

@@ -22,17 +22,20 @@ findings SR-1 to SR-6. Every fix below is part of the interface specification
 and the microarchitecture.
 
 The findings are listed in the following table. A test or run marked planned
-is not yet in the suite or has not yet been run. The Murphi models check the
-ordering of append, translation and invalidate, and each counterexample they
-find becomes a directed test.
+is not yet in the suite or has not yet been run. The two Murphi models of
+append, translation and invalidate ordering were run with ``make model`` and
+pass, the message model over 3,876,628 states and the pipeline model over
+21,350 states. Each counterexample they found is planned as a directed test.
+Those tests are not yet built, because the append unit and the invalidate
+command are not built.
 
 ====== ============================================== ================ ============================================== ==============================
 ID     Failing case                                   Severity         Fix, or reason for none                        Covered by
 ====== ============================================== ================ ============================================== ==============================
-DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header planned: top_append_race, and
-       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key the Murphi models (make model)
-       table when a 5-token job's plane-0 run for                      and value run is checked against the table.
-       sector 1 passes the check and reads old                         The descriptor's append_fence holds a job
+DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes).
+       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key Planned: top_append_race, not
+       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    yet built because the append
+       sector 1 passes the check and reads old                         The descriptor's append_fence holds a job      unit is not built.
        planes. Later planes are held and read new                      until that many headers have been accepted.
        ones, so the key mixes old and new planes.                      The check was later moved after translation by
                                                                        SR-2.
@@ -63,11 +66,11 @@ DR-5   The same job has 196 surviving sectors in 160  Performance      Value sta
        run per 120 cycles, about 19,200 cycles for
        2,352 value beats.
 
-DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    planned: Murphi models (make
-       is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         model)
-       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,
-       and invalidates, which completes at once. Job                   quiesces and fences remove their job's waiting
-       B misses on entry 5 in epoch 1, joins F and                     lookups, so a fill error reaches only jobs
+DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    make model (run, passes).
+       is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         Planned: top_stale_fill, not
+       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  yet built because the
+       and invalidates, which completes at once. Job                   quiesces and fences remove their job's waiting invalidate command is not
+       B misses on entry 5 in epoch 1, joins F and                     lookups, so a fill error reaches only jobs     built.
        gets ppn 100. In a variant F returns SLVERR                     still waiting.
        and faults another queue's job.
 
@@ -91,10 +94,12 @@ DR-9   With the offset at its maximum every pair      Target case      None to t
        most 75%.                                                       and the offset-maximum figure is reported
                                                                        beside it.
 
-DR-10  A 31-bit subtract (about 1.1 ns) feeds a       Timing           The exp2 path has five stages: subtract and    planned: make synth, softmax
-       multiply wider than 16 bits (over 1.5 ns) in                    clamp, scale multiply, table lookup,           timing at the slow corner
-       one exp2 stage, and an interpolation multiply,                  interpolation multiply, and add and shift.
-       add and shift (about 2.8 ns) share another.
+DR-10  A 31-bit subtract (about 1.1 ns) feeds a       Timing           The exp2 path has six stages: subtract and     planned: make synth, softmax
+       multiply wider than 16 bits (over 1.5 ns) in                    clamp, scale multiply in two halves, the sum   timing at the slow corner
+       one exp2 stage, and an interpolation multiply,                  of the halves, table lookup, interpolation
+       add and shift (about 2.8 ns) share another.                     multiply, and add and shift. The scale
+                                                                       multiply takes one stage more than first
+                                                                       planned.
 
 DR-11  The pair at the maximum has weight 1.0 =       Data corruption  Weights saturate at 0xFFFF and the rescale is  planned: top_scores_equal,
        0x10000, and every tile that does not raise                     skipped when the maximum is unchanged.         top_max_in_tile0
@@ -113,10 +118,10 @@ SR-1   131,072 tokens with the offset at its maximum. Accuracy target  Weights a
        offset. The model copied the rounding, so
        model comparisons passed.
 
-SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     planned: Murphi models (make
-       both tables holds ppn 7. An append of token 70                  translation. Every run is held while a         model)
-       through A's table is registered under A's                       registered packet is untranslated, and a held
-       entry address, and B's job reads the same                       run releases its translation and repeats the
+SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes).
+       both tables holds ppn 7. An append of token 70                  translation. Every run is held while a         Planned: top_fork_append, not
+       through A's table is registered under A's                       registered packet is untranslated, and a held  yet built because the append
+       entry address, and B's job reads the same                       run releases its translation and repeats the   unit is not built.
        sector through B's table. The entry addresses                   lookup.
        differ, the read is issued and B scores a key
        of mixed planes. A table copied by the host
@@ -129,11 +134,11 @@ SR-3   Queue 2's job has just entered writeback and   Data corruption  QSTATUS.b
        ring. The old job then writes its rows and
        record into memory the host has given up.
 
-SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    planned: Murphi models (make
-       fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     model)
-       flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in
-       stale fill is discarded and serves no lookup,                   its own epoch until it returns.
-       so the lookup waits forever, count 0 stays at
+SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    make model (run, passes).
+       fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     Planned: top_epoch_replay, not
+       flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in    yet built because the
+       stale fill is discarded and serves no lookup,                   its own epoch until it returns.                invalidate command is not
+       so the lookup waits forever, count 0 stays at                                                                  built.
        1 and the invalidate and the job hang.
 
 SR-5   Small build. Queue 0's head job waits for      Hang             A job waiting for its fence is parked in its   planned: top_fence_park
@@ -142,10 +147,10 @@ SR-5   Small build. Queue 0's head job waits for      Hang             A job wai
        and holds its job until the header arrives,                     does not count as in flight for a settings
        queue 1 is never served and every queue hangs.                  commit.
 
-SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the planned: Murphi models (make
-       invalid is accepted and registered.                             writes it already issued have responded, at    model)
-       Translation faults and the packet is dropped                    once when it issued none.
-       with no writes, so its entry, which cleared
+SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes).
+       invalid is accepted and registered.                             writes it already issued have responded, at    Planned: top_dropped_packet,
+       Translation faults and the packet is dropped                    once when it issued none.                      not yet built because the
+       with no writes, so its entry, which cleared                                                                    append unit is not built.
        only after 24 write responses, never clears. A
        later job reading that sector is held forever,
        and every such fault loses a table entry until

@@ -44,6 +44,11 @@ pages by the block.
 The block has one clock, specified at 384 MHz (2.604 ns), and one synchronous
 active-low reset.
 
+The append unit and the invalidate command are specified in this document but
+are not built in this release. The append stream is never accepted
+(``s_axis_tready`` stays low), and a write of INV_CMD has no effect beyond the
+register. The sections that describe them say what the block does instead.
+
 ========================
 Builds and Parameters
 ========================
@@ -137,7 +142,7 @@ Port                    Dir   Small      Large      Description
 ``m_axi_bid``           in    4          4          Write response ID
 ``m_axi_bresp``         in    2          2          Write response
 ``s_axis_tvalid``       in    1          1          Append stream valid
-``s_axis_tready``       out   1          1          Append stream ready
+``s_axis_tready``       out   1          1          Append stream ready, low in this release
 ``s_axis_tdata``        in    512        512        Append stream data
 ``s_axis_tlast``        in    1          1          Last beat of an append packet
 ``irq``                 out   1          1          Interrupt, level, active high
@@ -246,7 +251,8 @@ Block-Table Entry
 
 The block table of a sequence is an array of 32-bit entries indexed by logical
 page, and the entry of logical page p is at bt_base + 4p. ``bt_base`` must be
-64-byte aligned. A fill reads the aligned 64-byte line that holds 16 entries.
+64-byte aligned. A fill reads the aligned 64-byte line that holds 16 entries,
+and the block caches up to four such lines, 64 entries in all.
 The fields of an entry are given in the following table.
 
 ======= =========== ===================================================
@@ -425,6 +431,9 @@ u × H / 8 to (u + 1) × H / 8 − 1 of the sector for position u. No other byte
 memory is written. How the 24 sector writes are grouped into bursts and in what
 order they are issued is free.
 
+The append unit is not built in this release. ``s_axis_tready`` stays low, so
+no beat of the stream is accepted and no append write is issued.
+
 ======================
 Normal Operation
 ======================
@@ -471,7 +480,9 @@ A job runs through the following steps.
    (APPEND_COUNT < append_fence, unsigned) is parked in its queue, and
    ``QSTATUS.fence_wait`` is set. A parked job holds no cluster and does not
    hold the arbiter, so other queues keep running. It moves on when
-   APPEND_COUNT reaches append_fence.
+   APPEND_COUNT reaches append_fence. In this release APPEND_COUNT stays 0,
+   so a job with append_fence_en set and append_fence above 0 stays parked
+   until its queue is quiesced or aborted.
 3. The job is dispatched to the lowest-numbered free cluster in service, and
    SQ_HEAD advances. The job uses the active settings of the moment of
    dispatch for its whole run.
@@ -486,12 +497,13 @@ A job runs through the following steps.
 A job reads its descriptor, its query rows, the block-table lines of the pages
 it uses, the key sectors that still hold a live pair at each plane, and the
 value sectors that hold a survivor. With lookahead on it may also read the
-next plane of a key sector whose pairs the previous plane pruned. It reads
-nothing else. Every logical page
-below ceil(V / 64), where V is the largest visible end over the job's rows, is
-translated and its plane-0 sectors that hold a visible token are read. A
-translation fault on any of those pages therefore ends the job with FAULT,
-unless another error stops it first.
+next plane of a key sector whose pairs the previous plane pruned. After a
+translation the block may also read ahead the block-table line that holds the
+entry of the next tile's first page, when that page is below bt_length. It
+reads nothing else. Every logical page below ceil(V / 64), where V is the
+largest visible end over the job's rows, is translated and its plane-0 sectors
+that hold a visible token are read. A translation fault on any of those pages
+therefore ends the job with FAULT, unless another error stops it first.
 
 Pair Visibility
 ===============
@@ -769,7 +781,8 @@ Offset          Name                    Type    Reset           Content
 =============== ======================= ======= =============== ================================================
 
 Every other offset below 0x400, and offsets 0x30 to 0x3C of each queue block,
-are unmapped.
+are unmapped. In this release APPEND_COUNT and INV_CMD always read 0, because
+the append unit and the invalidate command are not built.
 
 BUILD
 -----
@@ -873,7 +886,12 @@ One invalidate runs and one more may wait. A start written while one is
 pending is ignored. A write with both start bits set starts one invalidate of
 every entry. The block may drop more cached translations than the range names.
 Completion sets IRQ_CAUSE.invalidate_done, and the guarantees are given in
-section "Ordering Rules".
+section "Invalidate and Lookups".
+
+The invalidate command is not built in this release. INV_BASE_LO, INV_BASE_HI
+and INV_COUNT hold what is written. A write of INV_CMD is answered OKAY and
+has no other effect. INV_CMD reads 0, no cached translation is dropped and
+IRQ_CAUSE.invalidate_done is never set.
 
 Cluster Fence
 -------------
@@ -1041,11 +1059,29 @@ Append and Attention Reads
 
 The acceptance of an append header is the ordering point. The packet is
 registered in the in-flight table, untranslated, in the cycle its header is
-accepted. From that cycle every key and value run of every job is held while
-any registered packet is untranslated, and while a translated packet's physical
-sector (kv_base, ppn, sector) lies in the run. A held run releases its
-translation and repeats the lookup when it is released. A packet's entry
-clears when every write it issued has responded.
+accepted, and the following rules apply from that cycle.
+
+1. Every key and value run of every job is held while any registered packet
+   is untranslated, and while the physical sector (kv_base, ppn, sector) of a
+   translated packet lies in the run. Runs are compared by physical sector, so
+   a run that reaches the page through another block table, as after a fork
+   or a table copy, is held as well.
+2. The comparison with the in-flight table and the issue of the read are one
+   step. A packet registered after a run was compared still holds that run if
+   its read has not been issued.
+3. A held run gives back its translation and its epoch count. It repeats the
+   lookup once the packet that holds it is translated or its entry has
+   cleared.
+4. A packet's entry clears when every write it issued has responded.
+5. A packet whose translation faults is dropped. It has issued no write, so
+   its in-flight entry and its epoch count clear at once. A packet dropped for
+   a format error clears once the writes it issued have responded, and at
+   once when it issued none.
+6. APPEND_COUNT counts dropped packets as well. A fence over a dropped packet
+   is therefore met, and the job reads the old data of that token. The
+   APPEND_FORMAT or APPEND_XLATE fault record is the host's signal.
+7. Two packets for the same physical sector are written in header order, so
+   that the later packet's bytes remain when both name the same token.
 
 The outcome for the host is as follows:
 
@@ -1058,18 +1094,53 @@ The outcome for the host is as follows:
   packet's header is accepted, which the host ensures with append_fence,
 * a running job that does not see the appended token is unaffected.
 
-Two packets for the same physical sector are written in header order, so that
-the later packet's bytes remain when both name the same token.
+The host must not rewrite a block-table entry while a packet through it is in
+flight. After it rewrites an entry, it must wait for the invalidate of that
+entry to complete before it streams a packet through it. Otherwise the packet
+writes to the page of the old translation.
+
+The append unit is not built in this release. No header is accepted, the
+in-flight table stays empty, and no run is ever held by it.
 
 Invalidate and Lookups
 ======================
 
-An invalidate drops the matching cached translations, marks fills in flight as
-stale, flips the translation epoch and waits until every read and append write
-translated in the old epoch has returned or been dropped. It then completes. A
-lookup takes its epoch in the cycle it reads the cache. A stale fill is not
-installed, and the lookups waiting on it are replayed as new lookups in the
-current epoch. Aborts, quiesces and fences remove their job's waiting lookups.
+Every key and value run is translated through a cache of block-table entries.
+Each translation carries a one-bit epoch, and the block counts per epoch the
+lookups, fills, reads and append writes still outstanding. A lookup and its
+fill obey the following rules.
+
+1. A lookup reads the cache and the epoch as they were before the clock edge
+   at which it is taken, and it is counted in that epoch at that edge.
+2. A lookup that misses joins a fill only if the fill is for the same entry,
+   was issued in the current epoch and is not stale. Otherwise it issues its
+   own fill, and it waits while no fill slot is free. The lookups of one read
+   port are answered in order, so a lookup that misses holds the later
+   lookups of its port until its fill returns.
+3. A lookup that joins a fill in the cycle that fill returns is answered, or
+   replayed, by that return.
+4. Every fill is counted in its own epoch until it returns.
+5. A stale or old-epoch fill installs nothing. Its waiting lookups are
+   replayed in the current epoch, and their counts move with them. Replayed
+   lookups are taken ahead of new lookups, one a cycle.
+6. A fill read error faults only the lookups waiting on that fill, with cause
+   FILL_READ. A read-ahead fill that no lookup waits on reports nothing when it
+   fails.
+7. Invalid entries are never cached.
+
+An invalidate obeys the following rules.
+
+8. An invalidate covers every block-table rewrite made before it actually
+   starts. A pending invalidate starts at the clock edge where the running one
+   completes.
+9. When it starts, the invalidate drops the matching cached translations,
+   marks the fills in flight as stale and flips the epoch. In that cycle the
+   drop wins over a fill install, and a fill returning in that cycle counts
+   as old.
+10. The drain check never runs in the flip cycle. From the cycle after, the
+    invalidate waits until every lookup, fill, read and append write counted
+    in the old epoch has returned or been dropped, and it then completes.
+11. Aborts, quiesces and fences remove their job's waiting lookups.
 
 The outcome for the host is as follows:
 
@@ -1084,6 +1155,11 @@ The outcome for the host is as follows:
 
 The invalidate completes within 1,000 cycles of the last return of an affected
 read or response of an affected append write.
+
+The invalidate command is not built in this release, and the epoch never
+flips. A cached translation leaves the cache only when a fill of another line
+replaces it, so the host must not rewrite any entry of a 64-byte block-table
+line that the block has read since reset.
 
 Quiesce and Abort
 =================
@@ -1121,6 +1197,16 @@ Block Tables Rewritten by the Host
 The host may rewrite block-table entries while other sequences run. A running
 job that uses a rewritten entry follows the rule of the invalidate above.
 
+Output Rows and Records
+=======================
+
+Writeback takes the accumulator rows of one job at a time. When jobs of
+several clusters are ready, the next job is taken from the clusters in round
+robin. A job's output rows are written in address order, in bursts of at most
+16 beats that are split at every 4 KiB boundary. Output bursts and record
+writes share the write master burst by burst in round robin, so a record may
+be written between two bursts of a job's rows.
+
 ====================
 Errors
 ====================
@@ -1152,7 +1238,8 @@ Append write error                              Other writes complete           
 Fault ring full                                 Record dropped                  FAULT_STATUS.overflow, IRQ fault_overflow
 =============================================== =============================== ===========================================
 
-A stopped job writes no output row. When a translator lookup fails more than
+A stopped job writes no output row. Key beats of a job that return after its
+read error are not passed to the lanes. When a translator lookup fails more than
 one check, the cause is taken in this order: PAGE_BOUND, FILL_READ,
 ENTRY_INVALID, TENANT, POOL_BOUND. Because the descriptor check requires bt_length
 to cover the context, PAGE_BOUND arises only on the append path. A job stopped
@@ -1209,13 +1296,12 @@ The performance counters are 32 bits wide and wrap. Writing 1 to PERF_CTRL bit
 === =================== =============================================================================
 n   Name                Counts
 === =================== =============================================================================
-0   KEY_CYCLES_P0       Cycles in which some job on port 0 is in its key phase, from its first key
-                        read issue to its last key beat
-1   KEY_BEATS_P0        Those cycles in which port 0 accepted a read beat of any client
+0   KEY_CYCLES_P0       Cycles in which some cluster on port 0 is in its key phase
+1   KEY_BEATS_P0        Read beats of any client accepted on port 0 in the cycles KEY_CYCLES_P0 counts
 2   KEY_CYCLES_P1       As KEY_CYCLES_P0 for port 1, 0 in the small build
 3   KEY_BEATS_P1        As KEY_BEATS_P0 for port 1, 0 in the small build
-4   KEY_DATA_BEATS      Key beats received on all ports
-5   VALUE_BEATS         Value beats received on all ports
+4   KEY_DATA_BEATS      Cycles in which some cluster took a key beat, see the limitation below
+5   VALUE_BEATS         Cycles in which some cluster took a value beat, see the limitation below
 6   JOBS                Completion records written, counted at their write response
 7   UNDERFLOW           weight_underflow summed over jobs
 8   DRAIN_CYCLES        For the latest quiesce, abort, fence or invalidate to complete, the cycles
@@ -1224,9 +1310,15 @@ n   Name                Counts
 9   VALUE_STALLS        Cycles in which the V unit held a ready weight tile and no value beat
 === =================== =============================================================================
 
-Port use during the key phase is KEY_BEATS_P0 / KEY_CYCLES_P0. DRAIN_CYCLES is
-overwritten by each completing operation and counts from the request when the
-operation affected no read.
+The key phase of a cluster runs from the cycle its first key read request is
+taken to the retirement of its job's last tile. Port use during the key phase
+is KEY_BEATS_P0 / KEY_CYCLES_P0. DRAIN_CYCLES is overwritten by each completing
+operation and counts from the request when the operation affected no read.
+
+KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, however many
+clusters take a beat in that cycle. In the small build they equal the beats
+taken. In the large build they can undercount, and the key_beats and
+value_beats fields of the completion records give the exact figures.
 
 ==========
 Targets

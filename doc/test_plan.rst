@@ -1,0 +1,464 @@
+..
+   ============================================================================
+   test_plan.rst : top-level verification plan and error bound
+   ============================================================================
+
+###############################
+Bisoke-ATTN Top-Level Test Plan
+###############################
+
+.. sectnum::
+   :suffix: .
+
+Verification approach
+=====================
+
+The block is checked at its ports against one transaction-level reference
+model written from the Bisoke-ATTN Interface Specification. The model (``dv/model/bsk_model.py``)
+computes the bit-exact integer pipeline, dense attention in float64 and an
+error bound for every output element. The generator
+(``dv/model/gen_cases.py``) turns each named case into a directory of vector
+files under ``dv/tests/cases``. The testbench (``dv/tb/tb_top.sv``) loads a
+case into its memory model, plays the host script through the AXI4-Lite port
+and compares what the block wrote with what the model expects. The vector
+files are committed, and each of them names its generator in its banner.
+
+The model never sees timing. The survivor set, the per-tile maxima and the
+per-job counters that the specification fixes are independent of when a
+threshold reaches the lanes, so they are compared exactly. Values that depend
+on timing (key_beats with lookahead on, pruned scores, the order of records
+across queues) are left out of the comparison, and the case says so by its
+byte masks.
+
+Testbench
+=========
+
+Structure
+---------
+
+The testbench instantiates ``bsk_attn_top`` with the parameter ``BUILD`` and
+surrounds it with behavioral models of its own. The following table lists
+them.
+
+=====================  ======================================================
+Module                 Function
+=====================  ======================================================
+``tb_top``             clock, reset, script interpreter, final comparison,
+                       bandwidth measurement, cycle watchdog
+``tb_pkg``             sparse 64-byte line memory shared by the AXI models,
+                       error regions, random numbers, expected survivors
+``tb_axi_rd_mem``      AXI4 read slave, one per read port
+``tb_axi_wr_mem``      AXI4 write slave
+``tb_axil_host``       AXI4-Lite host with ``write`` and ``read`` tasks
+``tb_axis_src``        AXI4-Stream source for append packets (idle until the
+                       append unit is built)
+``bsk_surv_mon``       bound into every ``bsk_cluster``, checks survivors and
+                       scores at the scoreboard-to-softmax interface
+=====================  ======================================================
+
+Memory models
+-------------
+
+The read model accepts an address with a random ARREADY (probability set by
+the backpressure percentage), checks ARSIZE = 6, ARBURST = INCR, ARLEN at
+most 15, 64-byte alignment, ARCACHE = 0011, ARPROT = 000 and that no burst
+crosses 4 KiB. A burst becomes eligible after the configured latency. Each
+cycle one eligible burst is picked at random among those that are the oldest
+open burst of their ID, so bursts of different IDs complete out of order and
+their beats interleave. RVALID is withheld at random with the backpressure
+percentage, and the beat is held until RREADY. RRESP is taken from the error
+regions by beat address. Lines never written read as ``BAADF00D`` repeated.
+
+The write model accepts AW and W with random ready, takes data in AW order,
+checks AWSIZE, AWBURST, the 4 KiB rule, WLAST, known data in every strobed
+byte and, for a start address inside a line (a 32-byte record), that no
+strobe lies below it. It writes the strobed bytes. A beat whose strobed bytes touch an error region is not
+written, and its burst answers with that region's response. B responses are
+returned after the write latency, in order per ID and in random order across
+IDs.
+
+Both models clear every transaction in flight while rst_n is low, so the
+memory system is reset with the block as the specification requires. The
+memory contents are kept.
+
+Host script
+-----------
+
+Each case holds ``regs.txt``, which the testbench executes line by line. The
+following table lists the commands. Addresses, data, masks and strobes are
+hexadecimal, counts and responses decimal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - Action
+   * - ``CFG latency N``, ``CFG wlatency N``, ``CFG bp N``, ``CFG timeout N``
+     - read latency, write response latency, backpressure percentage,
+       watchdog cycles
+   * - ``W addr data``
+     - register write, response must be OKAY
+   * - ``WS addr data strb resp``
+     - register write with strobes and an expected response
+   * - ``R addr value mask resp``
+     - register read, ``data & mask`` and the response must match
+   * - ``POLL addr mask value cycles``
+     - read until ``data & mask == value``, error after the cycle limit
+   * - ``WAITIRQ cycles``
+     - wait for ``irq`` high
+   * - ``WAIT low high``
+     - idle cycles, random in the range (``high`` optional)
+   * - ``RESET cycles``
+     - rst_n low, then the next command starts in the first cycle after reset
+   * - ``ERR_RD addr bytes resp``, ``ERR_WR addr bytes resp``
+     - error response for any beat touching the region
+   * - ``ERR_CLEAR``
+     - remove every error region
+   * - ``PERF_KEYS base page key pages``
+     - key-half address ranges for the bandwidth measurement
+   * - ``PERF_REPORT target``
+     - print and check the key-phase ratio against the target percentage
+   * - ``CHECK``
+     - compare memory, outputs and survivors
+   * - ``END``
+     - report and finish
+
+The plusargs ``+latency=N`` and ``+bp=P`` override the case's settings, and
+``+seed=N`` sets the seed of every random choice in the testbench. Without
+``+seed`` the seed is drawn from the simulator's own seed, so the run is
+repeatable for a given simulator seed.
+
+Vector files
+------------
+
+Each case directory holds the files in the following table.
+
+=====================  ======================================================
+File                   Content
+=====================  ======================================================
+``mem.hex``            ``@<line address> <line>``, the line as a 512-bit
+                       number with byte 63 first
+``regs.txt``           host script
+``expect_mem.txt``     ``@<line address> <line> <byte mask>``: completion
+                       and fault records, and untouched output buffers
+``expect_out.txt``     per output element: byte address, model BF16, float64
+                       reference, bound
+``expect_surv.txt``    per job reaching a cluster: tiles with M(t), G and
+                       their valid bits, then every survivor with its score
+``summary.txt``        model statistics (survivors, value beats, pruned mass)
+=====================  ======================================================
+
+Checks
+------
+
+The final comparison applies the following rules.
+
+* Completion and fault records are compared byte for byte under the mask,
+  with the field values of the specification (cluster 0xFF for a job
+  that used none, tag 0 for DESC_READ, the failing beat, entry or line
+  address, lpage and entry where the specification defines them). For READ_ERROR,
+  FAULT and ABORTED the four counters are masked. key_beats is compared only
+  in cases that run with the offset at its maximum and lookahead off. The
+  lpage of a FILL_READ record is masked, because any page of the failing line
+  may meet the error first.
+* Every output element must be within 1 BF16 ulp of the model, compared as
+  ordered integers, and within the bound of the float64 value derived in
+  section "Error bound against float64".
+* Output buffers of jobs that end in DESC_ERROR are filled with ``5A`` and
+  must be unchanged.
+* The survivor monitor compares every REC_TILE_START (tile number, M(t),
+  m_valid, G before the tile, g_old_valid), every kept lane of a REC_SLOT
+  (the pair must be a survivor of the model and its score must be exact) and
+  every REC_TILE_END (survivor count of the tile, job_last). A lane that the
+  model keeps but the block drops is an error. Slots without survivors may
+  appear and are not compared. A job is matched to the expected list by its
+  first REC_TILE_START, so queues may be served in any order.
+* Every job that completes normally must have been seen by the monitor to
+  its last tile. A case with expected survivors fails if no monitor is bound.
+* The testbench asserts that every valid and ready output is low from the
+  second cycle of reset on, that AR, AW and W hold their payload until
+  accepted, and that RREADY is high out of reset.
+* A cycle watchdog ends every case with an error after the case's timeout.
+
+Tests
+=====
+
+Functional cases
+----------------
+
+The following table lists the top-level cases of the small build. All of them
+run in ``make test`` with the seeds given in ``dv/tests/tests.txt``.
+
+============================  ===============================================
+Case                          What it shows
+============================  ===============================================
+top_registers                 reset values, ID and BUILD, strobed writes,
+                              read-only writes ignored, SLVERR on unmapped
+                              addresses, shadow and active settings, commit
+                              interrupt, register reset
+top_main_offset_max           one queue, H = 128, group 8, 700 tokens,
+                              offset at its maximum and lookahead off, so
+                              every counter including key_beats is exact;
+                              completion interrupt and its clearing
+top_adaptive                  adaptive threshold at offsets of 6 and 12 bits
+                              of weight, 1,000 tokens
+top_head_dims                 H = 64 and 128 in one queue
+top_group_sizes               group sizes 1 to 8 with causal positions
+top_contexts                  contexts of 1, 2, 63, 64, 65, 255, 257 and
+                              1,300 tokens with exact key_beats
+top_multi_queue               queues 0, 3 and 7 with weights 1, 2 and 3, all
+                              enabled at once
+top_back_to_back              six jobs in an 8-entry ring, two doorbells
+top_scores_equal              every key identical, offset 0
+top_zero_query                all-zero query, every weight equal
+top_min_times_min             -2048 times -2048 in every element, also one
+                              such token among far lower scores
+top_partial_page              contexts ending inside a page and a sector,
+                              with the largest keys past the context end
+top_prefill_causal            first rows of a sequence, a causal chunk in the
+                              middle and one at token 0
+top_slverr_last_round         SLVERR on key plane 11, then a good job
+top_query_read_error          DECERR on a query row
+top_value_read_error          DECERR on a value plane of a surviving sector
+top_entry_invalid             invalid block-table entry, fault record and
+                              FAULT_LAST
+top_tenant_mismatch           tenant check
+top_pool_bound                ppn at or above the committed pool limit
+top_fill_read_error           SLVERR on a block-table fill
+top_desc_checks               each descriptor check alone (13 descriptors,
+                              bt_length below the page count among them),
+                              then a good job
+top_desc_read_error           descriptor read error stops the queue with
+                              SQ_HEAD kept
+top_output_write_error        SLVERR on one output line, WRITE_ERROR with the
+                              other rows written
+top_record_write_error        completion record write error stops the queue,
+                              restart by enable 0 then 1
+top_cq_full                   4-entry completion ring held full by the host
+top_fault_ring_full           six faulting jobs into a 4-entry fault ring
+                              while another queue completes four jobs
+top_4k_boundary               query and output rows straddling 4 KiB,
+                              misaligned kv_base giving DESC_ERROR
+top_dr3_float64               one token at the maximum with V = 2047, 4,095
+                              at (S - M) s = -17 with V = -2048
+top_weight_underflow          700 tokens at (S - M) s = -30, every weight
+                              below 2^-28, weight_underflow and PERF[7]
+top_long_context_weights      3,000 tokens, one maximum, the rest at a
+                              relative weight of 1.4/65536
+top_max_in_tile0              16 tiles with the maximum in tile 0
+top_reset_mid_traffic         reset at a random point of a two-job run, a
+                              register read in the first cycle after reset,
+                              a one-cycle reset, the run repeated
+top_backpressure              40% backpressure on every port and a read
+                              error in the middle of the run
+top_random_mix                twelve jobs of random shape, positions, offset
+                              and scale over three weighted queues, also at
+                              50% backpressure and a 300-cycle latency
+top_scale_extremes            ls_mant 0 (equal weights), ls_mant 65,535 with
+                              ls_shift 0 (clamped exponents), ls_shift 63
+top_offset_zero               offset 0 with the maximum rising in every tile,
+                              and the same keys in falling order
+top_extremes                  queries, keys and values at the ends of the
+                              INT12 range
+top_quiesce_abort             quiesce of a 3,000-token job at a random point,
+                              SQ_HEAD back on it, resume and completion, then
+                              an abort with its ABORTED record; the done bit
+                              within 1,000 cycles of the last read beat
+============================  ===============================================
+
+Bandwidth runs
+--------------
+
+The bandwidth target is measured by ``make perf`` on three 4,096-token jobs
+with H = 128, a group of 8, a 200-cycle read latency and no backpressure. The
+testbench watches read port 0. The key phase runs from the first key AR
+accepted to the last key beat returned, and the ratio is the number of read
+beats accepted in that window divided by its length in cycles. The figure is
+printed as ``PERF key_phase_cycles=... beats=... ratio=...`` and compared with
+KEY_CYCLES_P0 and KEY_BEATS_P0, which may differ from the bus figures by at
+most four.
+
+The data of each profile is fixed here, before any measurement, and is never
+changed on a result. The following table gives the profiles. The scale s is
+chosen from the data so that one standard deviation of the scores is the
+stated number of bits of weight, and the offset is the score distance at
+which the weight falls to the stated power of two.
+
+==============  ==============================================================
+Profile         Data
+==============  ==============================================================
+gqa             common query direction c, elements N(0, 300); each query
+                c + N(0, 150); each key N(0, 400) + a c with a drawn from an
+                exponential distribution of mean 0.4; 3 bits per standard
+                deviation, offset 2^-10; target 90%
+scattered       queries U[-400, 400), keys U[-600, 600); one sector in 12,
+                chosen at random, holds one token whose elements are
+                U[1200, 2048) with the sign of the summed query; scale from
+                the other tokens at 2.5 bits, offset 2^-12; target 90%
+offset_max      the gqa data with the offset at its maximum; reported only,
+                because the MACs pace this job and cap the port near 75%
+==============  ==============================================================
+
+All values are U[-2048, 2048). The model reports the following key sector
+fetch fractions per plane for an ideal threshold (tiles in order, every plane
+judged with that plane's own bounds). They describe the data and are a lower
+limit for what the block fetches.
+
+==============  ==============================================================
+Profile         Sectors fetched by plane 0 to 11 (%)
+==============  ==============================================================
+gqa             100 100 91 35 19 12 9 8 8 7 7 7
+scattered       100 100 100 100 26 13 8 8 8 8 8 8
+offset_max      100 for every plane
+==============  ==============================================================
+
+Error bound against float64
+===========================
+
+Terms
+-----
+
+For one query let S_j be the exact scores of its visible tokens, M their
+maximum, and s = ls_mant / 2^(ls_shift + 10). The float64 reference uses the
+weights w_j = 2^(-(M - S_j) s) and o = sum(w_j v_j) / sum(w_j). The block
+differs from it in four ways, which are bounded separately and added.
+
+Pruned mass
+-----------
+
+Let K be the survivors whose exponent and whose later rescale exponents all
+stayed below the clamp of 65,535, and N every other visible pair. A pair in N
+that survived has an exact weight below 2^-64. With mu = sum_N(w) / sum(w)
+and o_K the mean over K, ::
+
+    o - o_K = mu (o_N - o_K)
+    abs(o - o_K) <= mu R
+
+where R is the range (maximum minus minimum) of element h over the visible
+tokens. This is at most the specification's 2 mu V_max.
+
+Weight quantization
+-------------------
+
+Every weight reaching the accumulators is a product of exp2 evaluations: the
+pair's own weight and one rescale factor for each later tile that raised the
+maximum. One evaluation takes an exponent x in units of 2^-10, uses
+e = floor(x) and returns m 2^-16 2^-k. For x in [e, e + 1) with g = e mod 1024
+the ratio to 2^(-x/1024) lies in [m(g) 2^(g/1024), m(g) 2^((g+1)/1024)) /
+65536. The model evaluates this for all 1,024 values of g and obtains the
+relative error range ::
+
+    delta_lo = -1.69e-5
+    delta_hi =  7.13e-4
+
+Most of delta_hi is the exponent floor, 2^(1/1024) - 1 = 6.77e-4. Table
+rounding, interpolation and the saturation of m at 65,535 add the rest. With
+n the largest number of evaluations on a pair of K (one plus the query's
+rescales), a = (1 + delta_lo)^n - 1 and b = (1 + delta_hi)^n - 1. For weights
+w_j (1 + d_j) with d_j in [a, b], ::
+
+    o' - o_K = sum(w d (v - o_K)) / sum(w (1 + d))
+
+Replacing d by d - (a + b)/2 in the numerator leaves it unchanged, because
+sum(w (v - o_K)) is zero, and gives ::
+
+    abs(o' - o_K) <= (b - a) R_K / (2 (1 + a))
+
+with R_K the range of element h over K.
+
+Truncation
+----------
+
+Each accumulation term is floored once in acc and once in den, and each
+rescale floors acc and den once. One unit is 2^-28 of the weight of the pair
+at the maximum. Every floor loses at most one unit, and a rescale factor is
+below 1, so earlier losses never grow. A pair in N that survived contributes
+at most one unit, because its terms floor to 0 or -1. With n_s survivors and
+r rescales the losses e_acc and e_den lie in [-E, 0] with E = n_s + r, and ::
+
+    abs(acc / den - o') = abs(e_acc - o' e_den) / den <= E (1 + V_max) / den
+
+where V_max is the largest magnitude of a value over the visible tokens and
+den is the final denominator of the model. It is at least 65,535 * 2^12
+because the pair at the final maximum is added after the last rescale.
+
+Rounding
+--------
+
+The model rounds acc / den exactly to nearest even, half an ulp, and the block
+may differ from the model by one ulp. The bound therefore adds 1.5 BF16 ulp,
+taken at the magnitude of o plus the terms above, and 1e-9 (1 + V_max) for
+the float64 evaluation of the reference.
+
+Bound
+-----
+
+The bound checked for element h of a query is ::
+
+    B = mu R + (b - a) R_K / (2 (1 + a)) + E (1 + V_max) / den + 1.5 ulp
+
+The model asserts, for every generated job, that its own BF16 output lies
+within B of the float64 value. On the generated cases the model's error uses
+at most about half of B.
+
+The bound of the specification (section Error Bound) is looser in every term:
+2 mu V_max against mu R, (2^-8 + R 2^-7) V_max against the two middle terms,
+and 2 ulp against 1.5 ulp. The specification allows the tighter bound that the
+model derives, and the testbench uses it. The model also evaluates the
+specification's bound (``spec_bound``) for comparison.
+
+Cover points
+============
+
+The following table lists the cover points of the top level and the case that
+reaches each of them.
+
+==============================================  =============================
+Cover point                                     Case
+==============================================  =============================
+H = 64 and H = 128                              top_head_dims
+every group size 1 to 8                         top_group_sizes
+context 1, page and sector boundaries, >1 tile  top_contexts,
+                                                top_partial_page
+causal rows with dead pairs in a live sector    top_prefill_causal
+nothing pruned (offset maximum)                 top_main_offset_max
+pruning at plane 3 or earlier                   top_adaptive, top_perf_gqa
+rescale on a later tile, no rescale when equal  top_adaptive,
+                                                top_max_in_tile0
+weight exponent k >= 28                         top_weight_underflow
+exponent clamp at 65,535                        top_min_times_min
+tile with no finished slot                      top_perf_scattered
+each completion status 0 to 4                   top_desc_checks,
+                                                top_slverr_last_round,
+                                                top_entry_invalid,
+                                                top_output_write_error
+fault causes 1 to 5, 7 to 9 and 13              error cases above
+fault ring overflow                             top_fault_ring_full
+completion ring full                            top_cq_full
+ring wrap of SQ and CQ                          top_back_to_back,
+                                                top_cq_full
+several queues eligible at once                 top_multi_queue
+burst crossing 4 KiB avoided (rows)             top_4k_boundary
+read beats interleaved across IDs               every case
+quiesce and abort of a running job              top_quiesce_abort
+reset with reads in flight                      top_reset_mid_traffic
+register access in the first cycle after reset  top_reset_mid_traffic
+backpressure on every port                      top_backpressure
+==============================================  =============================
+
+Invalidate, fences, append ordering, settings commits under traffic and the
+large build are not covered yet. Their cases will be added with those
+features.
+
+Running
+=======
+
+``make test`` runs every line of ``dv/tests/tests.txt`` with outcome ``pass``,
+once per seed, with the RTL list of the small build and
+``dv/tb/tb_top.f``. ``make perf`` runs the lines with outcome ``perf``. The
+vectors are written again by ``python3 dv/model/gen_cases.py`` (NumPy and
+ml_dtypes are needed). ``python3 dv/model/bsk_model.py`` runs the model's own
+self-check: the plane bounds bracket the exact score, the two BF16 rounding
+paths agree on random and tie quotients, the survivor set equals the rule of
+the specification, and the output of a random job lies within its bound.
