@@ -173,7 +173,11 @@ in the byte lanes from that address to the end of the 64-byte line, as AXI4
 places an unaligned start, and only the record's 32 bytes are strobed. An
 append write strobes only the bytes of its token. Write data follows the
 addresses in address order and the data of two bursts is never interleaved. Write responses of different IDs may return
-in any order, and ``m_axi_bready`` is high whenever the block is out of reset.
+in any order. ``m_axi_bready`` is high whenever the block is out of reset,
+except while the RECORD_WRITE fault record of a failed completion record
+write waits to enter the command processor's fault buffer. The command
+processor takes such a record within a few cycles, because its buffer holds
+four records and drops further ones as for a full ring.
 
 A response of OKAY or EXOKAY is a success. SLVERR and DECERR are errors, with
 the actions given in the section on errors.
