@@ -13,7 +13,7 @@ KNOWN_ISSUES := doc/known_issues.rst
 UNIT_TESTS   := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS    := $(shell awk '!/^\#/ && NF && $$3 == "pass" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
 PERF_TESTS   := $(shell awk '!/^\#/ && NF && $$3 == "perf" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
-TOP_FILES    := rtl/bsk_small.f -f dv/tb/tb_top.f
+TOP_FILES    := rtl/bsk_small.f -f dv/chk/chk.f -f dv/tb/tb_top.f
 
 .PHONY: all lint test elab synth model perf mutants unit top $(addprefix model-,bsk_xlate_msgs bsk_xlate_pipe) \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \

@@ -60,7 +60,7 @@ def candidates(files):
     for path in files:
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
-                if SKIP.match(text) or "$" in text:
+                if SKIP.match(text) or "$" in text or "genvar" in text:
                     continue
                 if not any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
                     continue
@@ -120,6 +120,10 @@ def draw(args):
     control = [item for item in control if (item[0], str(item[1])) not in taken]
     data = [item for item in data if (item[0], str(item[1])) not in taken]
     half = args.count // 2
+    if args.kind == "data":
+        half = args.count
+    elif args.kind == "control":
+        half = 0
     picked = [(item, "control") for item in shuf(control, args.count - half, args.seed)]
     picked += [(item, "data") for item in shuf(data, half, args.seed + 1)]
     next_id = max([int(row["id"]) for row in rows] or [0]) + 1
@@ -151,6 +155,10 @@ def apply(root, row):
 def outcome(root, row, timeout):
     if not apply(root, row):
         return "line gone"
+    lint = subprocess.run(["slang", "--quiet", "--top", "bsk_attn_top", "-f", "rtl/bsk_small.f"],
+                          cwd=root, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return "does not build"
     try:
         result = subprocess.run(["make", "--no-print-directory", row["test"],
                                  "BUILD_DIR=build", "SEEDS=1"],
@@ -180,6 +188,8 @@ def run(args):
         expected = row["disposition"].split(":")[0]
         accepted = row["result"] == "killed" or (row["result"] == "survived"
                                                  and expected in ("waived", "equivalent"))
+        if row["result"] == "does not build" and expected == "does not build":
+            accepted = True
         if not accepted:
             failures += 1
         line = f"{row['id']:>3} {row['unit']:<12} {row['result']:<15} {row['file']}:{row['line']}"
@@ -199,6 +209,7 @@ def main():
     draw_parser.add_argument("test")
     draw_parser.add_argument("--count", type=int, default=4)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--kind", choices=["both", "control", "data"], default="both")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", default="")
     run_parser.add_argument("--work", default="build/mutants")

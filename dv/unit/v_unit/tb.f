@@ -16,5 +16,6 @@ rtl/vu/bsk_vu_mac.sv
 rtl/vu/bsk_vu_issue.sv
 rtl/vu/bsk_v_unit.sv
 dv/chk/bsk_v_unit_chk.sv
+dv/chk/bsk_vu_mac_chk.sv
 dv/unit/v_unit/tb_v_unit_env.sv
 dv/unit/v_unit/tb_v_unit.sv
