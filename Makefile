@@ -59,6 +59,9 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	    > $(BUILD_DIR)/unit/$*/seed$$seed.log 2>&1 \
 	    || { tail -30 $(BUILD_DIR)/unit/$*/seed$$seed.log; exit 1; }; \
 	done
+	@echo "unit $* four-state"
+	@$(call sim_run,dv/unit/$*/tb.f,tb_$*,1,) > $(BUILD_DIR)/unit/$*/four_state.log 2>&1 \
+	  || { tail -30 $(BUILD_DIR)/unit/$*/four_state.log; exit 1; }
 
 top: $(addprefix top-,$(TOP_TESTS))
 
@@ -114,7 +117,7 @@ $(addprefix model-,$(MODELS)): model-%: formal/murphi/%.m
 # Mutants: deliberate one-line faults of the units whose own tests pass
 # ----------------------------------------------------------------------------
 
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= fetch_sched bt_xlate lane_array threshold query_loader scoreboard cmd_proc softmax v_unit writeback
 
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit has joined"; exit 1; }

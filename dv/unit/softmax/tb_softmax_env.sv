@@ -450,7 +450,7 @@ module tb_softmax_env
       while (send_queue.size() != 0 || surv.valid || expect_queue.size() != 0 || !idle) begin
         @(posedge clk);
       end
-      if (weight_underflow != 32'(underflow_expected)) begin
+      if (weight_underflow !== 32'(underflow_expected)) begin
         $error("G%0d: weight_underflow %0d, expected %0d", GROUP, weight_underflow,
                underflow_expected);
       end
