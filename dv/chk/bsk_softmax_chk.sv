@@ -26,7 +26,15 @@ module bsk_softmax_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || flush);
+  // A stop reaches the units on either side of a link one cycle apart, so a
+  // record dropped in the cycle after a flush is not a protocol error
+  logic flush_q;
+
+  always_ff @(posedge clk) begin
+    flush_q <= flush;
+  end
+
+  default disable iff (!rst_n || flush || flush_q);
 
   // Survivor records are held until taken
   surv_hold :

@@ -44,7 +44,15 @@ module bsk_v_unit_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || flush);
+  // A stop reaches the units on either side of a link one cycle apart, so a
+  // record dropped in the cycle after a flush is not a protocol error
+  logic flush_q;
+
+  always_ff @(posedge clk) begin
+    flush_q <= flush;
+  end
+
+  default disable iff (!rst_n || flush || flush_q);
 
   // Weight records are held by the softmax until taken
   weight_hold :
