@@ -29,87 +29,87 @@ pass, the message model over 3,876,628 states and the pipeline model over
 Those tests are not yet built, because the append unit and the invalidate
 command are not built.
 
-====== ============================================== ================ ============================================== ==============================
+====== ============================================== ================ ============================================== ========================================
 ID     Failing case                                   Severity         Fix, or reason for none                        Covered by
-====== ============================================== ================ ============================================== ==============================
-DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes).
-       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key Planned: top_append_race, not
-       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    yet built because the append
-       sector 1 passes the check and reads old                         The descriptor's append_fence holds a job      unit is not built.
+====== ============================================== ================ ============================================== ========================================
+DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes). Planned:
+       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key top_append_race, not yet built because
+       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    the append unit is not built.
+       sector 1 passes the check and reads old                         The descriptor's append_fence holds a job
        planes. Later planes are held and read new                      until that many headers have been accepted.
        ones, so the key mixes old and new planes.                      The check was later moved after translation by
                                                                        SR-2.
 
-DR-2   kv_base = 0x8000_0FC0 is 64-byte aligned, so   Data corruption  kv_base must be 4 KiB aligned, otherwise       planned: top_4k_boundary, and
-       the plane-0 burst of page 0 at H = 128 crosses or false         DESC_ERROR. Value runs, query reads and output the 4 KiB assertion of the
-       0x8000_1000. Query reads and output writes at  READ_ERROR       writes are split at 4 KiB.                     testbench AXI memory
+DR-2   kv_base = 0x8000_0FC0 is 64-byte aligned, so   Data corruption  kv_base must be 4 KiB aligned, otherwise       top_4k_boundary (make test, passes) and
+       the plane-0 burst of page 0 at H = 128 crosses or false         DESC_ERROR. Value runs, query reads and output the 4 KiB assertions of the testbench
+       0x8000_1000. Query reads and output writes at  READ_ERROR       writes are split at 4 KiB.                     AXI memories
        64-byte offsets cross the same way.
 
-DR-3   Offset at its maximum, 4,096 tokens, one token Accuracy target  A weight floor that dropped zero weights was   planned: top_dr3_float64
+DR-3   Offset at its maximum, 4,096 tokens, one token Accuracy target  A weight floor that dropped zero weights was   top_dr3_float64 (make test, passes)
        at the maximum with V = 2047 and 4,095 at a    missed           adopted first. It is superseded by SR-1, which
        base-2 exponent of -17 with V = -2048. Every                    makes weights a mantissa and exponent and
        small weight rounds to zero, and the block                      drops no pair for a small weight.
        gives 2,047 against about 1,923 in float64,
        124 against a BF16 ulp of 8.
 
-DR-4   4,096-token job, group 8, H = 128, 200-cycle   Target missed    Values are sector-major, up to 16 tiles are    planned: make perf, with
-       memory, sector survival by plane 100, 100, 99,                  open, lookahead is on by default, and the      survival profiles fixed before
-       77, 40, 21, 15, 11, 9, 8, 8 and 8%. Late key                    scheduler prefers the longest ready run of the the first run
+DR-4   4,096-token job, group 8, H = 128, 200-cycle   Target missed    Values are sector-major, up to 16 tiles are    planned: make perf, with survival
+       memory, sector survival by plane 100, 100, 99,                  open, lookahead is on by default, and the      profiles fixed before the first run
+       77, 40, 21, 15, 11, 9, 8, 8 and 8%. Late key                    scheduler prefers the longest ready run of the
        runs average 1.3 beats, plane-major values                      oldest tile when read IDs are scarce. The 64
        cost 12 single-beat reads per isolated                          outstanding reads are kept.
        survivor, and with 8 open tiles a cycle model
        gave 48% to 68% port use.
 
-DR-5   The same job has 196 surviving sectors in 160  Performance      Value staging is allocated per sector and      planned: make perf, value
-       runs. Staging holds two runs of about 240                       holds 20 sectors. A weight buffer holds two    stall counter
+DR-5   The same job has 196 surviving sectors in 160  Performance      Value staging is allocated per sector and      planned: make perf, value stall counter
+       runs. Staging holds two runs of about 240                       holds 20 sectors. A weight buffer holds two
        cycles each, so the value path finishes one                     tiles of weights.
        run per 120 cycles, about 19,200 cycles for
        2,352 value beats.
 
-DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    make model (run, passes).
-       is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         Planned: top_stale_fill, not
-       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  yet built because the
-       and invalidates, which completes at once. Job                   quiesces and fences remove their job's waiting invalidate command is not
-       B misses on entry 5 in epoch 1, joins F and                     lookups, so a fill error reaches only jobs     built.
+DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    make model (run, passes). Planned:
+       is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         top_stale_fill, not yet built because
+       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  the invalidate command is not built.
+       and invalidates, which completes at once. Job                   quiesces and fences remove their job's waiting
+       B misses on entry 5 in epoch 1, joins F and                     lookups, so a fill error reaches only jobs
        gets ppn 100. In a variant F returns SLVERR                     still waiting.
        and faults another queue's job.
 
-DR-7   A 4-entry fault ring that the host drains      Hang             Fault ring space is counted. A record that     planned: top_fault_ring_full
+DR-7   A 4-entry fault ring that the host drains      Hang             Fault ring space is counted. A record that     top_fault_ring_full (make test, passes)
        slowly and a fifth faulting job. If writeback                   finds the ring full is dropped, a sticky
        waits for ring space, every queue's completion                  overflow bit is set and the latest record
        and any settings commit wait forever.                           stays in registers. Nothing waits for fault
                                                                        ring space.
 
-DR-8   Queue 3 is quiesced as its job enters          Requirement      A job that has entered writeback is not        planned: top_quiesce_writeback
-       writeback, and write responses take 600        missed           affected and retires with its own record.
-       cycles. Output rows and the completion record                   Every retired job gets exactly one record,
-       take two round trips, so the quiesce ends                       also when an abort meets a read error or
-       about 1,200 cycles after the last read.                         writeback entry. The invalidate bound counts
+DR-8   Queue 3 is quiesced as its job enters          Requirement      A job that has entered writeback is not        Command processor bench: done within 100
+       writeback, and write responses take 600        missed           affected and retires with its own record.      cycles with 600-cycle write and record
+       cycles. Output rows and the completion record                   Every retired job gets exactly one record,     latency (make test, passes).
+       take two round trips, so the quiesce ends                       also when an abort meets a read error or       top_quiesce_abort (make test, passes).
+       about 1,200 cycles after the last read.                         writeback entry. The invalidate bound counts   Planned: top_quiesce_writeback
                                                                        from the last affected read or append write
                                                                        response.
 
-DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   planned: make perf, both
-       survives, so a tile needs 2,048 MAC cycles                      MACs set this. The bandwidth target is         figures
+DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   planned: make perf, both figures
+       survives, so a tile needs 2,048 MAC cycles                      MACs set this. The bandwidth target is
        against 1,536 port cycles, and port use is at                   measured with the adaptive threshold pruning,
        most 75%.                                                       and the offset-maximum figure is reported
                                                                        beside it.
 
-DR-10  A 31-bit subtract (about 1.1 ns) feeds a       Timing           The exp2 path has six stages: subtract and     planned: make synth, softmax
-       multiply wider than 16 bits (over 1.5 ns) in                    clamp, scale multiply in two halves, the sum   timing at the slow corner
+DR-10  A 31-bit subtract (about 1.1 ns) feeds a       Timing           The exp2 path has six stages: subtract and     planned: make synth, softmax timing at
+       multiply wider than 16 bits (over 1.5 ns) in                    clamp, scale multiply in two halves, the sum   the slow corner
        one exp2 stage, and an interpolation multiply,                  of the halves, table lookup, interpolation
        add and shift (about 2.8 ns) share another.                     multiply, and add and shift. The scale
                                                                        multiply takes one stage more than first
                                                                        planned.
 
-DR-11  The pair at the maximum has weight 1.0 =       Data corruption  Weights saturate at 0xFFFF and the rescale is  planned: top_scores_equal,
-       0x10000, and every tile that does not raise                     skipped when the maximum is unchanged.         top_max_in_tile0
+DR-11  The pair at the maximum has weight 1.0 =       Data corruption  Weights saturate at 0xFFFF and the rescale is  top_scores_equal and top_max_in_tile0
+       0x10000, and every tile that does not raise                     skipped when the maximum is unchanged.         (make test, pass)
        the maximum has a rescale factor of 1.0. A
        16-bit fraction wraps to zero and clears the
        accumulators, or if saturated erodes them by
        0.78% over 512 tiles.
 
-SR-1   131,072 tokens with the offset at its maximum. Accuracy target  Weights are a 16-bit mantissa and a 6-bit      planned:
-       Token 0 has p = 1 and every other token p =    missed,          exponent, shifted into 58-bit accumulators     top_long_context_weights
+SR-1   131,072 tokens with the offset at its maximum. Accuracy target  Weights are a 16-bit mantissa and a 6-bit      top_long_context_weights (make test,
+       Token 0 has p = 1 and every other token p =    missed,          exponent, shifted into 58-bit accumulators     passes)
        1.4/65536, which rounds to 1/65536, so the     soundness        with 12 fraction bits. No pair is dropped for
        denominator is 3.0 instead of 3.8 and token    violated         a small weight, and weight_underflow only
        0's share is 0.33 instead of 0.26. With p =                     reports survivors whose denominator term is
@@ -118,42 +118,42 @@ SR-1   131,072 tokens with the offset at its maximum. Accuracy target  Weights a
        offset. The model copied the rounding, so
        model comparisons passed.
 
-SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes).
-       both tables holds ppn 7. An append of token 70                  translation. Every run is held while a         Planned: top_fork_append, not
-       through A's table is registered under A's                       registered packet is untranslated, and a held  yet built because the append
-       entry address, and B's job reads the same                       run releases its translation and repeats the   unit is not built.
+SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes). Planned:
+       both tables holds ppn 7. An append of token 70                  translation. Every run is held while a         top_fork_append, not yet built because
+       through A's table is registered under A's                       registered packet is untranslated, and a held  the append unit is not built.
+       entry address, and B's job reads the same                       run releases its translation and repeats the
        sector through B's table. The entry addresses                   lookup.
        differ, the read is issued and B scores a key
        of mixed planes. A table copied by the host
        fails the same way.
 
-SR-3   Queue 2's job has just entered writeback and   Data corruption  QSTATUS.busy stays set until the record's      planned: top_quiesce_writeback
-       the write port is backpressured. The host                       write response, and a queue-idle interrupt
-       quiesces queue 2, sees done with no record,                     reports it clearing. Rings and output buffers
+SR-3   Queue 2's job has just entered writeback and   Data corruption  QSTATUS.busy stays set until the record's      Command processor bench: busy held until
+       the write port is backpressured. The host                       write response, and a queue-idle interrupt     the record lands (make test, passes).
+       quiesces queue 2, sees done with no record,                     reports it clearing. Rings and output buffers  Planned: top_quiesce_writeback
        and reuses the output buffer or the completion                  may be reused only when busy is clear.
        ring. The old job then writes its rows and
        record into memory the host has given up.
 
-SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    make model (run, passes).
-       fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     Planned: top_epoch_replay, not
-       flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in    yet built because the
-       stale fill is discarded and serves no lookup,                   its own epoch until it returns.                invalidate command is not
-       so the lookup waits forever, count 0 stays at                                                                  built.
+SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    make model (run, passes). Planned:
+       fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     top_epoch_replay, not yet built because
+       flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in    the invalidate command is not built.
+       stale fill is discarded and serves no lookup,                   its own epoch until it returns.
+       so the lookup waits forever, count 0 stays at
        1 and the invalidate and the job hang.
 
-SR-5   Small build. Queue 0's head job waits for      Hang             A job waiting for its fence is parked in its   planned: top_fence_park
-       append packet 10, which the output of queue                     own queue and holds neither the arbiter nor a
-       1's job produces. If the arbiter picks queue 0                  cluster. Quiesce and abort remove it, and it
-       and holds its job until the header arrives,                     does not count as in flight for a settings
+SR-5   Small build. Queue 0's head job waits for      Hang             A job waiting for its fence is parked in its   Command processor bench: parked job with
+       append packet 10, which the output of queue                     own queue and holds neither the arbiter nor a  commit, abort and quiesce (make test,
+       1's job produces. If the arbiter picks queue 0                  cluster. Quiesce and abort remove it, and it   passes). Planned: top_fence_park, once
+       and holds its job until the header arrives,                     does not count as in flight for a settings     the append unit can release a fence
        queue 1 is never served and every queue hangs.                  commit.
 
-SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes).
-       invalid is accepted and registered.                             writes it already issued have responded, at    Planned: top_dropped_packet,
-       Translation faults and the packet is dropped                    once when it issued none.                      not yet built because the
-       with no writes, so its entry, which cleared                                                                    append unit is not built.
+SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes). Planned:
+       invalid is accepted and registered.                             writes it already issued have responded, at    top_dropped_packet, not yet built
+       Translation faults and the packet is dropped                    once when it issued none.                      because the append unit is not built.
+       with no writes, so its entry, which cleared
        only after 24 write responses, never clears. A
        later job reading that sector is held forever,
        and every such fault loses a table entry until
        the stream stalls for good.
-====== ============================================== ================ ============================================== ==============================
+====== ============================================== ================ ============================================== ========================================
 
