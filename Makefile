@@ -15,7 +15,7 @@ TOP_TESTS    := $(shell awk '!/^\#/ && NF && $$3 == "pass" && !seen[$$1]++ {prin
 PERF_TESTS   := $(shell awk '!/^\#/ && NF && $$3 == "perf" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
 TOP_FILES    := rtl/bsk_small.f -f dv/chk/chk.f -f dv/tb/tb_top.f
 
-.PHONY: all lint test elab synth model perf mutants unit top $(addprefix model-,bsk_xlate_msgs bsk_xlate_pipe) \
+.PHONY: all lint test elab synth model model-check perf mutants unit top $(addprefix model-,bsk_xlate_msgs bsk_xlate_pipe) \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
         $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
@@ -47,7 +47,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 test:
 	dv/bin/run_suite.sh $(BUILD_DIR)/suite $(KNOWN_ISSUES) \
-	  $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+	  model-check $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+
+model-check:
+	python3 dv/model/bsk_model.py
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 

@@ -14,14 +14,15 @@ Verification approach
 =====================
 
 The block is checked at its ports against one transaction-level reference
-model written from the Bisoke-ATTN Interface Specification. The model (``dv/model/bsk_model.py``)
-computes the bit-exact integer pipeline, dense attention in float64 and an
-error bound for every output element. The generator
-(``dv/model/gen_cases.py``) turns each named case into a directory of vector
-files under ``dv/tests/cases``. The testbench (``dv/tb/tb_top.sv``) loads a
-case into its memory model, plays the host script through the AXI4-Lite port
-and compares what the block wrote with what the model expects. The vector
-files are committed, and each of them names its generator in its banner.
+model written from the Bisoke-ATTN Interface Specification. The model
+(``dv/model/bsk_model.py``) computes the bit-exact integer pipeline, dense
+attention in float64 and an error bound for every output element. The
+generator (``dv/model/gen_cases.py``) turns each named case into a directory
+of vector files under ``dv/tests/cases``. The testbench (``dv/tb/tb_top.sv``)
+loads a case into its memory model, plays the host script through the
+AXI4-Lite port and compares what the block wrote with what the model expects.
+The vector files are committed, and each of them names its generator in its
+banner.
 
 The model never sees timing. The survivor set, the per-tile maxima and the
 per-job counters that the specification fixes are independent of when a
@@ -72,8 +73,9 @@ regions by beat address. Lines never written read as ``BAADF00D`` repeated.
 The write model accepts AW and W with random ready, takes data in AW order,
 checks AWSIZE, AWBURST, the 4 KiB rule, WLAST, known data in every strobed
 byte and, for a start address inside a line (a 32-byte record), that no
-strobe lies below it. It writes the strobed bytes. A beat whose strobed bytes touch an error region is not
-written, and its burst answers with that region's response. B responses are
+strobe lies below it. It writes the strobed bytes. A beat whose strobed bytes
+touch an error region is not written, and its burst answers with that
+region's response. B responses are
 returned after the write latency, in order per ID and in random order across
 IDs.
 
@@ -94,9 +96,11 @@ hexadecimal, counts and responses decimal.
 
    * - Command
      - Action
-   * - ``CFG latency N``, ``CFG wlatency N``, ``CFG bp N``, ``CFG timeout N``
+   * - ``CFG latency N``, ``CFG wlatency N``, ``CFG bp N``, ``CFG timeout N``,
+       ``CFG rdlimit N``
      - read latency, write response latency, backpressure percentage,
-       watchdog cycles
+       watchdog cycles, largest number of read IDs that may be open from now
+       on (0 for no check)
    * - ``W addr data``
      - register write, response must be OKAY
    * - ``WS addr data strb resp``
@@ -107,8 +111,14 @@ hexadecimal, counts and responses decimal.
      - read until ``data & mask == value``, error after the cycle limit
    * - ``WAITIRQ cycles``
      - wait for ``irq`` high
+   * - ``IRQ level``
+     - ``irq`` must be at the level three cycles later
    * - ``WAIT low high``
      - idle cycles, random in the range (``high`` optional)
+   * - ``DRAIN limit``
+     - the cycles from the last read beat to the host seeing the done bit of
+       the preceding ``POLL`` must not exceed the limit (plus 40 cycles of
+       poll granularity)
    * - ``RESET cycles``
      - rst_n low, then the next command starts in the first cycle after reset
    * - ``ERR_RD addr bytes resp``, ``ERR_WR addr bytes resp``
@@ -155,9 +165,9 @@ Checks
 The final comparison applies the following rules.
 
 * Completion and fault records are compared byte for byte under the mask,
-  with the field values of the specification (cluster 0xFF for a job
-  that used none, tag 0 for DESC_READ, the failing beat, entry or line
-  address, lpage and entry where the specification defines them). For READ_ERROR,
+  with the field values of the specification (cluster 0xFF for a job that
+  used none, tag 0 for DESC_READ, the failing beat, entry or line address,
+  lpage and entry where the specification defines them). For READ_ERROR,
   FAULT and ABORTED the four counters are masked. key_beats is compared only
   in cases that run with the offset at its maximum and lookahead off. The
   lpage of a FILL_READ record is masked, because any page of the failing line
@@ -175,10 +185,14 @@ The final comparison applies the following rules.
   appear and are not compared. A job is matched to the expected list by its
   first REC_TILE_START, so queues may be served in any order.
 * Every job that completes normally must have been seen by the monitor to
-  its last tile. A case with expected survivors fails if no monitor is bound.
-* The testbench asserts that every valid and ready output is low from the
-  second cycle of reset on, that AR, AW and W hold their payload until
-  accepted, and that RREADY is high out of reset.
+  its last tile. A job stopped by an error or an abort may end anywhere, and
+  a quiesced job may start again from tile 0. A stopped job may withdraw a
+  record it offered, but a record must not change while it is offered. A
+  case with expected survivors fails if no monitor is bound.
+* The testbench asserts that every valid and ready output and ``irq`` are low
+  at every clock edge at which rst_n is low (the first edge of the run
+  excepted), that AR, AW and W hold their payload until accepted, and that
+  RREADY is high out of reset.
 * A cycle watchdog ends every case with an error after the case's timeout.
 
 Tests
@@ -196,7 +210,9 @@ Case                          What it shows
 top_registers                 reset values, ID and BUILD, strobed writes,
                               read-only writes ignored, SLVERR on unmapped
                               addresses, shadow and active settings, commit
-                              interrupt, register reset
+                              interrupt under IRQ_ENABLE, the registers of
+                              the features not built in this release, register
+                              reset
 top_main_offset_max           one queue, H = 128, group 8, 700 tokens,
                               offset at its maximum and lookahead off, so
                               every counter including key_beats is exact;
@@ -265,6 +281,9 @@ top_quiesce_abort             quiesce of a 3,000-token job at a random point,
                               SQ_HEAD back on it, resume and completion, then
                               an abort with its ABORTED record; the done bit
                               within 1,000 cycles of the last read beat
+top_settings_commit           commit requested while a job runs: the job keeps
+                              its tenant check and faults, the next job runs
+                              with the check off and at most 4 read IDs open
 ============================  ===============================================
 
 Bandwidth runs
@@ -442,13 +461,15 @@ several queues eligible at once                 top_multi_queue
 burst crossing 4 KiB avoided (rows)             top_4k_boundary
 read beats interleaved across IDs               every case
 quiesce and abort of a running job              top_quiesce_abort
+settings commit while a job runs                top_settings_commit
+read-ID limit respected                         top_settings_commit
 reset with reads in flight                      top_reset_mid_traffic
 register access in the first cycle after reset  top_reset_mid_traffic
 backpressure on every port                      top_backpressure
 ==============================================  =============================
 
-Invalidate, fences, append ordering, settings commits under traffic and the
-large build are not covered yet. Their cases will be added with those
+Invalidate, fences, append ordering and the large build are not covered
+yet. Their cases will be added with those
 features.
 
 Running
@@ -462,3 +483,65 @@ ml_dtypes are needed). ``python3 dv/model/bsk_model.py`` runs the model's own
 self-check: the plane bounds bracket the exact score, the two BF16 rounding
 paths agree on random and tie quotients, the survivor set equals the rule of
 the specification, and the output of a random job lies within its bound.
+
+Planned Directed Tests
+======================
+
+The cases below are specified but not yet in ``dv/tests/tests.txt``, because
+the append unit, the invalidate command and top-level fence traffic are not
+built in this release. The first five come from the counterexamples of the
+Murphi models (``make model``, described in ``formal/murphi/README.rst``).
+
+=========================  =========================================================
+Case                       Sequence and check
+=========================  =========================================================
+top_append_race            Entry A maps ppn P with a cold cache. A job without a
+                           fence translates its run for sector s. A packet for a
+                           token in sector s is accepted through A with its fill
+                           and write responses held. No read of sector s of P may
+                           be issued from header acceptance to the packet's last
+                           write response. A fenced job submitted after the header
+                           must match the model with the new token.
+top_fork_append            Tables A and B at different bt_base both map entry 1 to
+                           ppn 7. A job on B translates, then token 70 is streamed
+                           through A with its fill and writes held. No read of ppn
+                           7 sector 1 until the last write response, and no key
+                           read at all while the packet is untranslated.
+top_stale_fill             Entry 5 maps ppn 100 with a cold cache. Job A misses and
+                           its fill is held. A is aborted, entry 5 is rewritten to
+                           ppn 200 and invalidated, job B is submitted on entry 5
+                           and the old fill is released. B never reads ppn 100. A
+                           variant returns SLVERR on the held fill, and B must not
+                           be faulted.
+top_epoch_replay           Two jobs and one packet miss on entry A with both fills
+                           held. Two invalidates are started, the second pending.
+                           The fills are released. The jobs complete with the
+                           current table, the packet is written, and both
+                           invalidates finish within 1,000 cycles of the last
+                           affected return or response.
+top_dropped_packet         A packet through invalid entry A gives an ENTRY_INVALID
+                           fault record and a job on entry B completes. A is fixed
+                           and invalidated, the packet is resent and a fenced job
+                           on A sees the new data. Table size plus one faulting
+                           packets and then a good one are accepted.
+top_fill_epoch_count       A job misses on entry A (ppn 1) with its fill held and is
+                           aborted. A is rewritten to ppn 2 and two invalidates are
+                           issued back to back. The second does not complete until
+                           the fill is released, and later jobs read only ppn 2.
+top_xlate_pipe_sweeps      The INV_CMD write is moved from -3 to +3 cycles around a
+                           cached lookup, the fill arrival around the flip cycle,
+                           and a second run on an uncached entry reaches stage 1 as
+                           the fill returns. No read of the old page after done,
+                           and no hang.
+top_quiesce_writeback      A queue is quiesced as its job enters writeback with a
+                           600-cycle write latency. Done comes within 1,000 cycles
+                           of the last affected read, busy stays set until the
+                           record lands, and the record is the job's own.
+top_quiesce_final_plane    A quiesce arrives while the job's last key plane is in
+                           flight. Done within 1,000 cycles of the last affected
+                           read, every credit returned, and the job runs again to
+                           the model's result when the queue is enabled.
+top_fence_park             Queue 0's job waits on an append fence that queue 1's
+                           output produces. Queue 1 runs to completion, and queue 0
+                           runs once the packet's header is accepted.
+=========================  =========================================================

@@ -1,0 +1,64 @@
+// ============================================================================
+// tb_axis_src.sv : AXI4-Stream append packet source
+// ============================================================================
+
+module tb_axis_src #(
+  parameter int unsigned DATA_W = 512
+) (
+  input  logic              clk,
+  input  logic              rst_n,
+  output logic              tvalid,
+  input  logic              tready,
+  output logic [DATA_W-1:0] tdata,
+  output logic              tlast
+);
+
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    logic              last;
+  } beat_t;
+
+  beat_t            beats[$];
+  longint unsigned  rng;
+  longint unsigned  sent;
+
+  initial begin
+    tvalid = 1'b0;
+    tdata  = '0;
+    tlast  = 1'b0;
+    rng    = 64'd1;
+    sent   = 0;
+  end
+
+  // packets are queued beat by beat; the queue stays empty until the append
+  // unit is built
+  function automatic void push(input logic [DATA_W-1:0] data, input logic last);
+    beat_t beat;
+    beat.data = data;
+    beat.last = last;
+    beats.push_back(beat);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beats.delete();
+      tvalid <= 1'b0;
+      rng     = tb_pkg::rng_seed(64'd300);
+    end else begin
+      if (tvalid && tready) begin
+        void'(beats.pop_front());
+        sent++;
+      end
+      if (!(tvalid && !tready)) begin
+        if (beats.size() != 0 && !tb_pkg::rng_percent(rng, tb_pkg::cfg_bp)) begin
+          tvalid <= 1'b1;
+          tdata  <= beats[0].data;
+          tlast  <= beats[0].last;
+        end else begin
+          tvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,842 @@
+// ============================================================================
+// tb_top.sv : top-level testbench playing generated cases
+// ============================================================================
+
+module tb_top #(
+  parameter int unsigned BUILD = 0
+);
+
+  import bsk_pkg::*;
+
+  localparam int unsigned PORTS      = build_rd_ports(BUILD);
+  localparam int unsigned LINE_BYTES = DATA_W / 8;
+  localparam int unsigned PRINT_MAX  = 20;
+
+  // ==========================================================================
+  // Clock and reset
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+  end
+
+  always #1 clk = ~clk;
+
+  longint unsigned cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial cycle = 0;
+
+  // ==========================================================================
+  // Block ports
+  // ==========================================================================
+
+  logic                           s_axil_awvalid;
+  logic                           s_axil_awready;
+  logic [AXIL_ADDR_W-1:0]         s_axil_awaddr;
+  logic [2:0]                     s_axil_awprot;
+  logic                           s_axil_wvalid;
+  logic                           s_axil_wready;
+  logic [AXIL_DATA_W-1:0]         s_axil_wdata;
+  logic [AXIL_DATA_W/8-1:0]       s_axil_wstrb;
+  logic                           s_axil_bvalid;
+  logic                           s_axil_bready;
+  logic [1:0]                     s_axil_bresp;
+  logic                           s_axil_arvalid;
+  logic                           s_axil_arready;
+  logic [AXIL_ADDR_W-1:0]         s_axil_araddr;
+  logic [2:0]                     s_axil_arprot;
+  logic                           s_axil_rvalid;
+  logic                           s_axil_rready;
+  logic [AXIL_DATA_W-1:0]         s_axil_rdata;
+  logic [1:0]                     s_axil_rresp;
+
+  logic [PORTS-1:0]               m_axi_arvalid;
+  logic [PORTS-1:0]               m_axi_arready;
+  logic [PORTS-1:0][RD_ID_W-1:0]  m_axi_arid;
+  logic [PORTS-1:0][ADDR_W-1:0]   m_axi_araddr;
+  logic [PORTS-1:0][LEN_W-1:0]    m_axi_arlen;
+  logic [PORTS-1:0][2:0]          m_axi_arsize;
+  logic [PORTS-1:0][1:0]          m_axi_arburst;
+  logic [PORTS-1:0][3:0]          m_axi_arcache;
+  logic [PORTS-1:0][2:0]          m_axi_arprot;
+  logic [PORTS-1:0]               m_axi_rvalid;
+  logic [PORTS-1:0]               m_axi_rready;
+  logic [PORTS-1:0][RD_ID_W-1:0]  m_axi_rid;
+  logic [PORTS-1:0][DATA_W-1:0]   m_axi_rdata;
+  logic [PORTS-1:0][1:0]          m_axi_rresp;
+  logic [PORTS-1:0]               m_axi_rlast;
+
+  logic                           m_axi_awvalid;
+  logic                           m_axi_awready;
+  logic [WR_ID_W-1:0]             m_axi_awid;
+  logic [ADDR_W-1:0]              m_axi_awaddr;
+  logic [LEN_W-1:0]               m_axi_awlen;
+  logic [2:0]                     m_axi_awsize;
+  logic [1:0]                     m_axi_awburst;
+  logic [3:0]                     m_axi_awcache;
+  logic [2:0]                     m_axi_awprot;
+  logic                           m_axi_wvalid;
+  logic                           m_axi_wready;
+  logic [DATA_W-1:0]              m_axi_wdata;
+  logic [STRB_W-1:0]              m_axi_wstrb;
+  logic                           m_axi_wlast;
+  logic                           m_axi_bvalid;
+  logic                           m_axi_bready;
+  logic [WR_ID_W-1:0]             m_axi_bid;
+  logic [1:0]                     m_axi_bresp;
+
+  logic                           s_axis_tvalid;
+  logic                           s_axis_tready;
+  logic [DATA_W-1:0]              s_axis_tdata;
+  logic                           s_axis_tlast;
+
+  logic                           irq;
+
+  // ==========================================================================
+  // Block under test
+  // ==========================================================================
+
+  bsk_attn_top #(
+    .BUILD (BUILD)
+  ) u_dut (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_awaddr  (s_axil_awaddr),
+    .s_axil_awprot  (s_axil_awprot),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_wdata   (s_axil_wdata),
+    .s_axil_wstrb   (s_axil_wstrb),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_araddr  (s_axil_araddr),
+    .s_axil_arprot  (s_axil_arprot),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_arid     (m_axi_arid),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_arsize   (m_axi_arsize),
+    .m_axi_arburst  (m_axi_arburst),
+    .m_axi_arcache  (m_axi_arcache),
+    .m_axi_arprot   (m_axi_arprot),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rid      (m_axi_rid),
+    .m_axi_rdata    (m_axi_rdata),
+    .m_axi_rresp    (m_axi_rresp),
+    .m_axi_rlast    (m_axi_rlast),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_awid     (m_axi_awid),
+    .m_axi_awaddr   (m_axi_awaddr),
+    .m_axi_awlen    (m_axi_awlen),
+    .m_axi_awsize   (m_axi_awsize),
+    .m_axi_awburst  (m_axi_awburst),
+    .m_axi_awcache  (m_axi_awcache),
+    .m_axi_awprot   (m_axi_awprot),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_wdata    (m_axi_wdata),
+    .m_axi_wstrb    (m_axi_wstrb),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_bvalid   (m_axi_bvalid),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_bid      (m_axi_bid),
+    .m_axi_bresp    (m_axi_bresp),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .s_axis_tdata   (s_axis_tdata),
+    .s_axis_tlast   (s_axis_tlast),
+    .irq            (irq)
+  );
+
+  // ==========================================================================
+  // Behavioral models
+  // ==========================================================================
+
+  tb_axil_host #(
+    .ADDR_W (AXIL_ADDR_W),
+    .DATA_W (AXIL_DATA_W)
+  ) u_host (
+    .clk     (clk),
+    .awvalid (s_axil_awvalid),
+    .awready (s_axil_awready),
+    .awaddr  (s_axil_awaddr),
+    .awprot  (s_axil_awprot),
+    .wvalid  (s_axil_wvalid),
+    .wready  (s_axil_wready),
+    .wdata   (s_axil_wdata),
+    .wstrb   (s_axil_wstrb),
+    .bvalid  (s_axil_bvalid),
+    .bready  (s_axil_bready),
+    .bresp   (s_axil_bresp),
+    .arvalid (s_axil_arvalid),
+    .arready (s_axil_arready),
+    .araddr  (s_axil_araddr),
+    .arprot  (s_axil_arprot),
+    .rvalid  (s_axil_rvalid),
+    .rready  (s_axil_rready),
+    .rdata   (s_axil_rdata),
+    .rresp   (s_axil_rresp)
+  );
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_rd_mem
+    tb_axi_rd_mem #(
+      .PORT   (port),
+      .ID_W   (RD_ID_W),
+      .ADDR_W (ADDR_W),
+      .DATA_W (DATA_W)
+    ) u_rd_mem (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .arvalid (m_axi_arvalid[port]),
+      .arready (m_axi_arready[port]),
+      .arid    (m_axi_arid[port]),
+      .araddr  (m_axi_araddr[port]),
+      .arlen   (m_axi_arlen[port]),
+      .arsize  (m_axi_arsize[port]),
+      .arburst (m_axi_arburst[port]),
+      .arcache (m_axi_arcache[port]),
+      .arprot  (m_axi_arprot[port]),
+      .rvalid  (m_axi_rvalid[port]),
+      .rready  (m_axi_rready[port]),
+      .rid     (m_axi_rid[port]),
+      .rdata   (m_axi_rdata[port]),
+      .rresp   (m_axi_rresp[port]),
+      .rlast   (m_axi_rlast[port])
+    );
+  end
+
+  tb_axi_wr_mem #(
+    .ID_W   (WR_ID_W),
+    .ADDR_W (ADDR_W),
+    .DATA_W (DATA_W)
+  ) u_wr_mem (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .awvalid (m_axi_awvalid),
+    .awready (m_axi_awready),
+    .awid    (m_axi_awid),
+    .awaddr  (m_axi_awaddr),
+    .awlen   (m_axi_awlen),
+    .awsize  (m_axi_awsize),
+    .awburst (m_axi_awburst),
+    .awcache (m_axi_awcache),
+    .awprot  (m_axi_awprot),
+    .wvalid  (m_axi_wvalid),
+    .wready  (m_axi_wready),
+    .wdata   (m_axi_wdata),
+    .wstrb   (m_axi_wstrb),
+    .wlast   (m_axi_wlast),
+    .bvalid  (m_axi_bvalid),
+    .bready  (m_axi_bready),
+    .bid     (m_axi_bid),
+    .bresp   (m_axi_bresp)
+  );
+
+  tb_axis_src #(
+    .DATA_W (DATA_W)
+  ) u_stream (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .tvalid (s_axis_tvalid),
+    .tready (s_axis_tready),
+    .tdata  (s_axis_tdata),
+    .tlast  (s_axis_tlast)
+  );
+
+  bind bsk_cluster bsk_surv_mon #(
+    .CLUSTER (CLUSTER),
+    .GROUP   ($bits(surv.m_valid))
+  ) u_surv_mon (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid       (surv.valid),
+    .ready       (surv.ready),
+    .kind        (surv.kind),
+    .tile_number (surv.tile_number),
+    .token_base  (surv.token_base),
+    .scores      (surv.scores),
+    .keep        (surv.keep),
+    .m_tile      (surv.m_tile),
+    .m_valid     (surv.m_valid),
+    .g_old       (surv.g_old),
+    .g_old_valid (surv.g_old_valid),
+    .job_last    (surv.job_last)
+  );
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (cycle > tb_pkg::cfg_timeout) begin
+      $error("watchdog: %0d cycles without the end of the case", cycle);
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Reset checks
+  // ==========================================================================
+
+  // The first edge of the run is skipped because nothing is reset before it
+  property p_quiet_in_reset;
+    @(posedge clk) disable iff (cycle < 2)
+      !rst_n |-> !(|{irq, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_bready,
+                     m_axi_rready, s_axil_awready, s_axil_wready, s_axil_bvalid,
+                     s_axil_arready, s_axil_rvalid, s_axis_tready});
+  endproperty
+  a_quiet_in_reset: assert property (p_quiet_in_reset)
+    else begin
+      tb_pkg::errors++;
+      $error("output high while rst_n is low: irq %b arvalid %b awvalid %b wvalid %b bready %b rready %b axil awready %b wready %b bvalid %b arready %b rvalid %b tready %b",
+             $sampled(irq), $sampled(m_axi_arvalid), $sampled(m_axi_awvalid),
+             $sampled(m_axi_wvalid), $sampled(m_axi_bready), $sampled(m_axi_rready),
+             $sampled(s_axil_awready), $sampled(s_axil_wready), $sampled(s_axil_bvalid),
+             $sampled(s_axil_arready), $sampled(s_axil_rvalid), $sampled(s_axis_tready));
+    end
+
+  // ==========================================================================
+  // Key-phase bandwidth on read port 0
+  // ==========================================================================
+
+  longint unsigned perf_kv_base;
+  longint unsigned perf_page_bytes;
+  longint unsigned perf_key_bytes;
+  longint unsigned perf_pages;
+  bit              perf_on;
+  bit              perf_started;
+  longint unsigned perf_first_ar;
+  longint unsigned perf_last_key_beat;
+  longint unsigned perf_beats;
+  longint unsigned perf_beats_at_last_key;
+  bit              perf_id_key [1 << RD_ID_W][$];
+
+  initial begin
+    perf_on      = 0;
+    perf_started = 0;
+  end
+
+  function automatic bit is_key_address(input longint unsigned addr);
+    longint unsigned rel;
+    if (!perf_on || addr < perf_kv_base) return 0;
+    rel = addr - perf_kv_base;
+    if (rel >= perf_pages * perf_page_bytes) return 0;
+    return (rel % perf_page_bytes) < perf_key_bytes;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && perf_on) begin
+      if (m_axi_arvalid[0] && m_axi_arready[0]) begin
+        bit key;
+        key = is_key_address(m_axi_araddr[0]);
+        for (int beat = 0; beat <= int'(m_axi_arlen[0]); beat++)
+          perf_id_key[m_axi_arid[0]].push_back(key);
+        if (key && !perf_started) begin
+          perf_started  = 1;
+          perf_first_ar = cycle;
+          perf_beats    = 0;
+        end
+      end
+      if (m_axi_rvalid[0] && m_axi_rready[0]) begin
+        bit key;
+        key = 0;
+        if (perf_id_key[m_axi_rid[0]].size() != 0) key = perf_id_key[m_axi_rid[0]].pop_front();
+        if (perf_started) perf_beats++;
+        if (key) begin
+          perf_last_key_beat     = cycle;
+          perf_beats_at_last_key = perf_beats;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Drain time after a quiesce or abort
+  // ==========================================================================
+
+  longint unsigned last_read_beat;
+  longint unsigned poll_hit_cycle;
+  longint unsigned poll_hit_read_beat;
+
+  initial last_read_beat = 0;
+
+  always @(posedge clk) begin
+    if (|(m_axi_rvalid & m_axi_rready)) last_read_beat <= cycle;
+  end
+
+  // ==========================================================================
+  // Script
+  // ==========================================================================
+
+  string           case_dir;
+  int              checks;
+  bit              script_done;
+  longint unsigned script_rng;
+
+  function automatic string next_word(inout string text);
+    int start;
+    int stop;
+    start = 0;
+    while (start < text.len() && (text[start] == " " || text[start] == "\t")) start++;
+    stop = start;
+    while (stop < text.len() && text[stop] != " " && text[stop] != "\t" && text[stop] != "\n")
+      stop++;
+    next_word = (stop > start) ? text.substr(start, stop - 1) : "";
+    text = (stop < text.len()) ? text.substr(stop, text.len() - 1) : "";
+  endfunction
+
+  // string atohex and atoi return 32 bits, too few for an address
+  function automatic longint unsigned hex_word(inout string text);
+    string word;
+    longint unsigned value;
+    word  = next_word(text);
+    value = 0;
+    void'($sscanf(word, "%h", value));
+    return value;
+  endfunction
+
+  function automatic longint unsigned dec_word(inout string text);
+    string word;
+    longint unsigned value;
+    word  = next_word(text);
+    value = 0;
+    void'($sscanf(word, "%d", value));
+    return value;
+  endfunction
+
+  function automatic void fail(input string text);
+    tb_pkg::errors++;
+    if (tb_pkg::errors <= PRINT_MAX) $error("%s", text);
+  endfunction
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb, input logic [1:0] resp_expect);
+    logic [1:0] resp;
+    u_host.write(addr, data, strb, resp);
+    checks++;
+    if (resp !== resp_expect)
+      fail($sformatf("register write %h: response %0d, expected %0d", addr, resp, resp_expect));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
+    u_host.read(addr, data, resp);
+  endtask
+
+  task automatic do_reset(input int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Final comparison
+  // ==========================================================================
+
+  function automatic real bf16_real(input logic [15:0] bits);
+    int exponent;
+    real mantissa;
+    exponent = int'(bits[14:7]);
+    if (exponent == 0) mantissa = real'(bits[6:0]) / 128.0 * 2.0 ** (-126);
+    else mantissa = (1.0 + real'(bits[6:0]) / 128.0) * 2.0 ** (exponent - 127);
+    return bits[15] ? -mantissa : mantissa;
+  endfunction
+
+  function automatic int bf16_order(input logic [15:0] bits);
+    return bits[15] ? -int'(bits[14:0]) : int'(bits[14:0]);
+  endfunction
+
+  function automatic void check_memory(input string path);
+    int fd;
+    string text;
+    longint unsigned addr;
+    tb_pkg::line_t expected;
+    tb_pkg::line_t mask;
+    tb_pkg::line_t actual;
+    int lines;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    lines = 0;
+    while (!$feof(fd)) begin
+      text = "";
+      void'($fgets(text, fd));
+      if (text.len() < 2 || text[0] != "@") continue;
+      if ($sscanf(text, "@%h %h %h", addr, expected, mask) != 3) continue;
+      actual = tb_pkg::mem_read(addr);
+      lines++;
+      checks++;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if ((actual[8*b +: 8] & mask[8*b +: 8]) !== (expected[8*b +: 8] & mask[8*b +: 8])) begin
+          fail($sformatf("memory %h byte %0d: %h, expected %h (line %h)", addr, b,
+                         actual[8*b +: 8], expected[8*b +: 8], actual));
+          break;
+        end
+      end
+    end
+    $fclose(fd);
+    $display("CHECK memory: %0d lines compared", lines);
+  endfunction
+
+  function automatic void check_outputs(input string path);
+    int fd;
+    string text;
+    longint unsigned addr;
+    logic [15:0] model;
+    logic [15:0] actual;
+    real reference;
+    real bound;
+    real value;
+    real worst;
+    int elements;
+    int ulp_fail;
+    int bound_fail;
+    int off_by_one;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    elements   = 0;
+    ulp_fail   = 0;
+    bound_fail = 0;
+    off_by_one = 0;
+    worst      = 0.0;
+    while (!$feof(fd)) begin
+      text = "";
+      void'($fgets(text, fd));
+      if (text.len() < 2 || text[0] == "/") continue;
+      if ($sscanf(text, "%h %h %f %f", addr, model, reference, bound) != 4) continue;
+      actual = tb_pkg::mem_read16(addr);
+      elements++;
+      checks++;
+      if ($isunknown(actual) || bf16_order(actual) - bf16_order(model) > 1 ||
+          bf16_order(model) - bf16_order(actual) > 1) begin
+        ulp_fail++;
+        fail($sformatf("output %h: %h, model %h (more than 1 ulp)", addr, actual, model));
+        continue;
+      end
+      if (actual !== model) off_by_one++;
+      value = bf16_real(actual);
+      if (value - reference > bound || reference - value > bound) begin
+        bound_fail++;
+        fail($sformatf("output %h: %f, float64 %f, bound %f", addr, value, reference, bound));
+      end
+      if (bound > 0.0) begin
+        real ratio;
+        ratio = (value > reference ? value - reference : reference - value) / bound;
+        if (ratio > worst) worst = ratio;
+      end
+    end
+    $fclose(fd);
+    $display("CHECK outputs: %0d elements, %0d at 1 ulp, %0d beyond 1 ulp, %0d beyond the bound, worst error %.3f of the bound",
+             elements, off_by_one, ulp_fail, bound_fail, worst);
+  endfunction
+
+  task automatic perf_report(input int target_percent);
+    logic [31:0] block_cycles;
+    logic [31:0] block_beats;
+    logic [1:0]  resp;
+    longint unsigned cycles;
+    real ratio;
+    if (!perf_started) begin
+      fail("PERF: no key read seen on port 0");
+      return;
+    end
+    reg_read(12'h100, block_cycles, resp);
+    reg_read(12'h104, block_beats, resp);
+    cycles = perf_last_key_beat - perf_first_ar + 1;
+    ratio  = real'(perf_beats_at_last_key) / real'(cycles);
+    $display("PERF key_phase_cycles=%0d beats=%0d ratio=%.4f", cycles, perf_beats_at_last_key,
+             ratio);
+    $display("PERF block KEY_CYCLES_P0=%0d KEY_BEATS_P0=%0d ratio=%.4f", block_cycles,
+             block_beats, real'(block_beats) / real'(block_cycles == 0 ? 1 : block_cycles));
+    // the counters start and stop on registered events, so allow a few cycles
+    if (longint'(block_cycles) > cycles + 4 || longint'(block_cycles) + 4 < cycles)
+      fail($sformatf("PERF: KEY_CYCLES_P0 %0d, bus shows %0d", block_cycles, cycles));
+    if (longint'(block_beats) > perf_beats_at_last_key + 4 ||
+        longint'(block_beats) + 4 < perf_beats_at_last_key)
+      fail($sformatf("PERF: KEY_BEATS_P0 %0d, bus shows %0d", block_beats,
+                     perf_beats_at_last_key));
+    if (target_percent > 0) begin
+      if (ratio * 100.0 >= real'(target_percent))
+        $display("PERF target %0d%% met", target_percent);
+      else
+        fail($sformatf("PERF target %0d%% missed: %.2f%%", target_percent, ratio * 100.0));
+    end
+  endtask
+
+  // ==========================================================================
+  // Command interpreter
+  // ==========================================================================
+
+  task automatic run_command(input string line);
+    string text;
+    string op;
+    logic [31:0] data;
+    logic [1:0]  resp;
+    text = line;
+    op   = next_word(text);
+
+    case (op)
+      "CFG": begin
+        string name;
+        longint unsigned value;
+        int override_value;
+        name  = next_word(text);
+        value = dec_word(text);
+        case (name)
+          "latency":  if (!$value$plusargs("latency=%d", override_value))
+                        tb_pkg::cfg_latency = int'(value);
+          "wlatency": tb_pkg::cfg_wr_latency = int'(value);
+          "bp":       if (!$value$plusargs("bp=%d", override_value))
+                        tb_pkg::cfg_bp = int'(value);
+          "timeout":  tb_pkg::cfg_timeout = value;
+          "rdlimit":  tb_pkg::cfg_rd_id_limit = int'(value);
+          default:    fail($sformatf("unknown setting %s", name));
+        endcase
+      end
+
+      "W": begin
+        longint unsigned addr;
+        addr = hex_word(text);
+        reg_write(addr[11:0], hex_word(text), 4'hF, 2'b00);
+      end
+
+      "WS": begin
+        longint unsigned addr;
+        longint unsigned value;
+        longint unsigned strb;
+        addr  = hex_word(text);
+        value = hex_word(text);
+        strb  = hex_word(text);
+        reg_write(addr[11:0], value[31:0], strb[3:0], 2'(dec_word(text)));
+      end
+
+      "R": begin
+        longint unsigned addr;
+        longint unsigned value;
+        longint unsigned mask;
+        longint unsigned resp_expect;
+        addr        = hex_word(text);
+        value       = hex_word(text);
+        mask        = hex_word(text);
+        resp_expect = dec_word(text);
+        reg_read(addr[11:0], data, resp);
+        checks++;
+        if ((data & mask[31:0]) !== value[31:0] || resp !== resp_expect[1:0])
+          fail($sformatf("register %h: %h resp %0d, expected %h under mask %h resp %0d",
+                         addr[11:0], data, resp, value[31:0], mask[31:0], resp_expect));
+      end
+
+      "POLL": begin
+        longint unsigned addr;
+        longint unsigned mask;
+        longint unsigned value;
+        longint unsigned limit;
+        longint unsigned start;
+        addr  = hex_word(text);
+        mask  = hex_word(text);
+        value = hex_word(text);
+        limit = dec_word(text);
+        start = cycle;
+        forever begin
+          reg_read(addr[11:0], data, resp);
+          if ((data & mask[31:0]) == value[31:0]) begin
+            poll_hit_cycle     = cycle;
+            poll_hit_read_beat = last_read_beat;
+            break;
+          end
+          if (cycle - start > limit) begin
+            fail($sformatf("poll %h: %h after %0d cycles, waiting for %h under mask %h",
+                           addr[11:0], data, limit, value[31:0], mask[31:0]));
+            break;
+          end
+          repeat (20) @(posedge clk);
+        end
+        checks++;
+      end
+
+      "WAITIRQ": begin
+        longint unsigned limit;
+        longint unsigned start;
+        limit = dec_word(text);
+        start = cycle;
+        while (!irq && cycle - start <= limit) @(posedge clk);
+        checks++;
+        if (!irq) fail($sformatf("no interrupt within %0d cycles", limit));
+      end
+
+      "IRQ": begin
+        longint unsigned level;
+        level = dec_word(text);
+        repeat (3) @(posedge clk);
+        checks++;
+        if (irq !== level[0]) fail($sformatf("irq %b, expected %0d", irq, level));
+      end
+
+      "WAIT": begin
+        longint unsigned low;
+        longint unsigned high;
+        longint unsigned cycles;
+        low  = dec_word(text);
+        high = dec_word(text);
+        cycles = low;
+        if (high > low) cycles = low + (tb_pkg::rng_next(script_rng) % (high - low + 1));
+        repeat (cycles) @(posedge clk);
+      end
+
+      "DRAIN": begin
+        longint unsigned limit;
+        longint unsigned drain;
+        limit = dec_word(text);
+        drain = poll_hit_cycle - poll_hit_read_beat;
+        checks++;
+        $display("DRAIN %0d cycles from the last read beat to the done bit seen by the host",
+                 drain);
+        // the poll loop sees the bit up to about 30 cycles late
+        if (drain > limit + 40)
+          fail($sformatf("done %0d cycles after the last read beat, limit %0d", drain, limit));
+      end
+
+      "RESET": begin
+        do_reset(int'(dec_word(text)));
+      end
+
+      "ERR_RD", "ERR_WR": begin
+        tb_pkg::region_t region;
+        region.base = hex_word(text);
+        region.size = dec_word(text);
+        region.resp = 2'(dec_word(text));
+        if (op == "ERR_RD") tb_pkg::rd_err.push_back(region);
+        else tb_pkg::wr_err.push_back(region);
+      end
+
+      "ERR_CLEAR": begin
+        tb_pkg::rd_err.delete();
+        tb_pkg::wr_err.delete();
+      end
+
+      "PERF_KEYS": begin
+        perf_kv_base    = hex_word(text);
+        perf_page_bytes = dec_word(text);
+        perf_key_bytes  = dec_word(text);
+        perf_pages      = dec_word(text);
+        perf_on         = 1;
+        perf_started    = 0;
+      end
+
+      "PERF_REPORT": begin
+        perf_report(int'(dec_word(text)));
+      end
+
+      "CHECK": begin
+        check_memory({case_dir, "/expect_mem.txt"});
+        check_outputs({case_dir, "/expect_out.txt"});
+        if (tb_pkg::surv_jobs.size() != 0) begin
+          checks++;
+          if (tb_pkg::surv_monitors == 0)
+            fail("survivor monitor not bound: no bsk_cluster instance");
+          else if (tb_pkg::surv_unfinished() != 0)
+            fail($sformatf("survivor monitor: %0d expected jobs not seen to their last tile",
+                           tb_pkg::surv_unfinished()));
+        end
+      end
+
+      "END": begin
+        repeat (10) @(posedge clk);
+        if (checks == 0) fail("the case checked nothing");
+        if (tb_pkg::errors == 0)
+          $display("PASS %s: %0d checks, %0d cycles", case_dir, checks, cycle);
+        else
+          $error("FAIL %s: %0d errors", case_dir, tb_pkg::errors);
+        script_done = 1;
+        $finish;
+      end
+
+      "": ;
+
+      default: fail($sformatf("unknown command: %s", line));
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Main sequence
+  // ==========================================================================
+
+  initial begin
+    int fd;
+    int lines;
+    string line;
+    longint unsigned seed;
+
+    checks = 0;
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      $error("no +case=<directory>");
+      $finish;
+    end
+    if ($value$plusargs("seed=%d", seed)) tb_pkg::cfg_seed = seed;
+    else tb_pkg::cfg_seed = {$urandom, $urandom};
+    void'($value$plusargs("latency=%d", tb_pkg::cfg_latency));
+    void'($value$plusargs("bp=%d", tb_pkg::cfg_bp));
+    u_host.seed(64'd400);
+    script_rng = tb_pkg::rng_seed(64'd500);
+
+    lines = tb_pkg::load_hex({case_dir, "/mem.hex"});
+    if (lines < 0) begin
+      $error("cannot open %s/mem.hex", case_dir);
+      $finish;
+    end
+    if (tb_pkg::load_surv({case_dir, "/expect_surv.txt"}) < 0) begin
+      $error("cannot open %s/expect_surv.txt", case_dir);
+      $finish;
+    end
+    $display("case %s: %0d memory lines, %0d jobs at the cluster, seed %0d", case_dir, lines,
+             tb_pkg::surv_jobs.size(), tb_pkg::cfg_seed);
+
+    fd = $fopen({case_dir, "/regs.txt"}, "r");
+    if (fd == 0) begin
+      $error("cannot open %s/regs.txt", case_dir);
+      $finish;
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    script_done = 0;
+    while (!script_done && !$feof(fd)) begin
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() == 0 || line[0] == "#") continue;
+      run_command(line);
+    end
+    $fclose(fd);
+    if (!script_done) begin
+      fail("the script ended without END");
+      $finish;
+    end
+  end
+
+endmodule
