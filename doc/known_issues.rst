@@ -1,0 +1,62 @@
+.. known_issues.rst : open items of this release
+
+Known Issues
+============
+
+Every item below is a missed target, a feature not yet built, a test that
+fails, or a weakness found by a probe or by reasoning. ``make test`` reads
+this list: a test named here in double back-quotes may fail without failing
+the suite. No test is listed that way at present.
+
+1. Features Not Built
+---------------------
+
+The following parts of the specification are not in this release.
+
+- The KV append unit. ``s_axis_tready`` is held low, APPEND_COUNT stays 0, the
+  in-flight table is empty, and a job with append_fence above 0 stays parked.
+  The directed tests derived from the Murphi models (top_append_race,
+  top_fork_append, top_dropped_packet) and top_fence_park wait for it.
+- The invalidate command. INV_CMD writes reach only the register. The
+  translator's epoch counting and stale-fill replay exist but are driven by no
+  command, so top_stale_fill, top_epoch_replay, top_fill_epoch_count and
+  top_xlate_pipe_sweeps are not built.
+- Cluster fencing is exercised only by the command processor bench, and no
+  top-level vector exists for the large build. The large build passes lint
+  and elaboration only.
+- ``make pnr``, the equivalence check of a routed netlist, and the gate-level
+  run of the synthesized netlist have not been run.
+
+2. Missed Targets
+-----------------
+
+- Read port data ratio in the key phase, target at least 90% (``make perf``,
+  4,096 tokens, group 8, H = 128, 200-cycle memory): 71.9% with the grouped
+  decode profile and 76.9% with the scattered-survivor profile, measured on
+  the bus by the testbench. The offset-maximum figure is 72.4%. With pruning,
+  key runs shrink to one or two beats and the 64 read IDs of the port run
+  out. This is the first attempt at the target.
+- The block's KEY_CYCLES and KEY_BEATS counters use a wider window than the
+  target (from the cluster's first key request taken to its last tile
+  retired), so their ratio reads lower than the bus figure, for example 69.9%
+  against 71.9%. The ``make perf`` cases report the difference as an error.
+
+3. Weaknesses
+-------------
+
+- The translator caches the invalid entries of a filled line. A later lookup
+  of such an entry faults without reading the table again. The specification
+  says invalid entries are never cached. This matters once the host can
+  rewrite tables and invalidate them.
+- The append hazard comparison and the read issue are separated by three
+  register stages in the scheduler, where the specification asks for one
+  step. This matters once the append unit exists.
+- A pending invalidate is started by the command processor at once instead of
+  when the running one completes, and its range registers are live. This
+  matters once the invalidate command exists.
+- KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, so in the large
+  build they can read low when two clusters receive beats in the same cycle.
+- A writeback that rounds half up instead of to nearest even passes the
+  1-ulp output check, because exact ties are rare in the cases.
+- A fault in the second level of the lane array's lower-bound reduction was
+  not caught by the lane array bench.
