@@ -1,0 +1,90 @@
+<!-- README.md : Bisoke-ATTN overview, build and results -->
+
+# Bisoke-ATTN
+
+Bisoke-ATTN is a decode-phase dynamic-sparsity attention engine for
+grouped-query LLM inference. It reads a paged, bit-plane-major INT12 key-value
+cache, prunes (query, token) pairs bit-serially as key planes arrive, runs an
+online base-2 softmax and a value MAC array on the survivors, and writes BF16
+output rows. The algorithm follows "Bit-Serial Enable Stage Fusion (BESF)",
+sections 2, 3 and 5.
+
+```
+            AXI4-Lite          AXI4-Stream (append)
+               |                      |
+        +------v-------+       (not in this release)
+        | command proc |--irq
+        | rings, CSRs  |
+        +--+-------+---+
+           | jobs  | records
+   +-------v---+   |        +--------------------- cluster (1 or 4) ------+
+   | fetch     |<--+------->| query loader -> lane array <-> scoreboard   |
+   | scheduler |  key beats |                   |  threshold    |        |
+   | + xlate   |----------->|                   v               v        |
+   +--+----^---+  values    |              softmax (exp2) -> V unit MACs |
+      |    |      ---------->----------------------------------+---------+
+   AXI4 read (1 or 2)                                          | rows
+                                      +------------------------v--+
+                                      | writeback: 1/x, BF16, AXI4 |--> AXI4 write
+                                      +----------------------------+
+```
+
+## Features
+
+- Two builds: small (group 8, one cluster of 32 lanes, one read port) and
+  large (group 16, four clusters, two read ports), selected by `BUILD`.
+- Head dimension 64 or 128, contexts of 1 to 131,072 tokens, 64-token pages
+  through a 64-entry block-table cache with bounds and tenant checks.
+- Bit-serial key pruning with query-sign margins and a tile-ordered adaptive
+  threshold, so the survivor set does not depend on memory timing.
+- Softmax weights as a 16-bit mantissa and exponent, integer accumulators,
+  reciprocal normalization and BF16 round to nearest even.
+- Eight submission and completion rings with weighted round robin, fault
+  ring, shadow settings and performance counters.
+
+The datasheet is `doc/interface.rst`, the microarchitecture
+`doc/architecture.rst`, the design review `doc/design_review.rst`, the test
+plan `doc/test_plan.rst` and the open items `doc/known_issues.rst`. The C
+register header is `sw/bsk_regs.h`.
+
+## Build and test
+
+The test command, which CI runs through `.ci/run`, is
+
+```
+make lint test elab
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make test` | unit and top-level testbenches in the simulator, judged against the known issues |
+| `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
+| `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns |
+| `make model` | Murphi models of the translation and append ordering (outside CI) |
+| `make formal` | SymbiYosys proofs at small sizes |
+| `make mutants` | one-line RTL mutants of the units that have joined |
+
+The simulator, synthesis, router and equivalence tools, their versions and
+the step each runs are listed in `tools/README.rst`. The Python reference
+model needs NumPy and ml_dtypes from PyPI.
+
+## Measured results
+
+Every figure below names the make target that measured it. The requirements'
+targets are listed unchanged; misses and unbuilt features are in
+`doc/known_issues.rst`.
+
+| Figure | Target | Measured by | Result |
+|---|---|---|---|
+| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 71.9%, missed |
+| The same, scattered-survivor profile | at least 90% | `make perf` | 76.9%, missed |
+| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 72.4% |
+| Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
+| Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 153,120 elements, all within 1 ulp |
+| Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
+| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool 2,358 ps; the static report before placement still shows high-fanout nets that are buffered only at placement. Not signed off: `make pnr` has not been run |
+| Small build size | | `make synth` | 1.22 million cells, 210,816 registers, 122 register-file macros, 191,560 um2 |
+
+The RTL is about 13,100 lines of SystemVerilog and the testbenches, checkers
+and models about 14,100 lines.
