@@ -52,7 +52,7 @@ register header is `sw/bsk_regs.h`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | Target | What it does |
