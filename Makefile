@@ -91,6 +91,57 @@ synth:
 	$(call synth_run,$(TOP),rtl/bsk_small.f,syn/bsk_attn.sdc,$(BUILD_DIR)/synth/small)
 
 # ----------------------------------------------------------------------------
+# Coverage: line, branch and cover points in Verilator over make test's runs
+# ----------------------------------------------------------------------------
+
+COV_DIR     := $(BUILD_DIR)/cov
+COV_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*/*.sv formal/*/*.sv \
+                 dv/tb/* dv/chk/* dv/cov/* dv/unit/*/*)
+
+# The benches are short, so the C++ is built without optimization to keep the
+# compile time down
+COV_FLAGS   := --binary --timing --assert --coverage-line --coverage-user \
+               --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+               -j 1 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+.PHONY: coverage $(addprefix cov-,$(COV_TARGETS))
+
+coverage: $(addprefix cov-,$(COV_TARGETS))
+	dv/bin/cov_report.py $(COV_DIR) $(KNOWN_ISSUES) dv/cov/exclusions.txt $(COV_TARGETS)
+
+# A failed build leaves no binary, so its runs are recorded as failures while
+# the other benches still run
+$(COV_DIR)/top/bench: $(COV_SOURCES)
+	@mkdir -p $(@D)
+	@echo "coverage build tb_top"
+	@verilator $(COV_FLAGS) --top-module tb_top -f $(TOP_FILES) -f dv/cov/cover.f \
+	  --Mdir $(@D) -o bench > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; rm -f $@; }
+
+$(COV_DIR)/unit/%/bench: $(COV_SOURCES)
+	@mkdir -p $(@D)
+	@echo "coverage build tb_$*"
+	@verilator $(COV_FLAGS) --top-module tb_$* -f dv/unit/$*/tb.f \
+	  --Mdir $(@D) -o bench > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; rm -f $@; }
+
+$(addprefix cov-unit-,$(UNIT_TESTS)): cov-unit-%: $(COV_DIR)/unit/%/bench
+	@rm -rf $(COV_DIR)/runs/unit-$*
+	@for seed in $(SEEDS); do \
+	  dv/bin/cov_run.sh $< $(COV_DIR)/runs/unit-$*/seed$$seed $$seed; \
+	done
+
+$(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench
+	@rm -rf $(COV_DIR)/runs/top-$*
+	@awk -v name=$* '!/^#/ && $$1 == name' dv/tests/tests.txt | \
+	while read -r name seeds outcome args; do \
+	  row=$$((row + 1)); \
+	  for seed in $$(echo $$seeds | tr , ' '); do \
+	    dv/bin/cov_run.sh $< $(COV_DIR)/runs/top-$$name/row$$row-seed$$seed $$seed \
+	      +case=dv/tests/cases/$$name $$args; \
+	  done; \
+	done
+
+# ----------------------------------------------------------------------------
 # Murphi models of translation and append ordering (outside CI)
 # ----------------------------------------------------------------------------
 

@@ -86,10 +86,13 @@ module bsk_cmd_proc_chk
   // Checks start a cycle after reset, because a reset released at the clock
   // edge would otherwise enable them while the sampled values are in reset.
   logic active;
+  logic active_q;
 
   always_ff @(posedge clk) begin
-    active <= rst_n;
+    active_q <= rst_n;
   end
+
+  assign active = rst_n && active_q;
 
   // ==========================================================================
   // Reset
@@ -248,14 +251,22 @@ module bsk_cmd_proc_chk
     localparam logic [AXIL_ADDR_W-1:0] CQ_SIZE_ADDR =
         REG_QUEUE_BASE + AXIL_ADDR_W'(q) * REG_QUEUE_STRIDE + AXIL_ADDR_W'(QREG_CQ_SIZE);
 
+    // Previous-cycle copies instead of $past, which Verilator shares across
+    // the iterations of a generate loop
+    logic [31:0] cq_tail_prev;
+    logic        landed_prev;
+    logic        size_write_prev;
+
+    always_ff @(posedge clk) begin
+      cq_tail_prev    <= cq_tail[q];
+      landed_prev     <= rec_rsp_valid && !rec_rsp_fault && !rec_rsp_err
+          && rec_rsp_queue == QUEUE_W'(q);
+      size_write_prev <= reg_wr && reg_waddr == CQ_SIZE_ADDR;
+    end
+
     a_cq_tail :
-    assert property (@(posedge clk) disable iff (!active) !$stable(
-        cq_tail[q]
-    ) |-> $past(
-        rec_rsp_valid && !rec_rsp_fault && !rec_rsp_err && rec_rsp_queue == QUEUE_W'(q)
-    ) || $past(
-        reg_wr && reg_waddr == CQ_SIZE_ADDR
-    ))
+    assert property (@(posedge clk) disable iff (!active)
+        cq_tail[q] != cq_tail_prev |-> landed_prev || size_write_prev)
     else $error("CQ_TAIL of queue %0d moved without a landed record", q);
 
     // Landed records count against completion space at fetch

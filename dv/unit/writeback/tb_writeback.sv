@@ -36,6 +36,8 @@ module tb_writeback;
   initial begin
     int cycles;
     cycles = 0;
+    // The environments clear done on their first edge
+    @(posedge clk);
     while (done_small !== 1'b1 || done_large !== 1'b1) begin
       @(posedge clk);
       cycles++;
