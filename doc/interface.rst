@@ -1300,7 +1300,7 @@ The performance counters are 32 bits wide and wrap. Writing 1 to PERF_CTRL bit
 === =================== =============================================================================
 n   Name                Counts
 === =================== =============================================================================
-0   KEY_CYCLES_P0       Cycles in which some cluster on port 0 is in its key phase
+0   KEY_CYCLES_P0       Cycles inside the key windows of the jobs on port 0, each cycle counted once
 1   KEY_BEATS_P0        Read beats of any client accepted on port 0 in the cycles KEY_CYCLES_P0 counts
 2   KEY_CYCLES_P1       As KEY_CYCLES_P0 for port 1, 0 in the small build
 3   KEY_BEATS_P1        As KEY_BEATS_P0 for port 1, 0 in the small build
@@ -1314,9 +1314,14 @@ n   Name                Counts
 9   VALUE_STALLS        Cycles in which the V unit held a ready weight tile and no value beat
 === =================== =============================================================================
 
-The key phase of a cluster runs from the cycle its first key read request is
-taken to the retirement of its job's last tile. Port use during the key phase
-is KEY_BEATS_P0 / KEY_CYCLES_P0. DRAIN_CYCLES is overwritten by each completing
+The key window of a job runs from the cycle in which the port accepts the
+address of its first key burst (AR handshake) to the cycle in which the port
+accepts its last key beat, both included. Where the windows of two clusters on
+one port overlap, their union is counted. The counters advance at each key
+beat by the cycles and beats since the previous one, so their values are exact
+once a job's last key beat has been accepted, and the cycles that follow it
+are never counted. Port use during the key phase is KEY_BEATS_P0 /
+KEY_CYCLES_P0. DRAIN_CYCLES is overwritten by each completing
 operation and counts from the request when the operation affected no read.
 
 KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, however many

@@ -133,7 +133,24 @@ module bsk_fetch_sched_chk
       a_rob_bound :
       assert property (@(posedge clk) disable iff (!checking)
         g_port[p].u_issue.rob_free[s] <= (ROB_IDX_W + 1)'(STREAM_BEATS));
+
+      // An open key window holds at most one beat a cycle
+      a_window_open_beats :
+      assert property (@(posedge clk) disable iff (!checking)
+        g_port[p].u_key_window.open_beats[s] <= g_port[p].u_key_window.open_cycles[s]);
     end
+
+    // Key phase totals
+    a_window_beats :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_key_window.key_beats <= g_port[p].u_key_window.key_cycles);
+
+    a_window_commit :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_key_window.commit && !g_port[p].u_key_window.clear
+        |=> g_port[p].u_key_window.key_cycles != $past(
+        g_port[p].u_key_window.key_cycles
+    ));
 
     a_rob_no_overwrite :
     assert property (@(posedge clk) disable iff (!checking)
@@ -235,6 +252,15 @@ module bsk_fetch_sched_chk
     assert property (@(posedge clk) disable iff (!checking)
       g_engine[c].u_engine.slot_alloc_valid && !g_engine[c].u_engine.slot_alloc_ready
         && !job_stop[c] |=> g_engine[c].u_engine.slot_alloc_valid);
+
+    // Slots are taken only under the page's own reservation
+    a_alloc_reserved :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.slot_alloc_valid |-> g_engine[c].u_engine.u_tiles.page_reserved);
+
+    a_page_reserve_open :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.u_tiles.page_reserve |-> !g_engine[c].u_engine.u_tiles.open_go);
 
     // Results name a run in flight at its plane
     a_result_run :

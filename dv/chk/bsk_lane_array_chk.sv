@@ -58,8 +58,9 @@ module bsk_lane_array_chk
   // Key beat handshake
   // ==========================================================================
 
+  // A stop drops the offered beat in its own cycle
   a_key_hold :
-  assert property (key_valid && !key_ready && !job_stop |=> key_valid);
+  assert property (key_valid && !key_ready && !job_stop |=> key_valid || job_stop);
 
   a_key_stable :
   assert property (key_valid && !key_ready && !job_stop |=> $stable(

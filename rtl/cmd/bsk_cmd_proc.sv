@@ -47,13 +47,14 @@ module bsk_cmd_proc
           bsk_wb_done_if.cmd                 wb_done,
     input logic               [        31:0] append_count,
 
-    // Performance events
-    input logic [RD_PORTS-1:0] perf_key_phase,
-    input logic [RD_PORTS-1:0] perf_beat,
-    input logic                perf_key_beat,
-    input logic                perf_value_beat,
-    input logic                perf_value_stall,
-    input logic [        31:0] perf_underflow_add,
+    // Performance counters and events
+    output logic                      perf_clear,
+    input  logic [RD_PORTS-1:0][31:0] perf_key_cycles,
+    input  logic [RD_PORTS-1:0][31:0] perf_key_beats,
+    input  logic                      perf_key_beat,
+    input  logic                      perf_value_beat,
+    input  logic                      perf_value_stall,
+    input  logic [        31:0]       perf_underflow_add,
 
     // Invalidate
     output logic              inv_start,
@@ -583,8 +584,9 @@ module bsk_cmd_proc
       .reg_wstrb    (reg_wstrb),
       .reg_raddr    (reg_raddr),
       .reg_rdata    (perf_rdata),
-      .key_phase    (perf_key_phase),
-      .port_beat    (perf_beat),
+      .clear        (perf_clear),
+      .key_cycles   (perf_key_cycles),
+      .key_beats    (perf_key_beats),
       .key_beat     (perf_key_beat),
       .value_beat   (perf_value_beat),
       .value_stall  (perf_value_stall),

@@ -17,40 +17,37 @@ module bsk_perf
     input  logic [            3:0] reg_wstrb,
     input  logic [AXIL_ADDR_W-1:0] reg_raddr,
     output logic [AXIL_DATA_W-1:0] reg_rdata,
+    output logic                   clear,
+
+    // Key phase counters of the read ports
+    input logic [RD_PORTS-1:0][31:0] key_cycles,
+    input logic [RD_PORTS-1:0][31:0] key_beats,
 
     // Events
-    input logic [RD_PORTS-1:0] key_phase,
-    input logic [RD_PORTS-1:0] port_beat,
-    input logic                key_beat,
-    input logic                value_beat,
-    input logic                value_stall,
-    input logic                job_record,
-    input logic [        31:0] underflow_add,
-    input logic                drain_request,
-    input logic                drain_start,
-    input logic                drain_end
+    input logic        key_beat,
+    input logic        value_beat,
+    input logic        value_stall,
+    input logic        job_record,
+    input logic [31:0] underflow_add,
+    input logic        drain_request,
+    input logic        drain_start,
+    input logic        drain_end
 );
 
   logic [PERF_COUNTERS-1:0][31:0] counter;
   logic [PERF_COUNTERS-1:0][31:0] increment;
-  logic                           clear;
+  logic [PERF_COUNTERS-1:0][31:0] value;
   logic [             31:0]       drain_count;
 
   assign clear = reg_wr && reg_waddr == REG_PERF_CTRL && reg_wstrb[0] && reg_wdata[0];
 
   always_comb begin
     increment                      = '0;
-    increment[PERF_KEY_CYCLES_P0]  = 32'(key_phase[0]);
-    increment[PERF_KEY_BEATS_P0]   = 32'(key_phase[0] && port_beat[0]);
     increment[PERF_KEY_DATA_BEATS] = 32'(key_beat);
     increment[PERF_VALUE_BEATS]    = 32'(value_beat);
     increment[PERF_JOBS]           = 32'(job_record);
     increment[PERF_UNDERFLOW]      = job_record ? underflow_add : '0;
     increment[PERF_VALUE_STALLS]   = 32'(value_stall);
-    if (RD_PORTS > 1) begin
-      increment[PERF_KEY_CYCLES_P1] = 32'(key_phase[RD_PORTS-1]);
-      increment[PERF_KEY_BEATS_P1]  = 32'(key_phase[RD_PORTS-1] && port_beat[RD_PORTS-1]);
-    end
   end
 
   // Drain time restarts at each request and again when a stopped job's last
@@ -73,11 +70,20 @@ module bsk_perf
   logic unused_write;
   assign unused_write = ^{reg_wdata[31:1], reg_wstrb[3:1]};
 
+  // The key phase counters are kept at the read ports
+  always_comb begin
+    value                     = counter;
+    value[PERF_KEY_CYCLES_P0] = key_cycles[0];
+    value[PERF_KEY_BEATS_P0]  = key_beats[0];
+    value[PERF_KEY_CYCLES_P1] = (RD_PORTS > 1) ? key_cycles[RD_PORTS-1] : '0;
+    value[PERF_KEY_BEATS_P1]  = (RD_PORTS > 1) ? key_beats[RD_PORTS-1] : '0;
+  end
+
   always_comb begin
     reg_rdata = '0;
     for (int n = 0; n < PERF_COUNTERS; n++) begin
       if (reg_raddr == REG_PERF_BASE + 12'(4 * n)) begin
-        reg_rdata = counter[n];
+        reg_rdata = value[n];
       end
     end
   end

@@ -103,6 +103,7 @@ module bsk_ar_issue
   // ==========================================================================
 
   logic                        ar_free;
+  logic                        ar_pending;
   logic                        prefer_xlated;
   fetch_req_t                  fill_req;
   fetch_req_t                  pick_req;
@@ -124,7 +125,7 @@ module bsk_ar_issue
     fill_req.last  = 1'b1;
   end
 
-  assign ar_free = !m_axi_arvalid || m_axi_arready;
+  assign ar_free = !ar_pending || m_axi_arready;
 
   always_comb begin
     take_fill   = 1'b0;
@@ -223,21 +224,25 @@ module bsk_ar_issue
   assign m_axi_arcache      = 4'b0011;
   assign m_axi_arprot       = 3'b000;
 
+  // The request register is cleared only at the first reset edge, so ARVALID
+  // is also gated with rst_n to stay low from the cycle reset is asserted
+  assign m_axi_arvalid      = rst_n && ar_pending;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axi_arvalid <= 1'b0;
-      m_axi_arid    <= '0;
-      m_axi_araddr  <= '0;
-      m_axi_arlen   <= '0;
+      ar_pending   <= 1'b0;
+      m_axi_arid   <= '0;
+      m_axi_araddr <= '0;
+      m_axi_arlen  <= '0;
     end else begin
-      if (m_axi_arvalid && m_axi_arready) begin
-        m_axi_arvalid <= 1'b0;
+      if (ar_pending && m_axi_arready) begin
+        ar_pending <= 1'b0;
       end
       if (take) begin
-        m_axi_arvalid <= 1'b1;
-        m_axi_arid    <= id_next;
-        m_axi_araddr  <= pick_req.addr;
-        m_axi_arlen   <= LEN_W'(pick_req.beats - REQ_BEATS_W'(1));
+        ar_pending   <= 1'b1;
+        m_axi_arid   <= id_next;
+        m_axi_araddr <= pick_req.addr;
+        m_axi_arlen  <= LEN_W'(pick_req.beats - REQ_BEATS_W'(1));
       end
     end
   end

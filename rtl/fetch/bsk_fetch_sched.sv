@@ -69,8 +69,9 @@ module bsk_fetch_sched
     output logic [CLUSTERS-1:0]       idle,
     output logic [CLUSTERS-1:0][31:0] key_beats,
     output logic [CLUSTERS-1:0][31:0] value_beats,
-    output logic [RD_PORTS-1:0]       perf_key_phase,
-    output logic [RD_PORTS-1:0]       perf_beat,
+    input  logic                      perf_clear,
+    output logic [RD_PORTS-1:0][31:0] perf_key_cycles,
+    output logic [RD_PORTS-1:0][31:0] perf_key_beats,
     output logic                      perf_key_beat,
     output logic                      perf_value_beat
 );
@@ -128,7 +129,6 @@ module bsk_fetch_sched
   logic [CLUSTERS-1:0]              key_drop;
   logic [CLUSTERS-1:0]              halted;
   logic [CLUSTERS-1:0]              engine_active;
-  logic [CLUSTERS-1:0]              engine_key_phase;
   logic [CLUSTERS-1:0][COUNT_W-1:0] request_count;
   logic [CLUSTERS-1:0][COUNT_W-1:0] burst_count;
   logic [CLUSTERS-1:0]              drained;
@@ -206,8 +206,7 @@ module bsk_fetch_sched
         .beat_slot_rd_en   (slot_rd_en[c]),
         .beat_slot_rd_addr (slot_rd_addr[c]),
         .beat_slot_rd_data (slot_rd_data[c]),
-        .active            (engine_active[c]),
-        .key_phase         (engine_key_phase[c])
+        .active            (engine_active[c])
     );
 
     assign slot[c].reserve_count = reserve_count;
@@ -677,20 +676,37 @@ module bsk_fetch_sched
       assign ids_scarce[C] = (port_ids_free[p] < ID_COUNT_W'(SCARCE_IDS));
     end
 
-    logic key_phase_any;
+    // ------------------------------------------------------------------------
+    // Key phase counters
+    // ------------------------------------------------------------------------
 
-    always_comb begin
-      key_phase_any = 1'b0;
-      for (int s = 0; s < STREAMS; s++) begin
-        if (engine_key_phase[s*RD_PORTS+p]) begin
-          key_phase_any = 1'b1;
-        end
-      end
+    logic [STREAMS-1:0] stream_job_start;
+    logic               key_ar;
+    logic               key_beat_bus;
+
+    for (genvar s = 0; s < STREAMS; s++) begin : g_window_start
+      assign stream_job_start[s] = job_start[s*RD_PORTS+p];
     end
 
-    assign perf_key_phase[p] = key_phase_any;
+    assign key_ar = m_axi_arvalid[p] && m_axi_arready[p] && (id_req[m_axi_arid[p]].kind == CL_KEY);
+    assign key_beat_bus = beat_accepted[p] && (id_req[m_axi_rid[p]].kind == CL_KEY);
 
-    assign perf_beat[p] = beat_accepted[p] && perf_key_phase[p];
+    bsk_key_window #(
+        .STREAMS (STREAMS),
+        .STREAM_W(STREAM_W)
+    ) u_key_window (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .clear          (perf_clear),
+        .job_start      (stream_job_start),
+        .key_ar_valid   (key_ar),
+        .key_ar_stream  (id_stream[m_axi_arid[p]]),
+        .beat_valid     (beat_accepted[p]),
+        .key_beat_valid (key_beat_bus),
+        .key_beat_stream(id_stream[m_axi_rid[p]]),
+        .key_cycles     (perf_key_cycles[p]),
+        .key_beats      (perf_key_beats[p])
+    );
   end
 
   assign fill_rd.req_ready = |port_fill_ready;

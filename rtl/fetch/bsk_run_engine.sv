@@ -71,8 +71,7 @@ module bsk_run_engine
     input  logic [SECTOR_ID_W-1:0] beat_slot_rd_addr,
     output logic [SLOT_WORD_W-1:0] beat_slot_rd_data,
 
-    output logic active,
-    output logic key_phase
+    output logic active
 );
 
   // ==========================================================================
@@ -81,8 +80,10 @@ module bsk_run_engine
 
   localparam int unsigned READY_DEPTH = SB_SLOTS;
   localparam int unsigned READY_PTR_W = $clog2(READY_DEPTH);
-  localparam int unsigned POOL = 4;
+  localparam int unsigned POOL = 16;
+  localparam int unsigned POOL_W = $clog2(POOL);
   localparam int unsigned POOL_COUNT_W = $clog2(POOL + 1);
+  localparam int unsigned PICK_KEY_W = OPEN_TILE_W + 6;
   localparam int unsigned DONE_DEPTH = RUNS;
   localparam int unsigned DONE_PTR_W = RUN_W;
   localparam int unsigned TILE_SEC_W = 6;
@@ -93,7 +94,6 @@ module bsk_run_engine
   // ==========================================================================
 
   logic                                         job_active;
-  logic                                         key_started;
   logic                                         walks_busy;
   logic       [            4:0]                 burst_cap;
   logic       [            2:0]                 sps;
@@ -210,9 +210,9 @@ module bsk_run_engine
   ready_run_t [        POOL-1:0] pool_run;
   logic       [POOL_COUNT_W-1:0] pool_used;
   logic                          pool_take;
-  logic       [$clog2(POOL)-1:0] pool_pick;
+  logic       [      POOL_W-1:0] pool_pick;
   logic                          pool_any;
-  logic       [$clog2(POOL)-1:0] pool_free_index;
+  logic       [      POOL_W-1:0] pool_free_index;
 
   always_comb begin
     pool_used = '0;
@@ -221,7 +221,7 @@ module bsk_run_engine
       if (pool_valid[i]) begin
         pool_used = pool_used + 1'b1;
       end else begin
-        pool_free_index = ($clog2(POOL))'(i);
+        pool_free_index = POOL_W'(i);
       end
     end
   end
@@ -260,21 +260,52 @@ module bsk_run_engine
     end
   end
 
-  // Oldest tile first, and its longest run when read IDs are scarce
-  always_comb begin
-    logic [OPEN_TILE_W+5:0] best_key;
-    logic [OPEN_TILE_W+5:0] key;
-    pool_any  = 1'b0;
-    pool_pick = '0;
-    best_key  = '1;
+  // Oldest tile first, and its longest run when read IDs are scarce. The
+  // keys are registered, so they lag the tile head and the ID count by one
+  // cycle, which only affects the order.
+  logic [POOL-1:0][PICK_KEY_W-1:0] pool_key;
+
+  always_ff @(posedge clk) begin
     for (int i = 0; i < POOL; i++) begin
-      key = {1'b0, pool_run[i].tile - tile_head, ids_scarce ? ~pool_run[i].count : 5'd0};
-      if (pool_valid[i] && (key < best_key)) begin
-        best_key  = key;
-        pool_pick = ($clog2(POOL))'(i);
-        pool_any  = 1'b1;
+      logic [OPEN_TILE_W-1:0] tile;
+      logic [            4:0] count;
+      if (ready_rd_pending && (pool_free_index == POOL_W'(i))) begin
+        tile  = ready_rd_data.tile;
+        count = ready_rd_data.count;
+      end else begin
+        tile  = pool_run[i].tile;
+        count = pool_run[i].count;
+      end
+      pool_key[i] <= {1'b0, tile - tile_head, ids_scarce ? ~count : 5'd0};
+    end
+  end
+
+  // Selection tree, lower index on a tie
+  always_comb begin
+    logic [2*POOL-1:1]                 node_valid;
+    logic [2*POOL-1:1][PICK_KEY_W-1:0] node_key;
+    logic [2*POOL-1:1][    POOL_W-1:0] node_index;
+    node_valid = '0;
+    node_key   = '0;
+    node_index = '0;
+    for (int i = 0; i < POOL; i++) begin
+      node_valid[POOL+i] = pool_valid[i];
+      node_key[POOL+i]   = pool_key[i];
+      node_index[POOL+i] = POOL_W'(i);
+    end
+    for (int n = POOL - 1; n >= 1; n--) begin
+      if (node_valid[2*n+1] && (!node_valid[2*n] || (node_key[2*n+1] < node_key[2*n]))) begin
+        node_valid[n] = 1'b1;
+        node_key[n]   = node_key[2*n+1];
+        node_index[n] = node_index[2*n+1];
+      end else begin
+        node_valid[n] = node_valid[2*n];
+        node_key[n]   = node_key[2*n];
+        node_index[n] = node_index[2*n];
       end
     end
+    pool_any  = node_valid[1];
+    pool_pick = node_index[1];
   end
 
   // ==========================================================================
@@ -601,24 +632,6 @@ module bsk_run_engine
     end
   end
 
-  // ==========================================================================
-  // Key phase
-  // ==========================================================================
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      key_started <= 1'b0;
-    end else begin
-      if (job_start) begin
-        key_started <= 1'b0;
-      end
-      if (key_valid && key_ready) begin
-        key_started <= 1'b1;
-      end
-    end
-  end
-
-  assign active    = job_active || walks_busy;
-  assign key_phase = job_active && key_started;
+  assign active = job_active || walks_busy;
 
 endmodule

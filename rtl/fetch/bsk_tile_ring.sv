@@ -116,7 +116,10 @@ module bsk_tile_ring
   open_state_e                   open_state;
   logic        [  CONTEXT_W-1:0] tile_rem_tokens;
   logic        [   TILE_SEC_W:0] tile_live_sectors;
-  logic        [    SB_SLOT_W:0] tile_need;
+  logic        [    SB_SLOT_W:0] first_page_need;
+  logic                          page_reserved;
+  logic                          page_reserve;
+  logic        [    SB_SLOT_W:0] page_need;
   logic                          open_go;
   logic        [   TILE_SEC_W:0] alloc_index;
   logic        [            1:0] alloc_part;
@@ -138,7 +141,7 @@ module bsk_tile_ring
     if (!rst_n) begin
       tile_rem_tokens   <= '0;
       tile_live_sectors <= '0;
-      tile_need         <= '0;
+      first_page_need   <= '0;
     end else begin
       if (visible_max > CONTEXT_W'({next_tile, 8'd0})) begin
         tile_rem_tokens <= visible_max - CONTEXT_W'({next_tile, 8'd0});
@@ -151,7 +154,11 @@ module bsk_tile_ring
         tile_live_sectors <= (TILE_SEC_W + 1)'(
           (tile_rem_tokens + (CONTEXT_W'(1) << sector_shift) - CONTEXT_W'(1)) >> sector_shift);
       end
-      tile_need <= (SB_SLOT_W + 1)'(tile_live_sectors) << sps_shift;
+      if (tile_live_sectors >= (TILE_SEC_W + 1)'(spp)) begin
+        first_page_need <= (SB_SLOT_W + 1)'(spp) << sps_shift;
+      end else begin
+        first_page_need <= (SB_SLOT_W + 1)'(tile_live_sectors) << sps_shift;
+      end
     end
   end
 
@@ -162,14 +169,29 @@ module bsk_tile_ring
   assign open_go = job_active && query_valid && !halt && (open_state == OPEN_IDLE)
                 && (open_settle == 3'd0) && (next_tile < tile_total)
                 && (tile_count < (OPEN_TILE_W + 1)'(OPEN_TILES))
-                && (slot_free_count >= tile_need) && !tile_valid[tile_tail];
+                && (slot_free_count >= first_page_need) && !tile_valid[tile_tail];
 
-  assign slot_reserve_valid = open_go;
-  assign slot_reserve_count = tile_need;
+  // Slots are reserved a page at a time. Only the tile being opened can wait
+  // for slots, and every older tile holds all of its own, so the wait ends.
+  always_comb begin
+    logic [TILE_SEC_W:0] rest;
+    rest = tile_live_sectors - alloc_index;
+    if (rest >= (TILE_SEC_W + 1)'(spp)) begin
+      page_need = (SB_SLOT_W + 1)'(spp) << sps_shift;
+    end else begin
+      page_need = (SB_SLOT_W + 1)'(rest) << sps_shift;
+    end
+  end
+
+  assign page_reserve = (open_state == OPEN_ALLOC) && !page_reserved
+                     && (slot_free_count >= page_need);
+
+  assign slot_reserve_valid = open_go || page_reserve;
+  assign slot_reserve_count = open_go ? first_page_need : page_need;
   assign open_valid = open_go;
   assign open_tile = tile_tail;
 
-  assign slot_alloc_valid = (open_state == OPEN_ALLOC);
+  assign slot_alloc_valid = (open_state == OPEN_ALLOC) && page_reserved;
   assign alloc_word_done = slot_alloc_valid && slot_alloc_ready && (alloc_part == 2'(sps - 3'd1));
   assign alloc_sector_id    = query_h128
                             ? {tile_tail, alloc_index[5:4], alloc_index[3:0]}
@@ -209,16 +231,20 @@ module bsk_tile_ring
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      open_state  <= OPEN_IDLE;
-      open_settle <= '0;
-      alloc_index <= '0;
-      alloc_part  <= '0;
-      alloc_word  <= '0;
-      gen_page    <= '0;
-      gen_first   <= '0;
-      next_tile   <= '0;
-      tile_tail   <= '0;
+      open_state    <= OPEN_IDLE;
+      open_settle   <= '0;
+      alloc_index   <= '0;
+      alloc_part    <= '0;
+      alloc_word    <= '0;
+      gen_page      <= '0;
+      gen_first     <= '0;
+      next_tile     <= '0;
+      tile_tail     <= '0;
+      page_reserved <= 1'b0;
     end else begin
+      if (page_reserve) begin
+        page_reserved <= 1'b1;
+      end
       if (open_settle != 3'd0) begin
         open_settle <= open_settle - 3'd1;
       end
@@ -232,22 +258,26 @@ module bsk_tile_ring
       case (open_state)
         OPEN_IDLE: begin
           if (open_go) begin
-            open_state  <= (tile_live_sectors == '0) ? OPEN_GEN : OPEN_ALLOC;
-            alloc_index <= '0;
-            alloc_part  <= '0;
-            alloc_word  <= '0;
-            gen_page    <= '0;
-            gen_first   <= '0;
+            open_state    <= (tile_live_sectors == '0) ? OPEN_GEN : OPEN_ALLOC;
+            alloc_index   <= '0;
+            alloc_part    <= '0;
+            alloc_word    <= '0;
+            gen_page      <= '0;
+            gen_first     <= '0;
+            page_reserved <= 1'b1;
           end
         end
         OPEN_ALLOC, OPEN_GEN: begin
-          if ((open_state == OPEN_ALLOC) && slot_alloc_ready) begin
+          if (slot_alloc_valid && slot_alloc_ready) begin
             alloc_word[alloc_part*SB_SLOT_W+:SB_SLOT_W] <= slot_alloc_slot;
             alloc_part <= alloc_part + 2'd1;
             if (alloc_word_done) begin
               alloc_part  <= '0;
               alloc_word  <= '0;
               alloc_index <= alloc_index + (TILE_SEC_W + 1)'(1);
+              if (((alloc_index + (TILE_SEC_W + 1)'(1)) & (TILE_SEC_W + 1)'(spp - 5'd1)) == '0) begin
+                page_reserved <= 1'b0;
+              end
               if (alloc_index + (TILE_SEC_W + 1)'(1) == tile_live_sectors) begin
                 open_state <= OPEN_GEN;
               end

@@ -143,10 +143,11 @@ module bsk_attn_top
   logic       [CLUSTERS-1:0]       value_stall;
   job_stats_t                      stats [CLUSTERS];
 
-  logic [RD_PORTS-1:0] perf_key_phase;
-  logic [RD_PORTS-1:0] perf_beat;
-  logic                perf_key_beat;
-  logic                perf_value_beat;
+  logic                      perf_clear;
+  logic [RD_PORTS-1:0][31:0] perf_key_cycles;
+  logic [RD_PORTS-1:0][31:0] perf_key_beats;
+  logic                      perf_key_beat;
+  logic                      perf_value_beat;
 
   logic [1:0][15:0]    epoch_count;
   logic                epoch;
@@ -197,8 +198,9 @@ module bsk_attn_top
     .rec               (rec),
     .wb_done           (wb_done),
     .append_count      (32'd0),
-    .perf_key_phase    (perf_key_phase),
-    .perf_beat         (perf_beat),
+    .perf_clear        (perf_clear),
+    .perf_key_cycles   (perf_key_cycles),
+    .perf_key_beats    (perf_key_beats),
     .perf_key_beat     (perf_key_beat),
     .perf_value_beat   (perf_value_beat),
     .perf_value_stall  (|value_stall),
@@ -276,8 +278,9 @@ module bsk_attn_top
     .idle           (fetch_idle),
     .key_beats      (key_beats),
     .value_beats    (value_beats),
-    .perf_key_phase (perf_key_phase),
-    .perf_beat      (perf_beat),
+    .perf_clear     (perf_clear),
+    .perf_key_cycles(perf_key_cycles),
+    .perf_key_beats (perf_key_beats),
     .perf_key_beat  (perf_key_beat),
     .perf_value_beat(perf_value_beat)
   );

@@ -31,42 +31,43 @@ module tb_cmd_proc_bench
   // Design under test
   // ==========================================================================
 
-  logic                      rst_n;
-  logic                      awvalid;
-  logic                      awready;
-  logic       [        11:0] awaddr;
-  logic                      wvalid;
-  logic                      wready;
-  logic       [        31:0] wdata;
-  logic       [         3:0] wstrb;
-  logic                      bvalid;
-  logic                      bready;
-  logic       [         1:0] bresp;
-  logic                      arvalid;
-  logic                      arready;
-  logic       [        11:0] araddr;
-  logic                      rvalid;
-  logic                      rready;
-  logic       [        31:0] rdata;
-  logic       [         1:0] rresp;
-  logic                      irq;
-  settings_t                 settings;
-  logic       [CLUSTERS-1:0] cluster_idle;
-  job_stats_t                stats              [CLUSTERS];
-  logic       [        31:0] append_count;
-  logic       [RD_PORTS-1:0] perf_key_phase;
-  logic       [RD_PORTS-1:0] perf_beat;
-  logic                      perf_key_beat;
-  logic                      perf_value_beat;
-  logic                      perf_value_stall;
-  logic       [        31:0] perf_underflow_add;
-  logic                      inv_start;
-  logic                      inv_all;
-  logic       [        63:0] inv_base;
-  logic       [        31:0] inv_count;
-  logic                      inv_busy;
-  logic                      inv_done;
-  logic       [         3:0] fence;
+  logic                            rst_n;
+  logic                            awvalid;
+  logic                            awready;
+  logic       [        11:0]       awaddr;
+  logic                            wvalid;
+  logic                            wready;
+  logic       [        31:0]       wdata;
+  logic       [         3:0]       wstrb;
+  logic                            bvalid;
+  logic                            bready;
+  logic       [         1:0]       bresp;
+  logic                            arvalid;
+  logic                            arready;
+  logic       [        11:0]       araddr;
+  logic                            rvalid;
+  logic                            rready;
+  logic       [        31:0]       rdata;
+  logic       [         1:0]       rresp;
+  logic                            irq;
+  settings_t                       settings;
+  logic       [CLUSTERS-1:0]       cluster_idle;
+  job_stats_t                      stats              [CLUSTERS];
+  logic       [        31:0]       append_count;
+  logic                            perf_clear;
+  logic       [RD_PORTS-1:0][31:0] perf_key_cycles;
+  logic       [RD_PORTS-1:0][31:0] perf_key_beats;
+  logic                            perf_key_beat;
+  logic                            perf_value_beat;
+  logic                            perf_value_stall;
+  logic       [        31:0]       perf_underflow_add;
+  logic                            inv_start;
+  logic                            inv_all;
+  logic       [        63:0]       inv_base;
+  logic       [        31:0]       inv_count;
+  logic                            inv_busy;
+  logic                            inv_done;
+  logic       [         3:0]       fence;
 
   bsk_rd_if desc_rd ();
   bsk_job_if job[CLUSTERS] ();
@@ -112,8 +113,9 @@ module tb_cmd_proc_bench
       .rec               (rec),
       .wb_done           (wb_done),
       .append_count      (append_count),
-      .perf_key_phase    (perf_key_phase),
-      .perf_beat         (perf_beat),
+      .perf_clear        (perf_clear),
+      .perf_key_cycles   (perf_key_cycles),
+      .perf_key_beats    (perf_key_beats),
       .perf_key_beat     (perf_key_beat),
       .perf_value_beat   (perf_value_beat),
       .perf_value_stall  (perf_value_stall),
@@ -2156,14 +2158,23 @@ module tb_cmd_proc_bench
       inv_last_base  = inv_base;
       inv_last_count = inv_count;
     end
+    // The port counters stand in for the fetch scheduler's, which the
+    // clear must reach
+    if (perf_clear) begin
+      perf_key_cycles <= '0;
+      perf_key_beats  <= '0;
+      for (int n = 0; n < 4; n++) perf_expect[n] = 0;
+    end
     if (perf_drive) begin
       automatic logic [RD_PORTS-1:0] phase = RD_PORTS'($urandom());
       automatic logic [RD_PORTS-1:0] beat = RD_PORTS'($urandom());
       automatic logic key_beat = 1'($urandom());
       automatic logic value_beat = 1'($urandom());
       automatic logic value_stall = 1'($urandom());
-      perf_key_phase   <= phase;
-      perf_beat        <= beat;
+      for (int p = 0; p < RD_PORTS; p++) begin
+        perf_key_cycles[p] <= perf_key_cycles[p] + 32'(phase[p]);
+        perf_key_beats[p]  <= perf_key_beats[p] + 32'(phase[p] && beat[p]);
+      end
       perf_key_beat    <= key_beat;
       perf_value_beat  <= value_beat;
       perf_value_stall <= value_stall;
@@ -2175,8 +2186,6 @@ module tb_cmd_proc_bench
       perf_expect[5] += value_beat;
       perf_expect[9] += value_stall;
     end else begin
-      perf_key_phase   <= '0;
-      perf_beat        <= '0;
       perf_key_beat    <= 1'b0;
       perf_value_beat  <= 1'b0;
       perf_value_stall <= 1'b0;
@@ -2190,6 +2199,9 @@ module tb_cmd_proc_bench
     $display("[%s %0d] %s", NAME, now, "test_perf");
     apply_reset(2);
     foreach (perf_expect[n]) perf_expect[n] = 0;
+    perf_key_cycles <= '0;
+    perf_key_beats  <= '0;
+    @(posedge clk);
     perf_drive = 1'b1;
     repeat (500) @(posedge clk);
     perf_drive = 1'b0;
@@ -2319,8 +2331,8 @@ module tb_cmd_proc_bench
     araddr             = '0;
     rready             = 1'b0;
     append_count       = '0;
-    perf_key_phase     = '0;
-    perf_beat          = '0;
+    perf_key_cycles    = '0;
+    perf_key_beats     = '0;
     perf_key_beat      = 1'b0;
     perf_value_beat    = 1'b0;
     perf_value_stall   = 1'b0;

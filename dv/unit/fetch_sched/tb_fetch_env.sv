@@ -43,8 +43,9 @@ module tb_fetch_env
   logic      [CLUSTERS-1:0]        xlate_idle;
   logic      [CLUSTERS-1:0][ 31:0] key_beats;
   logic      [CLUSTERS-1:0][ 31:0] value_beats;
-  logic      [RD_PORTS-1:0]        perf_key_phase;
-  logic      [RD_PORTS-1:0]        perf_beat;
+  logic                            perf_clear;
+  logic      [RD_PORTS-1:0][ 31:0] perf_key_cycles;
+  logic      [RD_PORTS-1:0][ 31:0] perf_key_beats;
   logic                            perf_key_beat;
   logic                            perf_value_beat;
   logic      [         1:0][ 15:0] epoch_count;
@@ -109,8 +110,9 @@ module tb_fetch_env
       .idle           (idle),
       .key_beats      (key_beats),
       .value_beats    (value_beats),
-      .perf_key_phase (perf_key_phase),
-      .perf_beat      (perf_beat),
+      .perf_clear     (perf_clear),
+      .perf_key_cycles(perf_key_cycles),
+      .perf_key_beats (perf_key_beats),
       .perf_key_beat  (perf_key_beat),
       .perf_value_beat(perf_value_beat)
   );
@@ -394,7 +396,7 @@ module tb_fetch_env
   // Nothing is offered or accepted while reset is held
   // ==========================================================================
 
-  logic in_reset;
+  logic in_reset = 1'b0;
 
   always @(posedge clk) begin
     in_reset <= !rst_n;
@@ -644,15 +646,127 @@ module tb_fetch_env
       MODE_POOL_FAULT
   };
 
+  // ==========================================================================
+  // Key phase windows seen on the bus
+  // ==========================================================================
+
+  // A cluster's window runs from its job's first key AR to its last key beat.
+  // The counters of a port must equal the union of its clusters' windows and
+  // the beats of any client inside it.
+  longint win_first         [CLUSTERS];
+  longint win_last          [CLUSTERS];
+  bit     win_open          [CLUSTERS];
+  longint win_spans         [RD_PORTS] [ $];
+  longint beat_cycles       [RD_PORTS] [ $];
+  int     win_owner         [RD_PORTS] [64] [$];
   longint perf_phase_cycles;
   longint perf_beat_cycles;
 
+  function automatic int key_cluster(longint addr);
+    longint page_bytes;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (addr >= kv_base(c) && addr < kv_base(c) + KV_CLUSTER) begin
+        page_bytes = window_h128[c] ? 24576 : 12288;
+        return ((addr - kv_base(c)) % page_bytes < page_bytes / 2) ? c : -1;
+      end
+    end
+    return -1;
+  endfunction
+
+  bit window_h128[CLUSTERS];
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_window_h128
+    always @(posedge clk) window_h128[c] = g_cluster[c].u_cluster.cfg_h128;
+  end
+
+  function automatic void close_window(int c);
+    if (win_open[c]) begin
+      win_spans[c%RD_PORTS].push_back(win_first[c]);
+      win_spans[c%RD_PORTS].push_back(win_last[c]);
+    end
+    win_open[c] = 1'b0;
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && perf_mode) begin
-      perf_phase_cycles += longint'(perf_key_phase[0]);
-      perf_beat_cycles += longint'(perf_beat[0]);
+    if (!rst_n) begin
+      for (int c = 0; c < CLUSTERS; c++) win_open[c] = 1'b0;
+      for (int p = 0; p < RD_PORTS; p++) begin
+        win_spans[p].delete();
+        beat_cycles[p].delete();
+        for (int i = 0; i < 64; i++) win_owner[p][i].delete();
+      end
+    end else begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (job_start_seen[c]) close_window(c);
+      end
+      for (int p = 0; p < RD_PORTS; p++) begin
+        if (m_axi_arvalid[p] && m_axi_arready[p]) begin
+          int c;
+          c = key_cluster(longint'(m_axi_araddr[p]));
+          for (int b = 0; b <= int'(m_axi_arlen[p]); b++) win_owner[p][m_axi_arid[p]].push_back(c);
+          if (c >= 0 && !win_open[c]) begin
+            win_open[c]  = 1'b1;
+            win_first[c] = cycle;
+            win_last[c]  = cycle - 1;
+          end
+        end
+        if (m_axi_rvalid[p] && m_axi_rready[p]) begin
+          int c;
+          c = (win_owner[p][m_axi_rid[p]].size() != 0) ? win_owner[p][m_axi_rid[p]].pop_front() : -1;
+          beat_cycles[p].push_back(cycle);
+          if (c >= 0 && win_open[c]) win_last[c] = cycle;
+        end
+      end
     end
   end
+
+  logic [CLUSTERS-1:0] job_start_seen;
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_job_start
+    assign job_start_seen[c] = job[c].start;
+  end
+
+  // Cycles and beats in the union of the port's closed windows
+  task automatic check_windows(int round);
+    for (int c = 0; c < CLUSTERS; c++) close_window(c);
+    for (int p = 0; p < RD_PORTS; p++) begin
+      longint cycles;
+      longint beats;
+      cycles = 0;
+      beats  = 0;
+      foreach (beat_cycles[p][i]) begin
+        for (int n = 0; n < win_spans[p].size(); n += 2) begin
+          if (beat_cycles[p][i] >= win_spans[p][n] && beat_cycles[p][i] <= win_spans[p][n+1]) begin
+            beats++;
+            break;
+          end
+        end
+      end
+      for (longint t = 0; t <= cycle; t++) begin
+        for (int n = 0; n < win_spans[p].size(); n += 2) begin
+          if (t >= win_spans[p][n] && t <= win_spans[p][n+1]) begin
+            cycles++;
+            break;
+          end
+        end
+      end
+      if (perf_key_cycles[p] > 32'(cycles + 4) || 32'(perf_key_cycles[p] + 4) < 32'(cycles)) begin
+        $error("round %0d port %0d: KEY_CYCLES %0d, bus shows %0d", round, p, perf_key_cycles[p],
+               cycles);
+      end
+      if (perf_key_beats[p] > 32'(beats + 4) || 32'(perf_key_beats[p] + 4) < 32'(beats)) begin
+        $error("round %0d port %0d: KEY_BEATS %0d, bus shows %0d", round, p, perf_key_beats[p],
+               beats);
+      end
+      $display("round %0d port %0d: key phase %0d cycles, %0d beats", round, p, cycles, beats);
+      if (p == 0) begin
+        perf_phase_cycles = cycles;
+        perf_beat_cycles  = beats;
+      end
+      win_spans[p].delete();
+      beat_cycles[p].delete();
+    end
+  endtask
 
   task automatic apply_reset();
     @(posedge clk);
@@ -693,8 +807,14 @@ module tb_fetch_env
     $display("build %0d round %0d: lookahead %0d, cap %0d, ids %0d, latency %0d..%0d", BUILD,
              round, settings.lookahead, settings.burst_cap, settings.rd_id_limit, latency_min,
              latency_max);
+    perf_clear <= 1'b1;
+    for (int p = 0; p < RD_PORTS; p++) begin
+      win_spans[p].delete();
+      beat_cycles[p].delete();
+    end
     @(posedge clk);
-    round_go <= 1'b1;
+    perf_clear <= 1'b0;
+    round_go   <= 1'b1;
     traffic = 1'b1;
     @(posedge clk);
     round_go <= 1'b0;
@@ -704,6 +824,8 @@ module tb_fetch_env
       apply_reset();
     end
     while (round_done != '1) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (!reset_round) check_windows(round);
     traffic       = 1'b0;
     append_enable = 1'b0;
     inv_enable    = 1'b0;
@@ -724,6 +846,7 @@ module tb_fetch_env
     perf_survival     = 80;
     perf_phase_cycles = 0;
     perf_beat_cycles  = 0;
+    perf_clear        = 1'b0;
     desc_count        = 0;
     settings          = SETTINGS_RESET;
     latency_min       = 10;
