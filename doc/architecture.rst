@@ -177,9 +177,12 @@ Key Path
 ========
 
 The fetch scheduler opens tiles of 256 tokens in token order, up to 16 per
-cluster. A tile opens only when free scoreboard slots cover every sector of it
-that holds a visible token, and those slots are reserved at open, so an open
-tile never waits for slots held by a younger tile. Each page's live sectors at
+cluster. Scoreboard slots are reserved one page at a time, for the sectors of
+the page that hold a visible token. Only the youngest tile, the one being
+opened, can wait for slots, and every older tile already holds all of its
+own, so the wait always ends. Ready runs wait in a pool of 16 per cluster,
+from which the oldest tile's run is taken first, and the longest one when
+fewer than eight read IDs are free. Each page's live sectors at
 a plane form runs of adjacent sectors, and each run is one burst, capped by
 the active burst cap.
 
@@ -203,10 +206,12 @@ once no beat for it is in flight.
 
 After a read error the scheduler withholds every later key beat of the job
 from the lanes, so a lookahead plane never arrives without the plane below it.
-A cluster is in its key phase from the cycle the read arbiter takes its first
-key request until its last tile retires. The port-use counters sample the key
-phases of the clusters on each port, and ``m_axi_rready`` is simply ``rst_n``
-because reorder-buffer space is reserved at AR issue.
+A key window per read port opens at the address handshake of a job's first
+key burst and closes at its last key beat. Its cycles and the beats the port
+accepted in it are added to KEY_CYCLES and KEY_BEATS at each key beat, so the
+counters see exactly the window the bandwidth target is defined on, as the
+union of the clusters' windows in the large build. ``m_axi_rready`` is
+``rst_n``, because reorder-buffer space is reserved at AR issue.
 
 Threshold
 =========

@@ -52,12 +52,12 @@ DR-3   Offset at its maximum, 4,096 tokens, one token Accuracy target  A weight 
        gives 2,047 against about 1,923 in float64,
        124 against a BF16 ulp of 8.
 
-DR-4   4,096-token job, group 8, H = 128, 200-cycle   Target missed    Values are sector-major, up to 16 tiles are    planned: make perf, with survival
-       memory, sector survival by plane 100, 100, 99,                  open, lookahead is on by default, and the      profiles fixed before the first run
-       77, 40, 21, 15, 11, 9, 8, 8 and 8%. Late key                    scheduler prefers the longest ready run of the
-       runs average 1.3 beats, plane-major values                      oldest tile when read IDs are scarce. The 64
-       cost 12 single-beat reads per isolated                          outstanding reads are kept.
-       survivor, and with 8 open tiles a cycle model
+DR-4   4,096-token job, group 8, H = 128, 200-cycle   Target missed    Values are sector-major, up to 16 tiles are    make perf (run): 73.5% with the grouped
+       memory, sector survival by plane 100, 100, 99,                  open, lookahead is on by default, and the      decode profile and 84.2% with the
+       77, 40, 21, 15, 11, 9, 8, 8 and 8%. Late key                    scheduler prefers the longest ready run of the scattered-survivor profile against 90%,
+       runs average 1.3 beats, plane-major values                      oldest tile when read IDs are scarce. The 64   missed and listed in the known issues.
+       cost 12 single-beat reads per isolated                          outstanding reads are kept.                    Profiles were fixed in the test plan
+       survivor, and with 8 open tiles a cycle model                                                                  before the first run
        gave 48% to 68% port use.
 
 DR-5   The same job has 196 surviving sectors in 160  Performance      Value staging is allocated per sector and      planned: make perf, value stall counter
@@ -88,16 +88,16 @@ DR-8   Queue 3 is quiesced as its job enters          Requirement      A job tha
                                                                        from the last affected read or append write
                                                                        response.
 
-DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   planned: make perf, both figures
-       survives, so a tile needs 2,048 MAC cycles                      MACs set this. The bandwidth target is
-       against 1,536 port cycles, and port use is at                   measured with the adaptive threshold pruning,
+DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   make perf (run): 72.8% with the offset
+       survives, so a tile needs 2,048 MAC cycles                      MACs set this. The bandwidth target is         at its maximum, reported beside the
+       against 1,536 port cycles, and port use is at                   measured with the adaptive threshold pruning,  pruning figures
        most 75%.                                                       and the offset-maximum figure is reported
                                                                        beside it.
 
-DR-10  A 31-bit subtract (about 1.1 ns) feeds a       Timing           The exp2 path has six stages: subtract and     planned: make synth, softmax timing at
-       multiply wider than 16 bits (over 1.5 ns) in                    clamp, scale multiply in two halves, the sum   the slow corner
-       one exp2 stage, and an interpolation multiply,                  of the halves, table lookup, interpolation
-       add and shift (about 2.8 ns) share another.                     multiply, and add and shift. The scale
+DR-10  A 31-bit subtract (about 1.1 ns) feeds a       Timing           The exp2 path has six stages: subtract and     make synth (run on the whole small
+       multiply wider than 16 bits (over 1.5 ns) in                    clamp, scale multiply in two halves, the sum   build): the synthesis layout estimate
+       one exp2 stage, and an interpolation multiply,                  of the halves, table lookup, interpolation     meets 2.604 ns. Not signed off, because
+       add and shift (about 2.8 ns) share another.                     multiply, and add and shift. The scale         make pnr has not been run
                                                                        multiply takes one stage more than first
                                                                        planned.
 

@@ -31,15 +31,16 @@ The following parts of the specification are not in this release.
 -----------------
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
-  4,096 tokens, group 8, H = 128, 200-cycle memory): 71.9% with the grouped
-  decode profile and 76.9% with the scattered-survivor profile, measured on
-  the bus by the testbench. The offset-maximum figure is 72.4%. With pruning,
-  key runs shrink to one or two beats and the 64 read IDs of the port run
-  out. This is the first attempt at the target.
-- The block's KEY_CYCLES and KEY_BEATS counters use a wider window than the
-  target (from the cluster's first key request taken to its last tile
-  retired), so their ratio reads lower than the bus figure, for example 69.9%
-  against 71.9%. The ``make perf`` cases report the difference as an error.
+  4,096 tokens, group 8, H = 128, 200-cycle memory). Two attempts were made.
+  The first gave 71.9% with the grouped decode profile and 76.9% with the
+  scattered-survivor profile. The second reserved scoreboard slots per page
+  and widened the ready-run pool, and gave 73.5% and 84.2%, the best figures.
+  The offset-maximum figure is 72.8%. The bus and the block's KEY_CYCLES and
+  KEY_BEATS counters agree exactly. With pruning, key runs from plane 6 on
+  average about 1.2 beats, so the 64 read IDs, each held for a 200-cycle
+  round trip, cannot keep the port busy, and the twelve-plane chain of the
+  last tiles leaves the port idle about half of the last 2,000 cycles. The
+  ``make perf`` cases of the two profiles fail on this miss.
 
 3. Weaknesses
 -------------
@@ -60,3 +61,10 @@ The following parts of the specification are not in this release.
   1-ulp output check, because exact ties are rare in the cases.
 - A fault in the second level of the lane array's lower-bound reduction was
   not caught by the lane array bench.
+- The cover point for a submission ring wrap (``c_sq_wrap``) is not reached
+  by any top-level case. The command processor bench covers ring wrap.
+- ``rtl/fetch/bsk_fetch_sched.sv`` is about 900 lines, past the 600-line split
+  rule, and ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
+  ``bsk_bt_xlate.sv`` are just over it.
+- The 16-entry ready-run pool selection of the run engine has not been timed
+  by ``make synth`` since it was widened.
