@@ -66,5 +66,7 @@ The following parts of the specification are not in this release.
 - ``rtl/fetch/bsk_fetch_sched.sv`` is about 900 lines, past the 600-line split
   rule, and ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
   ``bsk_bt_xlate.sv`` are just over it.
-- The 16-entry ready-run pool selection of the run engine has not been timed
-  by ``make synth`` since it was widened.
+- Timing rests on the synthesis tool's layout estimate (``make synth``, 2,372
+  ps for the small build). Its static report before placement still shows
+  negative slack on high-fanout nets that are buffered only at placement, so
+  the clock is not signed off until ``make pnr`` runs.

@@ -84,8 +84,8 @@ targets are listed unchanged; misses and unbuilt features are in
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 153,120 elements, all within 1 ulp |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
-| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool 2,358 ps; the static report before placement still shows high-fanout nets that are buffered only at placement. Not signed off: `make pnr` has not been run |
-| Small build size | | `make synth` | 1.22 million cells, 210,816 registers, 122 register-file macros, 191,560 um2 |
+| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool 2,372 ps; the static report before placement still shows high-fanout nets that are buffered only at placement. Not signed off: `make pnr` has not been run |
+| Small build size | | `make synth` | 1.22 million cells, 211,329 registers, 122 register-file macros, 191,493 um2 |
 
 The RTL is about 13,100 lines of SystemVerilog and the testbenches, checkers
 and models about 14,100 lines.
