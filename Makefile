@@ -142,6 +142,31 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench
 	done
 
 # ----------------------------------------------------------------------------
+# Formal: key path proofs, every task must end in PASS
+# ----------------------------------------------------------------------------
+
+FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
+                fetch_complete:small_cover fetch_complete:large_cover \
+                soundness:loader soundness:threshold soundness:lanes soundness:lanes_narrow \
+                soundness:loader_cover soundness:threshold_cover soundness:lanes_cover
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@status=0; \
+	for run in $(FORMAL_TASKS); do \
+	  proof=$${run%%:*}; task=$${run##*:}; \
+	  log=$(BUILD_DIR)/formal/$${proof}_$$task.log; \
+	  if sby -f -d $(BUILD_DIR)/formal/$${proof}_$$task formal/$$proof/$$proof.sby $$task > $$log 2>&1; then \
+	    echo "formal $$proof $$task PASS"; \
+	  else \
+	    echo "formal $$proof $$task FAIL"; tail -20 $$log; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
 # Murphi models of translation and append ordering (outside CI)
 # ----------------------------------------------------------------------------
 

@@ -42,6 +42,16 @@ The following parts of the specification are not in this release.
   last tiles leaves the port idle about half of the last 2,000 cycles. The
   ``make perf`` cases of the two profiles fail on this miss.
 
+- Pruning soundness proof (``make formal``, tasks ``lanes``, ``lanes_narrow``
+  and ``threshold``): undecided, so failed. The lane array task found no
+  counterexample in steps 0 to 10 and did not finish step 11, the first prune
+  decision, in 55 minutes. The threshold task was clean to step 7. The loader
+  part passes to depth 20, and the fetch-completeness proof passes to depth 14
+  in both port configurations. ``make formal`` is therefore not in CI. The
+  same property runs as a bound checker in every simulation. The proofs also
+  need size parameters that the reorder buffer, AR issue and threshold unit
+  take from the package today, so that wrap and progress can be reached.
+
 3. Weaknesses
 -------------
 

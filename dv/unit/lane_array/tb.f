@@ -11,5 +11,6 @@ rtl/if/bsk_beat_result_if.sv
 rtl/lane/bsk_lane_tree.sv
 rtl/lane/bsk_lane_array.sv
 dv/chk/bsk_lane_array_chk.sv
+dv/chk/bsk_soundness_chk.sv
 dv/unit/lane_array/tb_lane_array_env.sv
 dv/unit/lane_array/tb_lane_array.sv
