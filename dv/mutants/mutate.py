@@ -17,6 +17,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "unit", "kind", "operator", "file", "line", "old", "new", "test", "disposition"]
@@ -71,9 +72,9 @@ def candidates(files):
 def shuf(items, count, seed):
     lines = "\n".join(f"{path}:{number}" for path, number in items)
     # shuf reads its random source from a file; a seeded stream keeps draws repeatable
-    source = f"/tmp/mutate-seed-{seed}"
-    with open(source, "wb") as handle:
+    with tempfile.NamedTemporaryFile(delete=False) as handle:
         handle.write((str(seed) * 4096).encode())
+        source = handle.name
     result = subprocess.run(["shuf", "-n", str(count), "--random-source", source],
                             input=lines, capture_output=True, text=True, check=True)
     os.unlink(source)
