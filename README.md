@@ -60,10 +60,11 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit and top-level testbenches in the simulator, judged against the known issues |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
+| `make perf` | the bandwidth cases of the test plan (outside CI) |
 | `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
-| `make coverage` | Verilator line, branch and cover-point coverage over the same runs |
-| `make formal` | SymbiYosys proofs at small sizes |
+| `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI for now) |
+| `make formal` | SymbiYosys proofs at small sizes (outside CI while the soundness proof is undecided) |
 | `make mutants` | one-line RTL mutants of the units that have joined |
 
 The simulator, synthesis, router and equivalence tools, their versions and
