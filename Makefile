@@ -14,8 +14,10 @@ UNIT_TESTS   := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS    := $(shell awk '!/^\#/ && NF && $$3 == "pass" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
 PERF_TESTS   := $(shell awk '!/^\#/ && NF && $$3 == "perf" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
 TOP_FILES    := rtl/bsk_small.f -f dv/chk/chk.f -f dv/tb/tb_top.f
+CASE_DIR     := dv/tests/cases
+CASE_SOURCES := $(wildcard dv/model/*.py)
 
-.PHONY: all lint test elab synth model model-check perf mutants unit top $(addprefix model-,bsk_xlate_msgs bsk_xlate_pipe) \
+.PHONY: all lint test elab synth model model-check perf mutants unit top cases $(addprefix model-,bsk_xlate_msgs bsk_xlate_pipe) \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
         $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
@@ -68,7 +70,16 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 
 top: $(addprefix top-,$(TOP_TESTS))
 
-$(addprefix top-,$(TOP_TESTS) $(PERF_TESTS)): top-%:
+# Vectors are written by the reference model when a case is first run and
+# again whenever the model changes; they are not kept in the repository
+.PRECIOUS: $(CASE_DIR)/%/summary.txt
+
+$(CASE_DIR)/%/summary.txt: $(CASE_SOURCES)
+	python3 dv/model/gen_cases.py --out $(CASE_DIR) $* > /dev/null
+
+cases: $(patsubst %,$(CASE_DIR)/%/summary.txt,$(TOP_TESTS) $(PERF_TESTS))
+
+$(addprefix top-,$(TOP_TESTS) $(PERF_TESTS)): top-%: $(CASE_DIR)/%/summary.txt
 	@mkdir -p $(BUILD_DIR)/top/$*
 	@awk -v name=$* '!/^#/ && $$1 == name' dv/tests/tests.txt | \
 	while read -r name seeds outcome args; do \
@@ -130,7 +141,7 @@ $(addprefix cov-unit-,$(UNIT_TESTS)): cov-unit-%: $(COV_DIR)/unit/%/bench
 	  dv/bin/cov_run.sh $< $(COV_DIR)/runs/unit-$*/seed$$seed $$seed; \
 	done
 
-$(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench
+$(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/%/summary.txt
 	@rm -rf $(COV_DIR)/runs/top-$*
 	@awk -v name=$* '!/^#/ && $$1 == name' dv/tests/tests.txt | \
 	while read -r name seeds outcome args; do \

@@ -21,8 +21,11 @@ generator (``dv/model/gen_cases.py``) turns each named case into a directory
 of vector files under ``dv/tests/cases``. The testbench (``dv/tb/tb_top.sv``)
 loads a case into its memory model, plays the host script through the
 AXI4-Lite port and compares what the block wrote with what the model expects.
-The vector files are committed, and each of them names its generator in its
-banner.
+The vector files are written when a case runs and whenever the model
+changes, and are not kept in the repository. Each of them names its
+generator in its banner. Cases added after the first list live in case
+modules beside the generator (``dv/model/cases_*.py``) and take their seed
+from their name, so a new case never changes another case's vectors.
 
 The model never sees timing. The survivor set, the per-tile maxima and the
 per-job counters that the specification fixes are independent of when a
@@ -478,8 +481,8 @@ Running
 ``make test`` runs every line of ``dv/tests/tests.txt`` with outcome ``pass``,
 once per seed, with the RTL list of the small build and
 ``dv/tb/tb_top.f``. ``make perf`` runs the lines with outcome ``perf``. The
-vectors are written again by ``python3 dv/model/gen_cases.py`` (NumPy and
-ml_dtypes are needed). ``python3 dv/model/bsk_model.py`` runs the model's own
+vectors are written by ``make cases`` or ``python3 dv/model/gen_cases.py``
+(NumPy and ml_dtypes are needed). ``python3 dv/model/bsk_model.py`` runs the model's own
 self-check: the plane bounds bracket the exact score, the two BF16 rounding
 paths agree on random and tie quotients, the survivor set equals the rule of
 the specification, and the output of a random job lies within its bound.

@@ -4,10 +4,13 @@
 # ============================================================================
 
 import argparse
+import glob
+import importlib
 import math
 import os
 import shutil
 import sys
+import zlib
 
 import numpy as np
 
@@ -1561,18 +1564,49 @@ CASES.update({
 })
 
 
+# ============================================================================
+# Case modules
+# ============================================================================
+
+# Cases of the first list keep their numbered seeds; cases registered by the
+# case modules beside this file take a seed from their name, so adding a case
+# never changes the vectors of another
+NUMBERED = list(CASES)
+SEEDS = {name: 1000 + number for number, name in enumerate(NUMBERED)}
+
+
+def register(name, function, title):
+    if name in CASES:
+        raise ValueError(f"case {name} registered twice")
+    CASES[name] = (function, title)
+    SEEDS[name] = zlib.crc32(name.encode())
+
+
+def load_case_modules():
+    sys.modules.setdefault("gen_cases", sys.modules[__name__])
+    here = os.path.dirname(os.path.abspath(__file__))
+    for path in sorted(glob.glob(os.path.join(here, "cases_*.py"))):
+        importlib.import_module(os.path.splitext(os.path.basename(path))[0])
+
+
 def main():
     parser = argparse.ArgumentParser(description="write the top-level test cases")
     parser.add_argument("--out", default=os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                                       "..", "tests", "cases"))
+    parser.add_argument("--list", action="store_true", help="print the case names and stop")
     parser.add_argument("cases", nargs="*")
     args = parser.parse_args()
+    load_case_modules()
+    if args.list:
+        print("\n".join(CASES))
+        return
+    unknown = [name for name in args.cases if name not in CASES]
+    if unknown:
+        parser.error(f"unknown cases: {' '.join(unknown)}")
     names = args.cases or list(CASES)
-    for number, name in enumerate(CASES):
-        if name not in names:
-            continue
+    for name in names:
         function, title = CASES[name]
-        case = Case(name, 1000 + number, title)
+        case = Case(name, SEEDS[name], title)
         function(case)
         case.emit(os.path.normpath(args.out))
         print(f"{name}: {len(case.outputs)} outputs, {len(case.surv_jobs)} jobs at the cluster")
