@@ -114,6 +114,7 @@ module bsk_attn_top
   bsk_vrun_if        vrun        [CLUSTERS] ();
   bsk_acc_if         acc_rows    [CLUSTERS] ();
   bsk_xlate_if       xlate       [RD_PORTS] ();
+  bsk_xlate_if       append_xlate ();
 
   bsk_rd_if           desc_rd ();
   bsk_rd_if           fill_rd ();
@@ -293,6 +294,7 @@ module bsk_attn_top
     .rst_n      (rst_n),
     .settings   (settings),
     .xlate      (xlate),
+    .append_xlate(append_xlate),
     .fill_rd    (fill_rd),
     .job        (job_ctl),
     .fault      (fault_source[1]),
@@ -345,6 +347,17 @@ module bsk_attn_top
   assign append_table.kv_base    = '0;
   assign append_table.ppn        = '0;
   assign append_table.sector     = '0;
+
+  assign append_xlate.req_valid     = 1'b0;
+  assign append_xlate.req_cluster   = '0;
+  assign append_xlate.req_bt_base   = '0;
+  assign append_xlate.req_lpage     = '0;
+  assign append_xlate.req_bt_length = '0;
+  assign append_xlate.req_tenant    = '0;
+  assign append_xlate.req_tag       = '0;
+  assign append_xlate.rsp_ready     = 1'b0;
+  assign append_xlate.release_valid = 1'b0;
+  assign append_xlate.release_epoch = 1'b0;
 
   // ==========================================================================
   // Clusters

@@ -16,6 +16,7 @@ module bsk_bt_xlate
     // verilator lint_on UNUSEDSIGNAL
 
     bsk_xlate_if.xlate xlate  [RD_PORTS],
+    bsk_xlate_if.xlate append_xlate,
     bsk_rd_if.client   fill_rd,
     bsk_job_if.unit    job    [CLUSTERS],
     bsk_fault_if.src   fault,
@@ -56,6 +57,20 @@ module bsk_bt_xlate
     assign job_stop[c]  = job[c].stop;
     assign job_ctx[c]   = job[c].job;
   end
+
+  // ==========================================================================
+  // Append lookups
+  // ==========================================================================
+
+  // The append unit's lookup port is not served yet
+  assign append_xlate.req_ready = 1'b0;
+  assign append_xlate.rsp_valid = 1'b0;
+  assign append_xlate.rsp_ppn   = '0;
+  assign append_xlate.rsp_fault = 1'b0;
+  assign append_xlate.rsp_cause = fault_cause_e'('0);
+  assign append_xlate.rsp_entry = '0;
+  assign append_xlate.rsp_epoch = 1'b0;
+  assign append_xlate.rsp_tag   = '0;
 
   // ==========================================================================
   // Invalidate hook

@@ -117,6 +117,20 @@ module tb_fetch_env
       .perf_value_beat(perf_value_beat)
   );
 
+  // No append lookups in this bench
+  bsk_xlate_if append_xlate ();
+
+  assign append_xlate.req_valid     = 1'b0;
+  assign append_xlate.req_cluster   = '0;
+  assign append_xlate.req_bt_base   = '0;
+  assign append_xlate.req_lpage     = '0;
+  assign append_xlate.req_bt_length = '0;
+  assign append_xlate.req_tenant    = '0;
+  assign append_xlate.req_tag       = '0;
+  assign append_xlate.rsp_ready     = 1'b0;
+  assign append_xlate.release_valid = 1'b0;
+  assign append_xlate.release_epoch = 1'b0;
+
   bsk_bt_xlate #(
       .CLUSTERS(CLUSTERS),
       .RD_PORTS(RD_PORTS)
@@ -125,6 +139,7 @@ module tb_fetch_env
       .rst_n      (rst_n),
       .settings   (settings),
       .xlate      (xlate),
+      .append_xlate(append_xlate),
       .fill_rd    (fill_rd),
       .job        (job),
       .fault      (xlate_fault),
