@@ -211,6 +211,4 @@ MUTANT_UNITS ?= fetch_sched bt_xlate lane_array threshold query_loader scoreboar
 
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit has joined"; exit 1; }
-	@for unit in $(MUTANT_UNITS); do \
-	  python3 dv/mutants/mutate.py run --unit $$unit || exit 1; \
-	done
+	python3 dv/mutants/mutate.py run --unit "$(MUTANT_UNITS)"

@@ -11,6 +11,7 @@ run:   apply each row of the table to a copy of the repository and run the
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -178,30 +179,36 @@ def outcome(root, row, timeout):
     return "killed" if built or checked else "does not build"
 
 
+def run_one(args, row):
+    root = os.path.join(args.work, f"mutant{row['id']}")
+    shutil.rmtree(root, ignore_errors=True)
+    shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git", "top_*"))
+    result = outcome(root, row, args.timeout)
+    shutil.rmtree(root, ignore_errors=True)
+    return result
+
+
 def run(args):
-    rows = read_table()
-    failures = 0
+    units = set(args.unit.split())
+    rows = [row for row in read_table() if not units or row["unit"] in units]
     os.makedirs(args.work, exist_ok=True)
-    report = open(os.path.join(args.work, "results.txt"), "w")
-    for row in rows:
-        if args.unit and row["unit"] != args.unit:
-            continue
-        root = os.path.join(args.work, f"mutant{row['id']}")
-        shutil.rmtree(root, ignore_errors=True)
-        shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git"))
-        row["result"] = outcome(root, row, args.timeout)
-        expected = row["disposition"].split(":")[0]
-        accepted = row["result"] == "killed" or (row["result"] == "survived"
-                                                 and expected in ("waived", "equivalent"))
-        if row["result"] == "does not build" and expected == "does not build":
-            accepted = True
-        if not accepted:
-            failures += 1
-        line = f"{row['id']:>3} {row['unit']:<12} {row['result']:<15} {row['file']}:{row['line']}"
-        print(line + ("" if accepted else "  UNEXPECTED"))
-        report.write(line + "\n")
-        shutil.rmtree(root, ignore_errors=True)
-    report.close()
+    # Each mutant runs in its own copy, so the rows run side by side
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(args, row), rows))
+    failures = 0
+    with open(os.path.join(args.work, "results.txt"), "w") as report:
+        for row, result in zip(rows, results):
+            expected = row["disposition"].split(":")[0]
+            accepted = result == "killed" or (result == "survived"
+                                              and expected in ("waived", "equivalent"))
+            if result == "does not build" and expected == "does not build":
+                accepted = True
+            if not accepted:
+                failures += 1
+            line = f"{row['id']:>3} {row['unit']:<12} {result:<15} {row['file']}:{row['line']}"
+            print(line + ("" if accepted else "  UNEXPECTED"))
+            report.write(line + "\n")
+    print(f"mutants: {len(rows)} run, {len(rows) - failures} accounted for, {failures} unexpected")
     return failures
 
 
@@ -219,6 +226,7 @@ def main():
     run_parser.add_argument("--unit", default="")
     run_parser.add_argument("--work", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
