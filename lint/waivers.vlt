@@ -7,10 +7,8 @@
 // Constants kept for software, the testbench and the proofs
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bsk_pkg.sv"
 
-// The append unit and the invalidate command are not part of this release,
-// so the stream inputs and the translator's epoch and invalidate links have
-// no reader yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bsk_attn_top.sv" -match "*s_axis_t*"
+// The invalidate command is not part of this release, so the translator's
+// epoch and invalidate links have no reader yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bsk_attn_top.sv" -match "*epoch*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bsk_attn_top.sv" -match "*inv_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bsk_attn_top.sv" -match "*fence*"

@@ -32,6 +32,7 @@ rtl/common/bsk_ram_1rw.sv
 -f rtl/smx/smx.f
 -f rtl/vu/vu.f
 -f rtl/wb/wb.f
+-f rtl/append/append.f
 rtl/top/bsk_fault_merge.sv
 rtl/top/bsk_job_err_merge.sv
 rtl/top/bsk_cluster.sv

@@ -116,14 +116,16 @@ module bsk_attn_top
   bsk_xlate_if       xlate       [RD_PORTS] ();
   bsk_xlate_if       append_xlate ();
 
+  localparam int unsigned APPEND_ENTRIES = 8;
+
   bsk_rd_if           desc_rd ();
   bsk_rd_if           fill_rd ();
-  bsk_append_table_if append_table ();
+  bsk_append_table_if #(.ENTRIES(APPEND_ENTRIES)) append_table ();
   bsk_rec_if          rec ();
   bsk_wb_done_if      wb_done ();
 
-  // Fault sources: scheduler, translator, writeback
-  localparam int unsigned FAULT_SOURCES = 3;
+  // Fault sources: scheduler, translator, writeback, append unit
+  localparam int unsigned FAULT_SOURCES = 4;
   bsk_fault_if   fault_source [FAULT_SOURCES] ();
   bsk_fault_if   fault ();
 
@@ -157,6 +159,44 @@ module bsk_attn_top
   logic [ADDR_W-1:0]   inv_base;
   logic [31:0]         inv_count;
   logic [3:0]          fence;
+  logic [31:0]         append_count;
+
+  // Append writes use the last write ID and the writeback the others
+  localparam logic [WR_ID_W-1:0] APPEND_WR_ID = WR_ID_W'(WR_IDS - 1);
+
+  logic                wb_awvalid;
+  logic                wb_awready;
+  logic [WR_ID_W-1:0]  wb_awid;
+  logic [ADDR_W-1:0]   wb_awaddr;
+  logic [LEN_W-1:0]    wb_awlen;
+  logic [2:0]          wb_awsize;
+  logic [1:0]          wb_awburst;
+  logic [3:0]          wb_awcache;
+  logic [2:0]          wb_awprot;
+  logic                wb_wvalid;
+  logic                wb_wready;
+  logic [DATA_W-1:0]   wb_wdata;
+  logic [STRB_W-1:0]   wb_wstrb;
+  logic                wb_wlast;
+  logic                wb_bvalid;
+  logic                wb_bready;
+
+  logic                ap_awvalid;
+  logic                ap_awready;
+  logic [WR_ID_W-1:0]  ap_awid;
+  logic [ADDR_W-1:0]   ap_awaddr;
+  logic [LEN_W-1:0]    ap_awlen;
+  logic [2:0]          ap_awsize;
+  logic [1:0]          ap_awburst;
+  logic [3:0]          ap_awcache;
+  logic [2:0]          ap_awprot;
+  logic                ap_wvalid;
+  logic                ap_wready;
+  logic [DATA_W-1:0]   ap_wdata;
+  logic [STRB_W-1:0]   ap_wstrb;
+  logic                ap_wlast;
+  logic                ap_bvalid;
+  logic                ap_bready;
 
   // ==========================================================================
   // Command processor
@@ -198,7 +238,7 @@ module bsk_attn_top
     .fault             (fault),
     .rec               (rec),
     .wb_done           (wb_done),
-    .append_count      (32'd0),
+    .append_count      (append_count),
     .perf_clear        (perf_clear),
     .perf_key_cycles   (perf_key_cycles),
     .perf_key_beats    (perf_key_beats),
@@ -305,7 +345,8 @@ module bsk_attn_top
   );
 
   bsk_writeback #(
-    .CLUSTERS(CLUSTERS)
+    .CLUSTERS (CLUSTERS),
+    .WRITE_IDS(WR_IDS - 1)
   ) u_writeback (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -314,6 +355,101 @@ module bsk_attn_top
     .rec          (rec),
     .wb_done      (wb_done),
     .fault        (fault_source[2]),
+    .m_axi_awvalid(wb_awvalid),
+    .m_axi_awready(wb_awready),
+    .m_axi_awid   (wb_awid),
+    .m_axi_awaddr (wb_awaddr),
+    .m_axi_awlen  (wb_awlen),
+    .m_axi_awsize (wb_awsize),
+    .m_axi_awburst(wb_awburst),
+    .m_axi_awcache(wb_awcache),
+    .m_axi_awprot (wb_awprot),
+    .m_axi_wvalid (wb_wvalid),
+    .m_axi_wready (wb_wready),
+    .m_axi_wdata  (wb_wdata),
+    .m_axi_wstrb  (wb_wstrb),
+    .m_axi_wlast  (wb_wlast),
+    .m_axi_bvalid (wb_bvalid),
+    .m_axi_bready (wb_bready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
+    .idle         (writeback_idle)
+  );
+
+  // ==========================================================================
+  // Append unit and write arbiter
+  // ==========================================================================
+
+  bsk_kv_append #(
+    .ENTRIES (APPEND_ENTRIES),
+    .WRITE_ID(APPEND_WR_ID)
+  ) u_kv_append (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata (s_axis_tdata),
+    .s_axis_tlast (s_axis_tlast),
+    .m_axi_awvalid(ap_awvalid),
+    .m_axi_awready(ap_awready),
+    .m_axi_awid   (ap_awid),
+    .m_axi_awaddr (ap_awaddr),
+    .m_axi_awlen  (ap_awlen),
+    .m_axi_awsize (ap_awsize),
+    .m_axi_awburst(ap_awburst),
+    .m_axi_awcache(ap_awcache),
+    .m_axi_awprot (ap_awprot),
+    .m_axi_wvalid (ap_wvalid),
+    .m_axi_wready (ap_wready),
+    .m_axi_wdata  (ap_wdata),
+    .m_axi_wstrb  (ap_wstrb),
+    .m_axi_wlast  (ap_wlast),
+    .m_axi_bvalid (ap_bvalid),
+    .m_axi_bready (ap_bready),
+    .m_axi_bresp  (m_axi_bresp),
+    .xlate        (append_xlate),
+    .table_out    (append_table),
+    .fault        (fault_source[3]),
+    .append_count (append_count)
+  );
+
+  bsk_wr_arb #(
+    .APPEND_ID(APPEND_WR_ID)
+  ) u_wr_arb (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .wb_awvalid   (wb_awvalid),
+    .wb_awready   (wb_awready),
+    .wb_awid      (wb_awid),
+    .wb_awaddr    (wb_awaddr),
+    .wb_awlen     (wb_awlen),
+    .wb_awsize    (wb_awsize),
+    .wb_awburst   (wb_awburst),
+    .wb_awcache   (wb_awcache),
+    .wb_awprot    (wb_awprot),
+    .wb_wvalid    (wb_wvalid),
+    .wb_wready    (wb_wready),
+    .wb_wdata     (wb_wdata),
+    .wb_wstrb     (wb_wstrb),
+    .wb_wlast     (wb_wlast),
+    .wb_bvalid    (wb_bvalid),
+    .wb_bready    (wb_bready),
+    .ap_awvalid   (ap_awvalid),
+    .ap_awready   (ap_awready),
+    .ap_awid      (ap_awid),
+    .ap_awaddr    (ap_awaddr),
+    .ap_awlen     (ap_awlen),
+    .ap_awsize    (ap_awsize),
+    .ap_awburst   (ap_awburst),
+    .ap_awcache   (ap_awcache),
+    .ap_awprot    (ap_awprot),
+    .ap_wvalid    (ap_wvalid),
+    .ap_wready    (ap_wready),
+    .ap_wdata     (ap_wdata),
+    .ap_wstrb     (ap_wstrb),
+    .ap_wlast     (ap_wlast),
+    .ap_bvalid    (ap_bvalid),
+    .ap_bready    (ap_bready),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
     .m_axi_awid   (m_axi_awid),
@@ -330,34 +466,8 @@ module bsk_attn_top
     .m_axi_wlast  (m_axi_wlast),
     .m_axi_bvalid (m_axi_bvalid),
     .m_axi_bready (m_axi_bready),
-    .m_axi_bid    (m_axi_bid),
-    .m_axi_bresp  (m_axi_bresp),
-    .idle         (writeback_idle)
+    .m_axi_bid    (m_axi_bid)
   );
-
-  // ==========================================================================
-  // Append stream
-  // ==========================================================================
-
-  // The append unit is not part of this release: the stream is never
-  // accepted and the in-flight table is empty.
-  assign s_axis_tready = 1'b0;
-  assign append_table.valid      = '0;
-  assign append_table.translated = '0;
-  assign append_table.kv_base    = '0;
-  assign append_table.ppn        = '0;
-  assign append_table.sector     = '0;
-
-  assign append_xlate.req_valid     = 1'b0;
-  assign append_xlate.req_cluster   = '0;
-  assign append_xlate.req_bt_base   = '0;
-  assign append_xlate.req_lpage     = '0;
-  assign append_xlate.req_bt_length = '0;
-  assign append_xlate.req_tenant    = '0;
-  assign append_xlate.req_tag       = '0;
-  assign append_xlate.rsp_ready     = 1'b0;
-  assign append_xlate.release_valid = 1'b0;
-  assign append_xlate.release_epoch = 1'b0;
 
   // ==========================================================================
   // Clusters

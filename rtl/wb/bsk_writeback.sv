@@ -5,7 +5,8 @@
 module bsk_writeback
   import bsk_pkg::*;
 #(
-    parameter int unsigned CLUSTERS = 1
+    parameter int unsigned CLUSTERS  = 1,
+    parameter int unsigned WRITE_IDS = WR_IDS
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -53,8 +54,7 @@ module bsk_writeback
   localparam int unsigned RECORD_W = 256;
   localparam int unsigned RECORD_STRB = RECORD_W / 8;
 
-  // Write sources, arbitrated by burst. A third source (append writes) takes
-  // the next index and joins the same round robin.
+  // Write sources, arbitrated by burst
   localparam int unsigned SOURCES = 2;
   localparam int unsigned SRC_OUTPUT = 0;
   localparam int unsigned SRC_RECORD = 1;
@@ -346,7 +346,7 @@ module bsk_writeback
   always_comb begin
     free_id      = '0;
     id_available = 1'b0;
-    for (int id = WR_IDS - 1; id >= 0; id--) begin
+    for (int id = WRITE_IDS - 1; id >= 0; id--) begin
       if (!id_busy[id]) begin
         free_id      = WR_ID_W'(id);
         id_available = 1'b1;
