@@ -5,6 +5,7 @@ dv/chk/bsk_bt_xlate_chk.sv
 dv/chk/bsk_cmd_proc_chk.sv
 dv/chk/bsk_fetch_complete_chk.sv
 dv/chk/bsk_fetch_sched_chk.sv
+dv/chk/bsk_kv_append_chk.sv
 dv/chk/bsk_lane_array_chk.sv
 dv/chk/bsk_query_loader_chk.sv
 dv/chk/bsk_scoreboard_chk.sv

@@ -142,7 +142,7 @@ module bsk_wr_arb
   assign order_any   = order_count != '0;
   assign w_owner     = order[order_rd];
 
-  assign m_axi_wvalid = order_any && (w_owner ? ap_wvalid : wb_wvalid);
+  assign m_axi_wvalid = rst_n && order_any && (w_owner ? ap_wvalid : wb_wvalid);
   assign wb_wready    = order_any && !w_owner && m_axi_wready;
   assign ap_wready    = order_any && w_owner && m_axi_wready;
   assign m_axi_wdata  = w_owner ? ap_wdata : wb_wdata;
