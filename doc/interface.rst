@@ -44,10 +44,9 @@ pages by the block.
 The block has one clock, specified at 384 MHz (2.604 ns), and one synchronous
 active-low reset.
 
-The append unit and the invalidate command are specified in this document but
-are not built in this release. The append stream is never accepted
-(``s_axis_tready`` stays low), and a write of INV_CMD has no effect beyond the
-register. The sections that describe them say what the block does instead.
+The invalidate command is specified in this document but is not built in this
+release. A write of INV_CMD has no effect beyond the register, and the sections
+that describe the command say what the block does instead.
 
 ========================
 Builds and Parameters
@@ -142,7 +141,7 @@ Port                    Dir   Small      Large      Description
 ``m_axi_bid``           in    4          4          Write response ID
 ``m_axi_bresp``         in    2          2          Write response
 ``s_axis_tvalid``       in    1          1          Append stream valid
-``s_axis_tready``       out   1          1          Append stream ready, low in this release
+``s_axis_tready``       out   1          1          Append stream ready                                  
 ``s_axis_tdata``        in    512        512        Append stream data
 ``s_axis_tlast``        in    1          1          Last beat of an append packet
 ``irq``                 out   1          1          Interrupt, level, active high
@@ -172,12 +171,21 @@ record is one beat at the record's own 32-byte aligned address. Its data lies
 in the byte lanes from that address to the end of the 64-byte line, as AXI4
 places an unaligned start, and only the record's 32 bytes are strobed. An
 append write strobes only the bytes of its token. Write data follows the
-addresses in address order and the data of two bursts is never interleaved. Write responses of different IDs may return
-in any order. ``m_axi_bready`` is high whenever the block is out of reset,
-except while the RECORD_WRITE fault record of a failed completion record
-write waits to enter the command processor's fault buffer. The command
-processor takes such a record within a few cycles, because its buffer holds
-four records and drops further ones as for a full ring.
+addresses in address order and the data of two bursts is never interleaved.
+Write responses of different IDs may return in any order.
+
+Output rows and records use write IDs 0 to 14. Every append write uses ID 15,
+so the memory system keeps append writes in issue order and returns their
+responses in that order, as AXI4 requires for one ID. The block relies on this
+order for two packets that write the same sector.
+
+``m_axi_bready`` is high whenever the block is out of reset, with two
+exceptions. It is low while the RECORD_WRITE fault record of a failed
+completion record write waits to enter the command processor's fault buffer,
+and it is low for a response with ID 15 while the APPEND_WRITE record of an
+earlier append write waits to be passed on. The command processor takes such
+a record within a few cycles, because its buffer holds four records and drops
+further ones as for a full ring.
 
 A response of OKAY or EXOKAY is a success. SLVERR and DECERR are errors, with
 the actions given in the section on errors.
@@ -432,11 +440,15 @@ The block translates logical page token / 64 and writes the token's bits into
 sector s = (token mod 64) / tps of each of the 12 key planes and each of the 12
 value planes. Only the bytes that hold the token are strobed, which are bytes
 u × H / 8 to (u + 1) × H / 8 − 1 of the sector for position u. No other byte of
-memory is written. How the 24 sector writes are grouped into bursts and in what
-order they are issued is free.
+memory is written.
 
-The append unit is not built in this release. ``s_axis_tready`` stays low, so
-no beat of the stream is accepted and no append write is issued.
+The value planes of the sector are written first, as one burst of 12 beats in
+plane order that is split in two where it crosses a 4 KiB boundary. The 12 key
+planes follow as single-beat bursts, plane 0 first. A packet is written only
+after its last beat has been accepted, so a packet dropped for its format
+issues no write. A header that fails the field checks is not registered in
+the in-flight table. Packets are translated and written in header order, and
+the stream is backpressured while the in-flight table is full.
 
 ======================
 Normal Operation
@@ -484,9 +496,7 @@ A job runs through the following steps.
    (APPEND_COUNT < append_fence, unsigned) is parked in its queue, and
    ``QSTATUS.fence_wait`` is set. A parked job holds no cluster and does not
    hold the arbiter, so other queues keep running. It moves on when
-   APPEND_COUNT reaches append_fence. In this release APPEND_COUNT stays 0,
-   so a job with append_fence_en set and append_fence above 0 stays parked
-   until its queue is quiesced or aborted.
+   APPEND_COUNT reaches append_fence.
 3. The job is dispatched to the lowest-numbered free cluster in service, and
    SQ_HEAD advances. The job uses the active settings of the moment of
    dispatch for its whole run.
@@ -785,8 +795,8 @@ Offset          Name                    Type    Reset           Content
 =============== ======================= ======= =============== ================================================
 
 Every other offset below 0x400, and offsets 0x30 to 0x3C of each queue block,
-are unmapped. In this release APPEND_COUNT and INV_CMD always read 0, because
-the append unit and the invalidate command are not built.
+are unmapped. In this release INV_CMD always reads 0, because the invalidate
+command is not built.
 
 BUILD
 -----
@@ -1103,9 +1113,6 @@ flight. After it rewrites an entry, it must wait for the invalidate of that
 entry to complete before it streams a packet through it. Otherwise the packet
 writes to the page of the old translation.
 
-The append unit is not built in this release. No header is accepted, the
-in-flight table stays empty, and no run is ever held by it.
-
 Invalidate and Lookups
 ======================
 
@@ -1209,7 +1216,9 @@ several clusters are ready, the next job is taken from the clusters in round
 robin. A job's output rows are written in address order, in bursts of at most
 16 beats that are split at every 4 KiB boundary. Output bursts and record
 writes share the write master burst by burst in round robin, so a record may
-be written between two bursts of a job's rows.
+be written between two bursts of a job's rows. Append writes take turns with
+them in the same way, so that when both are waiting, every other burst is an
+append write.
 
 ====================
 Errors
@@ -1262,7 +1271,12 @@ KiB aligned, bt_base is not 64-byte aligned, token is 131,072 or more, or
 early is dropped and ends at that beat. A packet without tlast on its last beat is dropped
 and the beats up to the next tlast are discarded. A packet dropped after some
 of its writes were issued leaves the token's bytes unspecified, and the host
-must send it again. A dropped packet's in-flight entry clears once the writes
+must send it again. An append write error does not drop the packet. Its
+other writes complete, the bytes of the failed burst are unspecified, and the
+packet produces one APPEND_WRITE record, for the first of its writes that
+returned an error. A packet that both faults in translation and ends
+malformed gives an APPEND_XLATE and then an APPEND_FORMAT record when the
+translation fault comes first, and only the APPEND_FORMAT record otherwise. A dropped packet's in-flight entry clears once the writes
 it issued have responded, at once when it issued none. Every accepted header
 counts in APPEND_COUNT, including those of dropped packets.
 

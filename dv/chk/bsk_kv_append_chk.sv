@@ -25,6 +25,8 @@ module bsk_kv_append_chk
   input logic [ENTRIES-1:0]         busy,
   input logic [ENTRIES-1:0]         dropped,
 
+  input logic                       load_issue,
+  input logic                       fill_valid,
   input logic                       issue_take,
   input logic [ENTRY_W-1:0]         issue_ptr,
   input logic [3:0]                 first_beats,
@@ -97,6 +99,16 @@ module bsk_kv_append_chk
   assert property (alloc |=> live[$past(tail)] && !translated[$past(tail)]);
   alloc_is_header :
   assert property (alloc |-> header_take);
+
+  // Packet buffer data is taken only for the read of the cycle before
+  logic read_before;
+
+  always @(posedge clk) begin
+    read_before <= load_issue;
+  end
+
+  fill_after_read :
+  assert property (fill_valid |-> read_before);
 
   // ==========================================================================
   // Writes per packet
@@ -255,6 +267,8 @@ bind bsk_kv_append bsk_kv_append_chk #(
   .translated   (translated),
   .busy         (busy),
   .dropped      (dropped),
+  .load_issue   (u_writer.load_issue),
+  .fill_valid   (u_writer.fill_valid),
   .issue_take   (issue_take),
   .issue_ptr    (issue_ptr),
   .first_beats  (slot_first_beats[issue_ptr]),

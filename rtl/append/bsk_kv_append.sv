@@ -49,7 +49,6 @@ module bsk_kv_append
   localparam int unsigned ENTRY_W     = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam int unsigned BEAT_W      = 3;
   localparam int unsigned BUFFER_W    = ENTRY_W + BEAT_W;
-  localparam int unsigned RESPONSE_W  = 4;
   localparam int unsigned RELEASE_W   = ENTRY_W + 2;
   localparam int unsigned UPPER_W     = ADDR_W - 12;
 
@@ -366,105 +365,35 @@ module bsk_kv_append
   // Write responses
   // ==========================================================================
 
-  // Every append write carries the same ID, so the responses return in issue
-  // order and belong to the oldest packet whose writes are not all answered.
-  logic [ENTRIES-1:0][ENTRY_W-1:0]  order;
-  logic [ENTRY_W:0]                 order_count;
-  logic [ENTRY_W-1:0]               order_wr;
-  logic [ENTRY_W-1:0]               order_rd;
-  logic [ENTRY_W-1:0]               resp_slot;
-  logic [RESPONSE_W-1:0]            resp_index;
-  logic [RESPONSE_W-1:0]            resp_total;
-  logic                             resp_split;
-  logic                             resp_error_seen;
-  logic                             b_take;
-  logic                             b_error;
-  logic                             resp_last;
-  logic [ADDR_W-1:0]                resp_addr;
-  logic                             write_fault_valid;
-  logic                             write_fault_ready;
-  fault_rec_t                       write_fault_rec;
+  logic                  resp_last;
+  logic [ENTRY_W-1:0]    resp_slot;
+  logic                  write_fault_valid;
+  logic                  write_fault_ready;
+  fault_rec_t            write_fault_rec;
 
-  assign resp_slot  = order[order_rd];
-  assign resp_split = slot_first_beats[resp_slot] != 4'(PLANES);
-  assign resp_total = resp_split ? RESPONSE_W'(PLANES + 2) : RESPONSE_W'(PLANES + 1);
-
-  assign m_axi_bready = rst_n && !write_fault_valid;
-  assign b_take       = m_axi_bvalid && m_axi_bready;
-  assign b_error      = (m_axi_bresp == AXI_SLVERR) || (m_axi_bresp == AXI_DECERR);
-  assign resp_last    = b_take && (resp_index == resp_total - RESPONSE_W'(1));
-
-  // Address of the write being answered: the value bursts come first, then
-  // the key planes in order
-  always_comb begin
-    logic [RESPONSE_W-1:0] value_bursts;
-    logic [RESPONSE_W-1:0] plane;
-    value_bursts = resp_split ? RESPONSE_W'(2) : RESPONSE_W'(1);
-    plane        = resp_index - value_bursts;
-    if (resp_index == '0) begin
-      resp_addr = slot_value_addr[resp_slot];
-    end else if (resp_index < value_bursts) begin
-      resp_addr = slot_value_addr[resp_slot] + (ADDR_W'(slot_first_beats[resp_slot]) << 6);
-    end else begin
-      resp_addr = slot_key_addr[resp_slot]
-                + (ADDR_W'(plane) << (slot_h128[resp_slot] ? 10 : 9));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      order_count     <= '0;
-      order_wr        <= '0;
-      order_rd        <= '0;
-      resp_index      <= '0;
-      resp_error_seen <= 1'b0;
-    end else begin
-      order_count <= order_count + (ENTRY_W + 1)'(issue_take) - (ENTRY_W + 1)'(resp_last);
-      if (issue_take) begin
-        order_wr <= order_wr + ENTRY_W'(1);
-      end
-      if (b_take) begin
-        resp_index <= resp_index + RESPONSE_W'(1);
-        if (b_error) begin
-          resp_error_seen <= 1'b1;
-        end
-      end
-      if (resp_last) begin
-        order_rd        <= order_rd + ENTRY_W'(1);
-        resp_index      <= '0;
-        resp_error_seen <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_take) begin
-      order[order_wr] <= issue_ptr;
-    end
-  end
-
-  // One APPEND_WRITE record per packet, for its first failed write
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_fault_valid <= 1'b0;
-      write_fault_rec   <= '0;
-    end else begin
-      if (write_fault_valid && write_fault_ready) begin
-        write_fault_valid <= 1'b0;
-      end
-      if (b_take && b_error && !resp_error_seen) begin
-        write_fault_valid         <= 1'b1;
-        write_fault_rec           <= '0;
-        write_fault_rec.tag       <= slot_tag[resp_slot];
-        write_fault_rec.cause     <= FC_APPEND_WRITE;
-        write_fault_rec.qid       <= 4'hF;
-        write_fault_rec.source    <= FS_APPEND;
-        write_fault_rec.cluster   <= 8'hFF;
-        write_fault_rec.address   <= resp_addr;
-        write_fault_rec.lpage     <= 32'(slot_lpage[resp_slot]);
-      end
-    end
-  end
+  bsk_append_resp #(
+    .ENTRIES(ENTRIES),
+    .ENTRY_W(ENTRY_W)
+  ) u_resp (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .issue_take       (issue_take),
+    .issue_slot       (issue_ptr),
+    .slot_h128        (slot_h128),
+    .slot_tag         (slot_tag),
+    .slot_lpage       (slot_lpage),
+    .slot_key_addr    (slot_key_addr),
+    .slot_value_addr  (slot_value_addr),
+    .slot_first_beats (slot_first_beats),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .m_axi_bresp      (m_axi_bresp),
+    .resp_last        (resp_last),
+    .resp_slot        (resp_slot),
+    .fault_valid      (write_fault_valid),
+    .fault_ready      (write_fault_ready),
+    .fault_rec        (write_fault_rec)
+  );
 
   // ==========================================================================
   // Slot state
