@@ -207,7 +207,7 @@ $(addprefix model-,$(MODELS)): model-%: formal/murphi/%.m
 # Mutants: deliberate one-line faults of the units whose own tests pass
 # ----------------------------------------------------------------------------
 
-MUTANT_UNITS ?= fetch_sched bt_xlate lane_array threshold query_loader scoreboard cmd_proc softmax v_unit writeback
+MUTANT_UNITS ?= fetch_sched bt_xlate lane_array threshold query_loader scoreboard cmd_proc softmax v_unit writeback kv_append
 
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit has joined"; exit 1; }

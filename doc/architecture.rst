@@ -121,9 +121,10 @@ descriptor fetch, dispatch, fault ring and counter modules, and the fetch
 scheduler into run engine, burst translation, burst split, read arbiter and AR
 issue modules, to keep each file within its size limit.
 
-The append unit and the invalidate command are not built in this release.
-The top level ties ``s_axis_tready`` low and the in-flight table empty, and it
-feeds an append count of 0 to the command processor. The translator's
+The append unit is split into intake, writer and response modules, and the
+write arbiter ``bsk_wr_arb`` joins its writes to those of writeback.
+
+The invalidate command is not built in this release. The translator's
 invalidate inputs are tied off, so its epoch never flips, and the command
 processor sees the invalidate as never busy and never done.
 
@@ -281,9 +282,9 @@ robin. Normalized lines wait in a 64-beat buffer, and the output of up to two
 jobs can be queued for the write port. Output rows go out in bursts of at most
 16 beats, split at every 4 KiB boundary.
 
-The write master carries output rows and completion and fault records,
-arbitrated by burst in round robin, and append writes will join the same round
-robin as a third source. Record writes report their response to the command
+Writeback arbitrates output rows and completion and fault records by burst
+in round robin, and ``bsk_wr_arb`` alternates its bursts with those of the
+append unit. Record writes report their response to the command
 processor, and the end of a job's output rows is reported with its write error
 flag. A completion record whose write fails makes writeback emit a
 RECORD_WRITE fault record (source 4). A fault record whose write fails emits
@@ -353,8 +354,44 @@ into 12 plane sectors and writes only the token's bytes with strobes. A packet
 is registered in the in-flight table in the cycle its header is accepted,
 before it is translated. The header acceptance is the ordering point for
 attention reads. The unit counts accepted headers for the append fence and
-backpressures the stream while the table is full. It is not built in this
-release.
+backpressures the stream while the table is full.
+
+The table has eight slots, taken at the tail in header order and retired at
+the head in the same order. Every step visits the slots in that order, so the
+unit needs no search. A packet passes the steps given in the following table,
+and each step works on a later packet while the next step works on an earlier
+one.
+
+=================== =========================================================================
+Step                Work
+=================== =========================================================================
+Intake              Checks the header, registers the slot, writes the K and V beats into the
+                    packet buffer (eight beats per slot), and ends a malformed packet
+Lookup              Sends logical page token / 64 to the translator's append port, tagged
+                    with the slot
+Addresses           Three stages after the translation form the page base (3 or 6 times
+                    ppn in 4 KiB units), the key sector address and the value sector
+                    address, and where the value burst crosses 4 KiB
+Writer              Loads one row at a time into one of two row registers and writes it out
+                    plane by plane, value row first, while the other row register is loaded
+Responses           Counts the responses of the oldest packet with writes, frees the slot
+                    and gives back the epoch count
+=================== =========================================================================
+
+A row register holds the 12 low bits of each element. Plane k of a row is bit
+11 − k of every element. The writer repeats the plane in every token position
+of the 64-byte beat and strobes only the token's own bytes, so no shifter is
+needed on the data. A packet's writes are 24 beats in 13 or 14 bursts, and the
+next row is loaded in 2 to 4 cycles, so the write data channel stays busy while
+packets wait. A packet is written only after its last beat has arrived, so a
+packet dropped for its format never writes.
+
+Every append write carries write ID 15, so the responses come back in issue
+order and belong to the oldest packet with writes unanswered. The same rule of
+AXI4 keeps two packets for one sector in header order in memory. Writeback
+keeps IDs 0 to 14. Translation faults, format errors and the first write error
+of a packet each produce one fault record, passed through a one-record
+register per cause to the fault merge.
 
 The fetch scheduler checks every key and value run against the table after
 translation. It takes no new lookup while any registered packet is still
@@ -447,7 +484,8 @@ Scoreboard slots                scoreboard      256 per cluster    Reserved at t
 Open tiles                      fetch_sched     16 per cluster     At tile open, at retirement
 Value staging sectors           v_unit          20 per cluster     At value run request, when the MACs finish
 Weight buffer tiles             v_unit          2 per cluster      At tile start from the softmax, after accumulation
-Write IDs                       writeback       16                 At AW issue, at the B response
+Write IDs                       writeback       15                 At AW issue, at the B response
+Write ID 15                     kv_append       any number         Shared by every append write, answered in order
 Append packets                  kv_append       8                  At header acceptance, when the entry clears
 Epoch counts                    bt_xlate        one per epoch      At lookup, at the last beat or write response
 Completion ring space           cmd_proc        CQ_SIZE − 1        Checked at eligibility, one job per queue
@@ -484,9 +522,10 @@ Ready runs              per cluster     256 × 19                        2      
 Reorder buffer          per read port   256 × 512                       16      16
 Descriptor buffer       1               16 × 512                        8       8
 Writeback beat buffer   1               64 × 512                        8       8
+Append packet buffer    1               64 × 512                        8       8
 ======================= =============== =============================== ======= =======
 
-The small build therefore holds 122 macros and the large build 456. A
+The small build therefore holds 130 macros and the large build 464. A
 scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
 bits. Value staging holds 20 sectors of 12 beats in 240 of its words. A weight
 buffer record holds a 16-bit mantissa, a 6-bit exponent and a keep bit for

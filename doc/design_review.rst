@@ -26,19 +26,19 @@ is not yet in the suite or has not yet been run. The two Murphi models of
 append, translation and invalidate ordering were run with ``make model`` and
 pass, the message model over 3,876,628 states and the pipeline model over
 21,350 states. Each counterexample they found is planned as a directed test.
-Those tests are not yet built, because the append unit and the invalidate
-command are not built.
+Those tests are not yet built. The append unit is now built, and the
+invalidate command is not.
 
 ====== ============================================== ================ ============================================== ========================================
 ID     Failing case                                   Severity         Fix, or reason for none                        Covered by
 ====== ============================================== ================ ============================================== ========================================
-DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes). Planned:
-       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key top_append_race, not yet built because
-       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    the append unit is not built.
-       sector 1 passes the check and reads old                         The descriptor's append_fence holds a job
-       planes. Later planes are held and read new                      until that many headers have been accepted.
-       ones, so the key mixes old and new planes.                      The check was later moved after translation by
-                                                                       SR-2.
+DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes). Append unit
+       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key bench (make unit-kv_append, passes): a
+       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    header is registered, untranslated, at
+       sector 1 passes the check and reads old                         The descriptor's append_fence holds a job      the edge that takes it, and every write
+       planes. Later planes are held and read new                      until that many headers have been accepted.    in flight is covered by its translated
+       ones, so the key mixes old and new planes.                      The check was later moved after translation by entry. Planned: top_append_race, a
+                                                                       SR-2.                                          top-level test not yet written.
 
 DR-2   kv_base = 0x8000_0FC0 is 64-byte aligned, so   Data corruption  kv_base must be 4 KiB aligned, otherwise       top_4k_boundary (make test, passes) and
        the plane-0 burst of page 0 at H = 128 crosses or false         DESC_ERROR. Value runs, query reads and output the 4 KiB assertions of the testbench
@@ -118,12 +118,12 @@ SR-1   131,072 tokens with the offset at its maximum. Accuracy target  Weights a
        offset. The model copied the rounding, so
        model comparisons passed.
 
-SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes). Planned:
-       both tables holds ppn 7. An append of token 70                  translation. Every run is held while a         top_fork_append, not yet built because
-       through A's table is registered under A's                       registered packet is untranslated, and a held  the append unit is not built.
-       entry address, and B's job reads the same                       run releases its translation and repeats the
-       sector through B's table. The entry addresses                   lookup.
-       differ, the read is issued and B scores a key
+SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes). Append unit
+       both tables holds ppn 7. An append of token 70                  translation. Every run is held while a         bench (make unit-kv_append, passes):
+       through A's table is registered under A's                       registered packet is untranslated, and a held  every write in flight is covered by an
+       entry address, and B's job reads the same                       run releases its translation and repeats the   entry that holds its kv_base, ppn and
+       sector through B's table. The entry addresses                   lookup.                                        sector. Planned: top_fork_append, a
+       differ, the read is issued and B scores a key                                                                  top-level test not yet written.
        of mixed planes. A table copied by the host
        fails the same way.
 
@@ -143,17 +143,20 @@ SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale f
 
 SR-5   Small build. Queue 0's head job waits for      Hang             A job waiting for its fence is parked in its   Command processor bench: parked job with
        append packet 10, which the output of queue                     own queue and holds neither the arbiter nor a  commit, abort and quiesce (make test,
-       1's job produces. If the arbiter picks queue 0                  cluster. Quiesce and abort remove it, and it   passes). Planned: top_fence_park, once
-       and holds its job until the header arrives,                     does not count as in flight for a settings     the append unit can release a fence
-       queue 1 is never served and every queue hangs.                  commit.
+       1's job produces. If the arbiter picks queue 0                  cluster. Quiesce and abort remove it, and it   passes). Append unit bench (make
+       and holds its job until the header arrives,                     does not count as in flight for a settings     unit-kv_append, passes): APPEND_COUNT
+       queue 1 is never served and every queue hangs.                  commit.                                        equals the headers taken after every
+                                                                                                                      phase, dropped packets included.
+                                                                                                                      Planned: top_fence_park, a top-level
+                                                                                                                      test not yet written.
 
-SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes). Planned:
-       invalid is accepted and registered.                             writes it already issued have responded, at    top_dropped_packet, not yet built
-       Translation faults and the packet is dropped                    once when it issued none.                      because the append unit is not built.
-       with no writes, so its entry, which cleared
-       only after 24 write responses, never clears. A
-       later job reading that sector is held forever,
-       and every such fault loses a table entry until
-       the stream stalls for good.
+SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes). Append unit
+       invalid is accepted and registered.                             writes it already issued have responded, at    bench (make unit-kv_append, passes),
+       Translation faults and the packet is dropped                    once when it issued none.                      phases malformed packets, dropped during
+       with no writes, so its entry, which cleared                                                                    lookup and translation faults: every
+       only after 24 write responses, never clears. A                                                                 dropped packet's entry clears and the
+       later job reading that sector is held forever,                                                                 table drains. Planned:
+       and every such fault loses a table entry until                                                                 top_dropped_packet, a top-level test not
+       the stream stalls for good.                                                                                    yet written.
 ====== ============================================== ================ ============================================== ========================================
 

@@ -13,10 +13,9 @@ the suite. No test is listed that way at present.
 
 The following parts of the specification are not in this release.
 
-- The KV append unit. ``s_axis_tready`` is held low, APPEND_COUNT stays 0, the
-  in-flight table is empty, and a job with append_fence above 0 stays parked.
-  The directed tests derived from the Murphi models (top_append_race,
-  top_fork_append, top_dropped_packet) and top_fence_park wait for it.
+- The top-level append tests derived from the Murphi models
+  (top_append_race, top_fork_append, top_dropped_packet) and top_fence_park
+  are not written yet. The append unit is built and has its own bench.
 - The invalidate command. INV_CMD writes reach only the register. The
   translator's epoch counting and stale-fill replay exist but are driven by no
   command, so top_stale_fill, top_epoch_replay, top_fill_epoch_count and
@@ -61,7 +60,24 @@ The following parts of the specification are not in this release.
   rewrite tables and invalidate them.
 - The append hazard comparison and the read issue are separated by three
   register stages in the scheduler, where the specification asks for one
-  step. This matters once the append unit exists.
+  step. With the append unit in place, a header accepted in those cycles does
+  not hold a run that has already passed the comparison.
+- The translator in this release does not yet answer its append lookup port.
+  Until it does, an append header accepted at the top level stays
+  untranslated, holds every key and value run, and the stream stops after
+  eight headers. The append unit bench uses its own translator model.
+- The write arbiter between writeback and the append unit runs only in the
+  top-level cases, and none of them sends append packets yet, so bursts of
+  the two sources have not been interleaved in simulation. Its mutants are
+  not drawn, because the append unit bench does not contain it.
+- ``m_axi_bready`` is a function of ``m_axi_bid``, because a response with
+  the append ID waits while an APPEND_WRITE record is pending and other
+  responses do not. AXI4 allows this, but some interconnects expect a ready
+  that does not depend on the payload.
+- The synthesis figures in the README were measured before the append unit,
+  its 64 × 512 packet buffer and the write arbiter were added, and
+  ``make synth`` has not been run since. The macro count of 130 in the
+  microarchitecture is counted from the RAM table, not measured.
 - A pending invalidate is started by the command processor at once instead of
   when the running one completes, and its range registers are live. This
   matters once the invalidate command exists.

@@ -8,7 +8,8 @@ module tb_kv_append;
   localparam int unsigned          ENTRIES  = 8;
   localparam int unsigned          WATCHDOG = 600000;
   localparam logic [WR_ID_W-1:0]   WRITE_ID = WR_ID_W'(WR_IDS - 1);
-  localparam longint unsigned      BAD_TABLE = 64'h0000_0000_0010_0000;
+  localparam longint unsigned      BAD_TABLE  = 64'h0000_0000_0010_0000;
+  localparam longint unsigned      SLOW_TABLE = 64'h0000_0000_0020_0000;
 
   // ==========================================================================
   // Clock, reset and the unit
@@ -174,7 +175,8 @@ module tb_kv_append;
   // ==========================================================================
 
   // Tables at BAD_TABLE hold invalid entries; every other table maps a page
-  // to a fixed hash of its table and page.
+  // to a fixed hash of its table and page. Lookups in a table at SLOW_TABLE
+  // take 400 cycles.
   function automatic int unsigned page_ppn(input longint unsigned bt_base, input int unsigned lpage);
     return int'((bt_base[23:6] * 37 + lpage * 11 + 5) & 32'h7FFFFF);
   endfunction
@@ -218,6 +220,7 @@ module tb_kv_append;
         lookup.bt_length = xlate.req_bt_length;
         lookup.epoch     = $urandom_range(1);
         lookup.due       = cycle + 1 + (chance(10) ? 150 : $urandom_range(xlate_latency));
+        if ((lookup.bt_base & SLOW_TABLE) != 0) lookup.due = cycle + 400;
         epoch_count[lookup.epoch]++;
         lookups.push_back(lookup);
       end
@@ -793,6 +796,19 @@ module tb_kv_append;
       push_packet(p);
     end
     drain("translation faults");
+
+    // Packets dropped while their lookups are still out, then enough packets
+    // to wrap the table before those lookups return
+    for (int n = 0; n < 2; n++) begin
+      random_packet(p, 1'b1);
+      p.bt_base    = p.bt_base | SLOW_TABLE;
+      p.beats      = (n == 0) ? 3 : 12;
+      p.tlast_beat = p.beats - 1;
+      faults_expected.push_back(append_fault(p, FC_APPEND_FORMAT));
+      push_packet(p);
+    end
+    send_good(2 * ENTRIES, 50, 0);
+    drain("dropped during lookup");
 
     // Write errors
     send_good(40, 50, 30);
