@@ -1,0 +1,32 @@
+# ============================================================================
+# append.sby : append entries registered at the header, held to the last write
+# ============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 24
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top bsk_kv_append_fv -G ENTRIES=2 bsk_pkg.sv bsk_xlate_if.sv bsk_append_table_if.sv bsk_fault_if.sv bsk_ram_1r1w.sv bsk_append_intake.sv bsk_append_writer.sv bsk_append_resp.sv bsk_kv_append.sv bsk_kv_append_fv.sv
+prep -top bsk_kv_append_fv
+
+[files]
+rtl/pkg/bsk_pkg.sv
+rtl/if/bsk_xlate_if.sv
+rtl/if/bsk_append_table_if.sv
+rtl/if/bsk_fault_if.sv
+rtl/common/bsk_ram_1r1w.sv
+rtl/append/bsk_append_intake.sv
+rtl/append/bsk_append_writer.sv
+rtl/append/bsk_append_resp.sv
+rtl/append/bsk_kv_append.sv
+formal/append/bsk_kv_append_fv.sv
