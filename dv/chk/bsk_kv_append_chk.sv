@@ -5,51 +5,51 @@
 module bsk_kv_append_chk
   import bsk_pkg::*;
 #(
-  parameter int unsigned ENTRIES    = 8,
-  parameter int unsigned ENTRY_W    = 3,
-  parameter int unsigned HOLD_LIMIT = 50000
+    parameter int unsigned ENTRIES    = 8,
+    parameter int unsigned ENTRY_W    = 3,
+    parameter int unsigned HOLD_LIMIT = 50000
 ) (
-  input logic                       clk,
-  input logic                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                       s_axis_tvalid,
-  input logic                       s_axis_tready,
-  input logic                       s_axis_tlast,
-  input logic                       header_take,
-  input logic                       alloc,
-  input append_hdr_t                alloc_header,
-  input logic [ENTRY_W-1:0]         tail,
+    input logic                      s_axis_tvalid,
+    input logic                      s_axis_tready,
+    input logic                      s_axis_tlast,
+    input logic                      header_take,
+    input logic                      alloc,
+    input append_hdr_t               alloc_header,
+    input logic        [ENTRY_W-1:0] tail,
 
-  input logic [ENTRIES-1:0]         live,
-  input logic [ENTRIES-1:0]         translated,
-  input logic [ENTRIES-1:0]         busy,
-  input logic [ENTRIES-1:0]         dropped,
+    input logic [ENTRIES-1:0] live,
+    input logic [ENTRIES-1:0] translated,
+    input logic [ENTRIES-1:0] busy,
+    input logic [ENTRIES-1:0] dropped,
 
-  input logic                       load_issue,
-  input logic                       fill_valid,
-  input logic                       issue_take,
-  input logic [ENTRY_W-1:0]         issue_ptr,
-  input logic [3:0]                 first_beats,
+    input logic               load_issue,
+    input logic               fill_valid,
+    input logic               issue_take,
+    input logic [ENTRY_W-1:0] issue_ptr,
+    input logic [        3:0] first_beats,
 
-  input logic                       awvalid,
-  input logic                       awready,
-  input logic [ADDR_W-1:0]          awaddr,
-  input logic [LEN_W-1:0]           awlen,
-  input logic                       wvalid,
-  input logic                       wready,
-  input logic [DATA_W-1:0]          wdata,
-  input logic [STRB_W-1:0]          wstrb,
-  input logic                       wlast,
-  input logic                       bvalid,
-  input logic                       bready,
+    input logic              awvalid,
+    input logic              awready,
+    input logic [ADDR_W-1:0] awaddr,
+    input logic [ LEN_W-1:0] awlen,
+    input logic              wvalid,
+    input logic              wready,
+    input logic [DATA_W-1:0] wdata,
+    input logic [STRB_W-1:0] wstrb,
+    input logic              wlast,
+    input logic              bvalid,
+    input logic              bready,
 
-  input logic                       req_valid,
-  input logic                       req_ready,
-  input logic [ADDR_W-1:0]          req_bt_base,
-  input logic [LPAGE_W-1:0]         req_lpage,
-  input logic                       fault_valid,
-  input logic                       fault_ready,
-  input fault_rec_t                 fault_rec
+    input logic                     req_valid,
+    input logic                     req_ready,
+    input logic       [ ADDR_W-1:0] req_bt_base,
+    input logic       [LPAGE_W-1:0] req_lpage,
+    input logic                     fault_valid,
+    input logic                     fault_ready,
+    input fault_rec_t               fault_rec
 );
 
   default clocking @(posedge clk);
@@ -83,11 +83,19 @@ module bsk_kv_append_chk
   aw_hold :
   assert property (awvalid && !awready |=> awvalid && $stable(awaddr) && $stable(awlen));
   w_hold :
-  assert property (wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb)
-                                      && $stable(wlast));
+  assert property (wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wstrb
+  ) && $stable(
+      wlast
+  ));
   req_hold :
-  assert property (req_valid && !req_ready |=> req_valid && $stable(req_bt_base)
-                                            && $stable(req_lpage));
+  assert property (req_valid && !req_ready |=> req_valid && $stable(
+      req_bt_base
+  ) && $stable(
+      req_lpage
+  ));
   fault_hold :
   assert property (fault_valid && !fault_ready |=> fault_valid && $stable(fault_rec));
 
@@ -118,17 +126,17 @@ module bsk_kv_append_chk
   // bursts and 24 data beats, addresses and responses in issue order.
   localparam int unsigned PACKET_BEATS = 2 * PLANES;
 
-  logic [ENTRIES-1:0][63:0]  token_mask;
-  logic [ENTRIES-1:0][4:0]   bursts_total;
-  logic [ENTRIES-1:0][4:0]   bursts_sent;
-  logic [ENTRIES-1:0][4:0]   bursts_answered;
-  logic [ENTRIES-1:0][4:0]   beats_sent;
-  int unsigned               hold_cycles [ENTRIES];
-  int                        aw_order [$];
-  int                        w_order  [$];
-  int                        b_order  [$];
-  int unsigned               aw_beats [$];
-  int unsigned               w_count;
+  logic        [ENTRIES-1:0][63:0] token_mask;
+  logic        [ENTRIES-1:0][ 4:0] bursts_total;
+  logic        [ENTRIES-1:0][ 4:0] bursts_sent;
+  logic        [ENTRIES-1:0][ 4:0] bursts_answered;
+  logic        [ENTRIES-1:0][ 4:0] beats_sent;
+  int unsigned                     hold_cycles     [ENTRIES];
+  int                              aw_order        [      $];
+  int                              w_order         [      $];
+  int                              b_order         [      $];
+  int unsigned                     aw_beats        [      $];
+  int unsigned                     w_count;
 
   function automatic logic [63:0] mask_of(input append_hdr_t header);
     if (header.head_dim == 8'd128) begin
@@ -149,7 +157,7 @@ module bsk_kv_append_chk
         bursts_sent[e]     <= '0;
         bursts_answered[e] <= '0;
         beats_sent[e]      <= '0;
-        hold_cycles[e]      = 0;
+        hold_cycles[e] = 0;
       end
     end else begin
       if (alloc) begin
@@ -237,10 +245,14 @@ module bsk_kv_append_chk
   // is skipped because reset itself clears every slot.
   for (genvar e = 0; e < ENTRIES; e++) begin : g_slot
     clear_after_responses :
-    assert property (!in_reset && $fell(live[e]) |-> bursts_answered[e] == bursts_sent[e]
-                                     && (dropped[e] || bursts_answered[e] == bursts_total[e]));
+    assert property (!in_reset && $fell(
+        live[e]
+    ) |-> bursts_answered[e] == bursts_sent[e] &&
+        (dropped[e] || bursts_answered[e] == bursts_total[e]));
     written_whole :
-    assert property (!in_reset && $fell(live[e]) && !dropped[e] |-> beats_sent[e] == 5'(PACKET_BEATS));
+    assert property (!in_reset && $fell(
+        live[e]
+    ) && !dropped[e] |-> beats_sent[e] == 5'(PACKET_BEATS));
     no_write_when_clear :
     assert property (bursts_sent[e] != bursts_answered[e] |-> live[e]);
   end
@@ -251,43 +263,43 @@ module bsk_kv_append_chk
 endmodule
 
 bind bsk_kv_append bsk_kv_append_chk #(
-  .ENTRIES(ENTRIES),
-  .ENTRY_W(ENTRY_W)
+    .ENTRIES(ENTRIES),
+    .ENTRY_W(ENTRY_W)
 ) u_kv_append_chk (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .s_axis_tvalid(s_axis_tvalid),
-  .s_axis_tready(s_axis_tready),
-  .s_axis_tlast (s_axis_tlast),
-  .header_take  (header_take),
-  .alloc        (alloc),
-  .alloc_header (alloc_header),
-  .tail         (tail),
-  .live         (live),
-  .translated   (translated),
-  .busy         (busy),
-  .dropped      (dropped),
-  .load_issue   (u_writer.load_issue),
-  .fill_valid   (u_writer.fill_valid),
-  .issue_take   (issue_take),
-  .issue_ptr    (issue_ptr),
-  .first_beats  (slot_first_beats[issue_ptr]),
-  .awvalid      (m_axi_awvalid),
-  .awready      (m_axi_awready),
-  .awaddr       (m_axi_awaddr),
-  .awlen        (m_axi_awlen),
-  .wvalid       (m_axi_wvalid),
-  .wready       (m_axi_wready),
-  .wdata        (m_axi_wdata),
-  .wstrb        (m_axi_wstrb),
-  .wlast        (m_axi_wlast),
-  .bvalid       (m_axi_bvalid),
-  .bready       (m_axi_bready),
-  .req_valid    (xlate.req_valid),
-  .req_ready    (xlate.req_ready),
-  .req_bt_base  (xlate.req_bt_base),
-  .req_lpage    (xlate.req_lpage),
-  .fault_valid  (fault.valid),
-  .fault_ready  (fault.ready),
-  .fault_rec    (fault.rec)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tlast (s_axis_tlast),
+    .header_take  (header_take),
+    .alloc        (alloc),
+    .alloc_header (alloc_header),
+    .tail         (tail),
+    .live         (live),
+    .translated   (translated),
+    .busy         (busy),
+    .dropped      (dropped),
+    .load_issue   (u_writer.load_issue),
+    .fill_valid   (u_writer.fill_valid),
+    .issue_take   (issue_take),
+    .issue_ptr    (issue_ptr),
+    .first_beats  (slot_first_beats[issue_ptr]),
+    .awvalid      (m_axi_awvalid),
+    .awready      (m_axi_awready),
+    .awaddr       (m_axi_awaddr),
+    .awlen        (m_axi_awlen),
+    .wvalid       (m_axi_wvalid),
+    .wready       (m_axi_wready),
+    .wdata        (m_axi_wdata),
+    .wstrb        (m_axi_wstrb),
+    .wlast        (m_axi_wlast),
+    .bvalid       (m_axi_bvalid),
+    .bready       (m_axi_bready),
+    .req_valid    (xlate.req_valid),
+    .req_ready    (xlate.req_ready),
+    .req_bt_base  (xlate.req_bt_base),
+    .req_lpage    (xlate.req_lpage),
+    .fault_valid  (fault.valid),
+    .fault_ready  (fault.ready),
+    .fault_rec    (fault.rec)
 );

@@ -5,61 +5,61 @@
 module bsk_append_intake
   import bsk_pkg::*;
 #(
-  parameter int unsigned ENTRIES = 8,
-  parameter int unsigned ENTRY_W = $clog2(ENTRIES),
-  parameter int unsigned BEAT_W  = 3
+    parameter int unsigned ENTRIES = 8,
+    parameter int unsigned ENTRY_W = $clog2(ENTRIES),
+    parameter int unsigned BEAT_W  = 3
 ) (
-  input  logic                        clk,
-  input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                        s_axis_tvalid,
-  output logic                        s_axis_tready,
-  input  logic [DATA_W-1:0]           s_axis_tdata,
-  input  logic                        s_axis_tlast,
+    input  logic              s_axis_tvalid,
+    output logic              s_axis_tready,
+    input  logic [DATA_W-1:0] s_axis_tdata,
+    input  logic              s_axis_tlast,
 
-  // Table slot at the tail
-  input  logic                        slot_free,
-  input  logic [ENTRY_W-1:0]          slot,
+    // Table slot at the tail
+    input logic               slot_free,
+    input logic [ENTRY_W-1:0] slot,
 
-  // Header accepted, and registered when well formed
-  output logic                        header_take,
-  output logic                        alloc,
-  output append_hdr_t                 alloc_header,
+    // Header accepted, and registered when well formed
+    output logic        header_take,
+    output logic        alloc,
+    output append_hdr_t alloc_header,
 
-  // Packet beats into the buffer
-  output logic                        beat_write,
-  output logic [ENTRY_W+BEAT_W-1:0]   beat_addr,
-  output logic [DATA_W-1:0]           beat_data,
+    // Packet beats into the buffer
+    output logic                      beat_write,
+    output logic [ENTRY_W+BEAT_W-1:0] beat_addr,
+    output logic [        DATA_W-1:0] beat_data,
 
-  // Packet end
-  output logic                        loaded,
-  output logic                        dropped,
-  output logic [ENTRY_W-1:0]          packet_slot,
+    // Packet end
+    output logic               loaded,
+    output logic               dropped,
+    output logic [ENTRY_W-1:0] packet_slot,
 
-  // APPEND_FORMAT record
-  output logic                        fault_valid,
-  input  logic                        fault_ready,
-  output fault_rec_t                  fault_rec
+    // APPEND_FORMAT record
+    output logic       fault_valid,
+    input  logic       fault_ready,
+    output fault_rec_t fault_rec
 );
 
-  localparam logic [7:0] HEAD_DIM_64  = 8'd64;
+  localparam logic [7:0] HEAD_DIM_64 = 8'd64;
   localparam logic [7:0] HEAD_DIM_128 = 8'd128;
 
-  append_hdr_t              header;
-  logic                     header_ok;
-  logic                     take;
-  logic                     active;
-  logic                     discard;
-  logic [BEAT_W-1:0]        beat;
-  logic [BEAT_W-1:0]        last_beat;
-  logic [ENTRY_W-1:0]       current_slot;
-  logic [31:0]              packet_tag;
-  logic [31:0]              packet_lpage;
-  logic                     early_end;
-  logic                     late_end;
-  logic                     raise_fault;
-  logic [31:0]              raise_tag;
-  logic [31:0]              raise_lpage;
+  append_hdr_t               header;
+  logic                      header_ok;
+  logic                      take;
+  logic                      active;
+  logic                      discard;
+  logic        [ BEAT_W-1:0] beat;
+  logic        [ BEAT_W-1:0] last_beat;
+  logic        [ENTRY_W-1:0] current_slot;
+  logic        [       31:0] packet_tag;
+  logic        [       31:0] packet_lpage;
+  logic                      early_end;
+  logic                      late_end;
+  logic                      raise_fault;
+  logic        [       31:0] raise_tag;
+  logic        [       31:0] raise_lpage;
 
   // ==========================================================================
   // Header checks
@@ -79,21 +79,21 @@ module bsk_append_intake
   // A beat that can end in a fault waits for room in the fault register, so
   // every beat is taken only when room exists.
   assign s_axis_tready = rst_n && !fault_valid && (active || discard || slot_free);
-  assign take          = s_axis_tvalid && s_axis_tready;
+  assign take = s_axis_tvalid && s_axis_tready;
 
-  assign header_take  = take && !active && !discard;
-  assign alloc        = header_take && header_ok && !s_axis_tlast;
+  assign header_take = take && !active && !discard;
+  assign alloc = header_take && header_ok && !s_axis_tlast;
   assign alloc_header = header;
 
   assign beat_write = take && active;
-  assign beat_addr  = {current_slot, beat};
-  assign beat_data  = s_axis_tdata;
+  assign beat_addr = {current_slot, beat};
+  assign beat_data = s_axis_tdata;
 
   assign early_end = beat_write && s_axis_tlast && (beat != last_beat);
-  assign late_end  = beat_write && !s_axis_tlast && (beat == last_beat);
+  assign late_end = beat_write && !s_axis_tlast && (beat == last_beat);
 
-  assign loaded      = beat_write && s_axis_tlast && (beat == last_beat);
-  assign dropped     = early_end || late_end;
+  assign loaded = beat_write && s_axis_tlast && (beat == last_beat);
+  assign dropped = early_end || late_end;
   assign packet_slot = current_slot;
 
   always_ff @(posedge clk) begin

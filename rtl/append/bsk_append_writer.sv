@@ -5,51 +5,51 @@
 module bsk_append_writer
   import bsk_pkg::*;
 #(
-  parameter int unsigned ENTRIES = 8,
-  parameter int unsigned ENTRY_W = $clog2(ENTRIES),
-  parameter int unsigned BEAT_W  = 3,
-  parameter logic [WR_ID_W-1:0] WRITE_ID = WR_ID_W'(WR_IDS - 1)
+    parameter int unsigned ENTRIES = 8,
+    parameter int unsigned ENTRY_W = $clog2(ENTRIES),
+    parameter int unsigned BEAT_W = 3,
+    parameter logic [WR_ID_W-1:0] WRITE_ID = WR_ID_W'(WR_IDS - 1)
 ) (
-  input  logic                        clk,
-  input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Packet ready for its writes
-  input  logic                        packet_valid,
-  output logic                        packet_ready,
-  input  logic [ENTRY_W-1:0]          packet_slot,
-  input  logic                        packet_h128,
-  input  logic [2:0]                  packet_position,
-  input  logic [ADDR_W-1:0]           packet_key_addr,
-  input  logic [ADDR_W-1:0]           packet_value_addr,
-  input  logic [3:0]                  packet_first_beats,
+    // Packet ready for its writes
+    input  logic               packet_valid,
+    output logic               packet_ready,
+    input  logic [ENTRY_W-1:0] packet_slot,
+    input  logic               packet_h128,
+    input  logic [        2:0] packet_position,
+    input  logic [ ADDR_W-1:0] packet_key_addr,
+    input  logic [ ADDR_W-1:0] packet_value_addr,
+    input  logic [        3:0] packet_first_beats,
 
-  // Packet buffer read port, data one cycle after the read
-  output logic                        buffer_read,
-  output logic [ENTRY_W+BEAT_W-1:0]   buffer_addr,
-  input  logic [DATA_W-1:0]           buffer_data,
+    // Packet buffer read port, data one cycle after the read
+    output logic                      buffer_read,
+    output logic [ENTRY_W+BEAT_W-1:0] buffer_addr,
+    input  logic [        DATA_W-1:0] buffer_data,
 
-  output logic                        m_axi_awvalid,
-  input  logic                        m_axi_awready,
-  output logic [WR_ID_W-1:0]          m_axi_awid,
-  output logic [ADDR_W-1:0]           m_axi_awaddr,
-  output logic [LEN_W-1:0]            m_axi_awlen,
-  output logic                        m_axi_wvalid,
-  input  logic                        m_axi_wready,
-  output logic [DATA_W-1:0]           m_axi_wdata,
-  output logic [STRB_W-1:0]           m_axi_wstrb,
-  output logic                        m_axi_wlast
+    output logic               m_axi_awvalid,
+    input  logic               m_axi_awready,
+    output logic [WR_ID_W-1:0] m_axi_awid,
+    output logic [ ADDR_W-1:0] m_axi_awaddr,
+    output logic [  LEN_W-1:0] m_axi_awlen,
+    output logic               m_axi_wvalid,
+    input  logic               m_axi_wready,
+    output logic [ DATA_W-1:0] m_axi_wdata,
+    output logic [ STRB_W-1:0] m_axi_wstrb,
+    output logic               m_axi_wlast
 );
 
-  localparam int unsigned ELEMENT_BITS  = 16;
+  localparam int unsigned ELEMENT_BITS = 16;
   localparam int unsigned BEAT_ELEMENTS = DATA_W / ELEMENT_BITS;
-  localparam int unsigned PLANE_LAST    = PLANES - 1;
+  localparam int unsigned PLANE_LAST = PLANES - 1;
 
   typedef struct packed {
-    logic                  key;
-    logic                  h128;
-    logic [2:0]            position;
-    logic [ADDR_W-1:0]     address;
-    logic [3:0]            first_beats;
+    logic              key;
+    logic              h128;
+    logic [2:0]        position;
+    logic [ADDR_W-1:0] address;
+    logic [3:0]        first_beats;
   } row_t;
 
   // ==========================================================================
@@ -58,38 +58,39 @@ module bsk_append_writer
 
   // Two rows alternate: one is loaded from the packet buffer while the other
   // is written out plane by plane.
-  logic [1:0]                                  row_full;
-  logic [1:0]                                  row_aw_done;
-  logic [1:0]                                  row_w_done;
-  row_t                                        row          [2];
-  logic [1:0][H_MAX-1:0][KEY_BITS-1:0]         row_elements;
+  logic [        1:0]                          row_full;
+  logic [        1:0]                          row_aw_done;
+  logic [        1:0]                          row_w_done;
+  row_t                                        row           [2];
+  logic [        1:0][H_MAX-1:0][KEY_BITS-1:0] row_elements;
 
   // ==========================================================================
   // Loader
   // ==========================================================================
 
-  logic                        load_active;
-  logic                        load_key;
-  logic                        load_sel;
-  logic [1:0]                  load_beat;
-  logic [1:0]                  load_last;
-  logic                        load_issue;
-  logic [ENTRY_W-1:0]          load_slot;
-  row_t                        load_row;
-  logic [ADDR_W-1:0]           load_key_addr;
-  logic                        fill_valid;
-  logic                        fill_sel;
-  logic [1:0]                  fill_beat;
-  logic                        fill_end;
+  logic                                        load_active;
+  logic                                        load_key;
+  logic                                        load_sel;
+  logic [        1:0]                          load_beat;
+  logic [        1:0]                          load_last;
+  logic                                        load_issue;
+  logic [ENTRY_W-1:0]                          load_slot;
+  row_t                                        load_row;
+  logic [ ADDR_W-1:0]                          load_key_addr;
+  logic                                        fill_valid;
+  logic                                        fill_sel;
+  logic [        1:0]                          fill_beat;
+  logic                                        fill_end;
 
   assign packet_ready = rst_n && !load_active;
   // A row still arriving from the buffer is not yet marked full, so the
   // loader does not start another row into the same buffer behind it.
   assign load_issue   = load_active && !row_full[load_sel]
                      && !(fill_valid && fill_end && (fill_sel == load_sel));
-  assign buffer_read  = load_issue;
-  assign buffer_addr  = {load_slot, load_key ? BEAT_W'(load_beat)
-                                             : BEAT_W'(load_beat) + BEAT_W'(load_last) + BEAT_W'(1)};
+  assign buffer_read = load_issue;
+  assign buffer_addr = {
+    load_slot, load_key ? BEAT_W'(load_beat) : BEAT_W'(load_beat) + BEAT_W'(load_last) + BEAT_W'(1)
+  };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,12 +159,12 @@ module bsk_append_writer
   // Address channel
   // ==========================================================================
 
-  logic                   aw_sel;
-  logic [3:0]             aw_index;
-  logic                   aw_load;
-  logic                   aw_row_end;
-  logic [ADDR_W-1:0]      aw_next_addr;
-  logic [LEN_W-1:0]       aw_next_len;
+  logic              aw_sel;
+  logic [       3:0] aw_index;
+  logic              aw_load;
+  logic              aw_row_end;
+  logic [ADDR_W-1:0] aw_next_addr;
+  logic [ LEN_W-1:0] aw_next_len;
 
   always_comb begin
     aw_next_addr = row[aw_sel].address;
@@ -182,8 +183,7 @@ module bsk_append_writer
     end
   end
 
-  assign aw_load = row_full[aw_sel] && !row_aw_done[aw_sel]
-                && (!m_axi_awvalid || m_axi_awready);
+  assign aw_load = row_full[aw_sel] && !row_aw_done[aw_sel] && (!m_axi_awvalid || m_axi_awready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -218,18 +218,18 @@ module bsk_append_writer
   // Data channel
   // ==========================================================================
 
-  logic                   w_sel;
-  logic [3:0]             w_plane;
-  logic                   w_load;
-  logic [H_MAX-1:0]       plane_bits;
-  logic [DATA_W-1:0]      next_data;
-  logic [STRB_W-1:0]      next_strb;
-  logic                   next_last;
+  logic              w_sel;
+  logic [       3:0] w_plane;
+  logic              w_load;
+  logic [ H_MAX-1:0] plane_bits;
+  logic [DATA_W-1:0] next_data;
+  logic [STRB_W-1:0] next_strb;
+  logic              next_last;
 
   // Plane k holds bit 11 - k of every element
   always_comb begin
     for (int h = 0; h < H_MAX; h++) begin
-      plane_bits[h] = row_elements[w_sel][h][4'(PLANE_LAST) - w_plane];
+      plane_bits[h] = row_elements[w_sel][h][4'(PLANE_LAST)-w_plane];
     end
   end
 
@@ -237,11 +237,11 @@ module bsk_append_writer
   // bytes are strobed, which avoids a shifter on the data path.
   always_comb begin
     if (row[w_sel].h128) begin
-      next_data = {(DATA_W / H_MAX){plane_bits}};
-      next_strb = STRB_W'({(H_MAX / 8){1'b1}}) << (row[w_sel].position[1:0] * (H_MAX / 8));
+      next_data = {(DATA_W / H_MAX) {plane_bits}};
+      next_strb = STRB_W'({(H_MAX / 8) {1'b1}}) << (row[w_sel].position[1:0] * (H_MAX / 8));
     end else begin
-      next_data = {(DATA_W / H_MIN){plane_bits[H_MIN-1:0]}};
-      next_strb = STRB_W'({(H_MIN / 8){1'b1}}) << (row[w_sel].position * (H_MIN / 8));
+      next_data = {(DATA_W / H_MIN) {plane_bits[H_MIN-1:0]}};
+      next_strb = STRB_W'({(H_MIN / 8) {1'b1}}) << (row[w_sel].position * (H_MIN / 8));
     end
     next_last = row[w_sel].key || (w_plane == row[w_sel].first_beats - 4'd1)
              || (w_plane == 4'(PLANE_LAST));

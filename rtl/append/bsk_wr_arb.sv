@@ -5,72 +5,72 @@
 module bsk_wr_arb
   import bsk_pkg::*;
 #(
-  parameter logic [WR_ID_W-1:0] APPEND_ID = WR_ID_W'(WR_IDS - 1),
-  parameter int unsigned        ORDER_DEPTH = 4
+    parameter logic        [WR_ID_W-1:0] APPEND_ID   = WR_ID_W'(WR_IDS - 1),
+    parameter int unsigned               ORDER_DEPTH = 4
 ) (
-  input  logic                             clk,
-  input  logic                             rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // ==========================================================================
-  // Writeback
-  // ==========================================================================
-  input  logic                             wb_awvalid,
-  output logic                             wb_awready,
-  input  logic [WR_ID_W-1:0]               wb_awid,
-  input  logic [ADDR_W-1:0]                wb_awaddr,
-  input  logic [LEN_W-1:0]                 wb_awlen,
-  input  logic [2:0]                       wb_awsize,
-  input  logic [1:0]                       wb_awburst,
-  input  logic [3:0]                       wb_awcache,
-  input  logic [2:0]                       wb_awprot,
-  input  logic                             wb_wvalid,
-  output logic                             wb_wready,
-  input  logic [DATA_W-1:0]                wb_wdata,
-  input  logic [STRB_W-1:0]                wb_wstrb,
-  input  logic                             wb_wlast,
-  output logic                             wb_bvalid,
-  input  logic                             wb_bready,
+    // ==========================================================================
+    // Writeback
+    // ==========================================================================
+    input  logic               wb_awvalid,
+    output logic               wb_awready,
+    input  logic [WR_ID_W-1:0] wb_awid,
+    input  logic [ ADDR_W-1:0] wb_awaddr,
+    input  logic [  LEN_W-1:0] wb_awlen,
+    input  logic [        2:0] wb_awsize,
+    input  logic [        1:0] wb_awburst,
+    input  logic [        3:0] wb_awcache,
+    input  logic [        2:0] wb_awprot,
+    input  logic               wb_wvalid,
+    output logic               wb_wready,
+    input  logic [ DATA_W-1:0] wb_wdata,
+    input  logic [ STRB_W-1:0] wb_wstrb,
+    input  logic               wb_wlast,
+    output logic               wb_bvalid,
+    input  logic               wb_bready,
 
-  // ==========================================================================
-  // Append unit
-  // ==========================================================================
-  input  logic                             ap_awvalid,
-  output logic                             ap_awready,
-  input  logic [WR_ID_W-1:0]               ap_awid,
-  input  logic [ADDR_W-1:0]                ap_awaddr,
-  input  logic [LEN_W-1:0]                 ap_awlen,
-  input  logic [2:0]                       ap_awsize,
-  input  logic [1:0]                       ap_awburst,
-  input  logic [3:0]                       ap_awcache,
-  input  logic [2:0]                       ap_awprot,
-  input  logic                             ap_wvalid,
-  output logic                             ap_wready,
-  input  logic [DATA_W-1:0]                ap_wdata,
-  input  logic [STRB_W-1:0]                ap_wstrb,
-  input  logic                             ap_wlast,
-  output logic                             ap_bvalid,
-  input  logic                             ap_bready,
+    // ==========================================================================
+    // Append unit
+    // ==========================================================================
+    input  logic               ap_awvalid,
+    output logic               ap_awready,
+    input  logic [WR_ID_W-1:0] ap_awid,
+    input  logic [ ADDR_W-1:0] ap_awaddr,
+    input  logic [  LEN_W-1:0] ap_awlen,
+    input  logic [        2:0] ap_awsize,
+    input  logic [        1:0] ap_awburst,
+    input  logic [        3:0] ap_awcache,
+    input  logic [        2:0] ap_awprot,
+    input  logic               ap_wvalid,
+    output logic               ap_wready,
+    input  logic [ DATA_W-1:0] ap_wdata,
+    input  logic [ STRB_W-1:0] ap_wstrb,
+    input  logic               ap_wlast,
+    output logic               ap_bvalid,
+    input  logic               ap_bready,
 
-  // ==========================================================================
-  // Shared write master
-  // ==========================================================================
-  output logic                             m_axi_awvalid,
-  input  logic                             m_axi_awready,
-  output logic [WR_ID_W-1:0]               m_axi_awid,
-  output logic [ADDR_W-1:0]                m_axi_awaddr,
-  output logic [LEN_W-1:0]                 m_axi_awlen,
-  output logic [2:0]                       m_axi_awsize,
-  output logic [1:0]                       m_axi_awburst,
-  output logic [3:0]                       m_axi_awcache,
-  output logic [2:0]                       m_axi_awprot,
-  output logic                             m_axi_wvalid,
-  input  logic                             m_axi_wready,
-  output logic [DATA_W-1:0]                m_axi_wdata,
-  output logic [STRB_W-1:0]                m_axi_wstrb,
-  output logic                             m_axi_wlast,
-  input  logic                             m_axi_bvalid,
-  output logic                             m_axi_bready,
-  input  logic [WR_ID_W-1:0]               m_axi_bid
+    // ==========================================================================
+    // Shared write master
+    // ==========================================================================
+    output logic               m_axi_awvalid,
+    input  logic               m_axi_awready,
+    output logic [WR_ID_W-1:0] m_axi_awid,
+    output logic [ ADDR_W-1:0] m_axi_awaddr,
+    output logic [  LEN_W-1:0] m_axi_awlen,
+    output logic [        2:0] m_axi_awsize,
+    output logic [        1:0] m_axi_awburst,
+    output logic [        3:0] m_axi_awcache,
+    output logic [        2:0] m_axi_awprot,
+    output logic               m_axi_wvalid,
+    input  logic               m_axi_wready,
+    output logic [ DATA_W-1:0] m_axi_wdata,
+    output logic [ STRB_W-1:0] m_axi_wstrb,
+    output logic               m_axi_wlast,
+    input  logic               m_axi_bvalid,
+    output logic               m_axi_bready,
+    input  logic [WR_ID_W-1:0] m_axi_bid
 );
 
   localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
@@ -81,12 +81,12 @@ module bsk_wr_arb
 
   // The writeback is source 0 and the append unit source 1. A source that
   // has presented an address keeps the channel until it is taken.
-  logic                     aw_held;
-  logic                     aw_owner;
-  logic                     last_owner;
-  logic                     pick;
-  logic                     order_full;
-  logic                     aw_take;
+  logic aw_held;
+  logic aw_owner;
+  logic last_owner;
+  logic pick;
+  logic order_full;
+  logic aw_take;
 
   always_comb begin
     if (aw_held) begin
@@ -103,13 +103,13 @@ module bsk_wr_arb
   assign ap_awready    = rst_n && !order_full && pick && m_axi_awready;
   assign aw_take       = m_axi_awvalid && m_axi_awready;
 
-  assign m_axi_awid    = pick ? ap_awid    : wb_awid;
-  assign m_axi_awaddr  = pick ? ap_awaddr  : wb_awaddr;
-  assign m_axi_awlen   = pick ? ap_awlen   : wb_awlen;
-  assign m_axi_awsize  = pick ? ap_awsize  : wb_awsize;
+  assign m_axi_awid    = pick ? ap_awid : wb_awid;
+  assign m_axi_awaddr  = pick ? ap_awaddr : wb_awaddr;
+  assign m_axi_awlen   = pick ? ap_awlen : wb_awlen;
+  assign m_axi_awsize  = pick ? ap_awsize : wb_awsize;
   assign m_axi_awburst = pick ? ap_awburst : wb_awburst;
   assign m_axi_awcache = pick ? ap_awcache : wb_awcache;
-  assign m_axi_awprot  = pick ? ap_awprot  : wb_awprot;
+  assign m_axi_awprot  = pick ? ap_awprot : wb_awprot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,17 +130,17 @@ module bsk_wr_arb
   // ==========================================================================
 
   // Data follows the granted addresses in order, one whole burst at a time
-  logic [ORDER_DEPTH-1:0]   order;
-  logic [ORDER_W-1:0]       order_wr;
-  logic [ORDER_W-1:0]       order_rd;
-  logic [ORDER_W:0]         order_count;
-  logic                     order_any;
-  logic                     w_owner;
-  logic                     w_last_take;
+  logic [ORDER_DEPTH-1:0] order;
+  logic [    ORDER_W-1:0] order_wr;
+  logic [    ORDER_W-1:0] order_rd;
+  logic [      ORDER_W:0] order_count;
+  logic                   order_any;
+  logic                   w_owner;
+  logic                   w_last_take;
 
-  assign order_full  = order_count == (ORDER_W + 1)'(ORDER_DEPTH);
-  assign order_any   = order_count != '0;
-  assign w_owner     = order[order_rd];
+  assign order_full   = order_count == (ORDER_W + 1)'(ORDER_DEPTH);
+  assign order_any    = order_count != '0;
+  assign w_owner      = order[order_rd];
 
   assign m_axi_wvalid = rst_n && order_any && (w_owner ? ap_wvalid : wb_wvalid);
   assign wb_wready    = order_any && !w_owner && m_axi_wready;

@@ -5,11 +5,11 @@
 module tb_kv_append;
   import bsk_pkg::*;
 
-  localparam int unsigned          ENTRIES  = 8;
-  localparam int unsigned          WATCHDOG = 600000;
-  localparam logic [WR_ID_W-1:0]   WRITE_ID = WR_ID_W'(WR_IDS - 1);
-  localparam longint unsigned      BAD_TABLE  = 64'h0000_0000_0010_0000;
-  localparam longint unsigned      SLOW_TABLE = 64'h0000_0000_0020_0000;
+  localparam int unsigned ENTRIES = 8;
+  localparam int unsigned WATCHDOG = 600000;
+  localparam logic [WR_ID_W-1:0] WRITE_ID = WR_ID_W'(WR_IDS - 1);
+  localparam longint unsigned BAD_TABLE = 64'h0000_0000_0010_0000;
+  localparam longint unsigned SLOW_TABLE = 64'h0000_0000_0020_0000;
 
   // ==========================================================================
   // Clock, reset and the unit
@@ -23,65 +23,65 @@ module tb_kv_append;
     forever #5 clk = !clk;
   end
 
-  logic                 s_axis_tvalid;
-  logic                 s_axis_tready;
-  logic [DATA_W-1:0]    s_axis_tdata;
-  logic                 s_axis_tlast;
+  logic               s_axis_tvalid;
+  logic               s_axis_tready;
+  logic [ DATA_W-1:0] s_axis_tdata;
+  logic               s_axis_tlast;
 
-  logic                 awvalid;
-  logic                 awready;
-  logic [WR_ID_W-1:0]   awid;
-  logic [ADDR_W-1:0]    awaddr;
-  logic [LEN_W-1:0]     awlen;
-  logic [2:0]           awsize;
-  logic [1:0]           awburst;
-  logic [3:0]           awcache;
-  logic [2:0]           awprot;
-  logic                 wvalid;
-  logic                 wready;
-  logic [DATA_W-1:0]    wdata;
-  logic [STRB_W-1:0]    wstrb;
-  logic                 wlast;
-  logic                 bvalid;
-  logic                 bready;
-  logic [1:0]           bresp;
-  logic [31:0]          append_count;
+  logic               awvalid;
+  logic               awready;
+  logic [WR_ID_W-1:0] awid;
+  logic [ ADDR_W-1:0] awaddr;
+  logic [  LEN_W-1:0] awlen;
+  logic [        2:0] awsize;
+  logic [        1:0] awburst;
+  logic [        3:0] awcache;
+  logic [        2:0] awprot;
+  logic               wvalid;
+  logic               wready;
+  logic [ DATA_W-1:0] wdata;
+  logic [ STRB_W-1:0] wstrb;
+  logic               wlast;
+  logic               bvalid;
+  logic               bready;
+  logic [        1:0] bresp;
+  logic [       31:0] append_count;
 
-  bsk_xlate_if                              xlate ();
-  bsk_append_table_if #(.ENTRIES(ENTRIES))  table_if ();
-  bsk_fault_if                              fault ();
+  bsk_xlate_if xlate ();
+  bsk_append_table_if #(.ENTRIES(ENTRIES)) table_if ();
+  bsk_fault_if fault ();
 
   bsk_kv_append #(
-    .ENTRIES (ENTRIES),
-    .WRITE_ID(WRITE_ID)
+      .ENTRIES (ENTRIES),
+      .WRITE_ID(WRITE_ID)
   ) u_dut (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_tdata (s_axis_tdata),
-    .s_axis_tlast (s_axis_tlast),
-    .m_axi_awvalid(awvalid),
-    .m_axi_awready(awready),
-    .m_axi_awid   (awid),
-    .m_axi_awaddr (awaddr),
-    .m_axi_awlen  (awlen),
-    .m_axi_awsize (awsize),
-    .m_axi_awburst(awburst),
-    .m_axi_awcache(awcache),
-    .m_axi_awprot (awprot),
-    .m_axi_wvalid (wvalid),
-    .m_axi_wready (wready),
-    .m_axi_wdata  (wdata),
-    .m_axi_wstrb  (wstrb),
-    .m_axi_wlast  (wlast),
-    .m_axi_bvalid (bvalid),
-    .m_axi_bready (bready),
-    .m_axi_bresp  (bresp),
-    .xlate        (xlate),
-    .table_out    (table_if),
-    .fault        (fault),
-    .append_count (append_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tlast (s_axis_tlast),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_awid   (awid),
+      .m_axi_awaddr (awaddr),
+      .m_axi_awlen  (awlen),
+      .m_axi_awsize (awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awcache(awcache),
+      .m_axi_awprot (awprot),
+      .m_axi_wvalid (wvalid),
+      .m_axi_wready (wready),
+      .m_axi_wdata  (wdata),
+      .m_axi_wstrb  (wstrb),
+      .m_axi_wlast  (wlast),
+      .m_axi_bvalid (bvalid),
+      .m_axi_bready (bready),
+      .m_axi_bresp  (bresp),
+      .xlate        (xlate),
+      .table_out    (table_if),
+      .fault        (fault),
+      .append_count (append_count)
   );
 
   // ==========================================================================
@@ -96,8 +96,8 @@ module tb_kv_append;
     int unsigned     tag;
     int unsigned     head_dim;
     int unsigned     tenant;
-    logic [15:0]     k [128];
-    logic [15:0]     v [128];
+    logic [15:0]     k[128];
+    logic [15:0]     v[128];
     int unsigned     beats;       // beats sent, header included
     int unsigned     tlast_beat;  // beat index that carries tlast
   } packet_t;
@@ -139,18 +139,18 @@ module tb_kv_append;
   int unsigned     faults_seen;
   int unsigned     full_stalls;
 
-  beat_t           beats [$];
-  byte unsigned    memory   [longint unsigned];
-  byte unsigned    expected [longint unsigned];
-  bit              dontcare [longint unsigned];
-  bit              error_at [longint unsigned];
-  sector_t         owner    [longint unsigned];
-  fault_rec_t      faults_expected [$];
+  beat_t           beats          [$];
+  byte unsigned    memory         [longint unsigned];
+  byte unsigned    expected       [longint unsigned];
+  bit              dontcare       [longint unsigned];
+  bit              error_at       [longint unsigned];
+  sector_t         owner          [longint unsigned];
+  fault_rec_t      faults_expected[$];
 
-  burst_t          aw_queue [$];
-  burst_t          b_queue  [$];
-  lookup_t         lookups  [$];
-  int unsigned     epoch_count [2];
+  burst_t          aw_queue       [$];
+  burst_t          b_queue        [$];
+  lookup_t         lookups        [$];
+  int unsigned     epoch_count    [2];
 
   // Knobs changed by the phases
   int unsigned     stream_gap;
@@ -177,7 +177,8 @@ module tb_kv_append;
   // Tables at BAD_TABLE hold invalid entries; every other table maps a page
   // to a fixed hash of its table and page. Lookups in a table at SLOW_TABLE
   // take 400 cycles.
-  function automatic int unsigned page_ppn(input longint unsigned bt_base, input int unsigned lpage);
+  function automatic int unsigned page_ppn(input longint unsigned bt_base,
+                                           input int unsigned lpage);
     return int'((bt_base[23:6] * 37 + lpage * 11 + 5) & 32'h7FFFFF);
   endfunction
 
@@ -194,8 +195,8 @@ module tb_kv_append;
     return 1'b0;
   endfunction
 
-  bit              rsp_busy;
-  lookup_t         rsp_head;
+  bit      rsp_busy;
+  lookup_t rsp_head;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -247,9 +248,11 @@ module tb_kv_append;
                                                                            : FC_ENTRY_INVALID)
                                : FC_NONE;
         xlate.rsp_entry <= entry;
-        xlate.rsp_ppn   <= bad ? PPN_W'($urandom) : PPN_W'(page_ppn(rsp_head.bt_base, rsp_head.lpage));
+        xlate.rsp_ppn <= bad ? PPN_W'($urandom) : PPN_W'(page_ppn(
+            rsp_head.bt_base, rsp_head.lpage
+        ));
         xlate.rsp_epoch <= rsp_head.epoch;
-        xlate.rsp_tag   <= 8'(rsp_head.slot_tag);
+        xlate.rsp_tag <= 8'(rsp_head.slot_tag);
       end
       xlate.req_ready <= !xlate_stall && !chance(xlate_bp);
     end
@@ -284,7 +287,7 @@ module tb_kv_append;
         burst.taken = 0;
         burst.error = error_at.exists(awaddr);
         if (burst.error) error_at.delete(awaddr);
-        burst.due   = 0;
+        burst.due = 0;
         aw_queue.push_back(burst);
       end
       if (wvalid && wready) begin
@@ -293,14 +296,19 @@ module tb_kv_append;
         if ($isunknown(wstrb)) fail("unknown strobes");
         for (int b = 0; b < 64; b++) begin
           if (wstrb[b] === 1'b1) begin
-            if ($isunknown(wdata[8*b +: 8])) fail($sformatf("unknown data at %h", line + b));
-            if (!aw_queue[0].error) memory[line + b] = wdata[8*b +: 8];
+            if ($isunknown(wdata[8*b+:8])) fail($sformatf("unknown data at %h", line + b));
+            if (!aw_queue[0].error) memory[line+b] = wdata[8*b+:8];
           end
         end
         aw_queue[0].taken++;
         if (wlast != (aw_queue[0].taken == aw_queue[0].beats))
-          fail($sformatf("wlast %0d on beat %0d of %0d at %h", wlast, aw_queue[0].taken,
-                         aw_queue[0].beats, aw_queue[0].addr));
+          fail($sformatf(
+               "wlast %0d on beat %0d of %0d at %h",
+               wlast,
+               aw_queue[0].taken,
+               aw_queue[0].beats,
+               aw_queue[0].addr
+               ));
         if (aw_queue[0].taken == aw_queue[0].beats) begin
           burst_t done;
           done     = aw_queue.pop_front();
@@ -312,8 +320,9 @@ module tb_kv_append;
         void'(b_queue.pop_front());
         bvalid <= 1'b0;
       end
-      if ((!bvalid || bready) && b_queue.size() != 0 && b_queue[0].due <= cycle
-          && !chance(mem_bp)) begin
+      if ((!bvalid || bready) && b_queue.size() != 0 && b_queue[0].due <= cycle && !chance(
+              mem_bp
+          )) begin
         bvalid <= 1'b1;
         bresp  <= b_queue[0].error ? 2'b10 : 2'b00;
       end
@@ -360,9 +369,14 @@ module tb_kv_append;
         end
         faults_seen++;
         if (found < 0) begin
-          fail($sformatf("unexpected fault record cause %0d tag %h address %h lpage %0d entry %h",
-                         fault.rec.cause, fault.rec.tag, fault.rec.address, fault.rec.lpage,
-                         fault.rec.entry));
+          fail($sformatf(
+               "unexpected fault record cause %0d tag %h address %h lpage %0d entry %h",
+               fault.rec.cause,
+               fault.rec.tag,
+               fault.rec.address,
+               fault.rec.lpage,
+               fault.rec.entry
+               ));
         end else begin
           faults_expected.delete(found);
         end
@@ -410,12 +424,16 @@ module tb_kv_append;
       header_check <= 1'b0;
     end else begin
       if (header_check && !table_holds(header_sector, 1'b0)) begin
-        fail($sformatf("header for sector %0d of pool %h not registered", header_sector.sector,
-                       header_sector.kv_base));
+        fail($sformatf(
+             "header for sector %0d of pool %h not registered",
+             header_sector.sector,
+             header_sector.kv_base
+             ));
       end
       header_check <= 1'b0;
-      if (s_axis_tvalid && s_axis_tready && s_axis_first && header_valid(s_axis_tdata)
-          && !s_axis_tlast) begin
+      if (s_axis_tvalid && s_axis_tready && s_axis_first && header_valid(
+              s_axis_tdata
+          ) && !s_axis_tlast) begin
         append_hdr_t header;
         header = append_hdr_t'(s_axis_tdata[$bits(append_hdr_t)-1:0]);
         header_check          <= 1'b1;
@@ -480,18 +498,33 @@ module tb_kv_append;
     for (int b = 0; b < p.beats; b++) begin
       beat_t beat;
       beat.first = (b == 0);
-      beat.last  = (b == p.tlast_beat);
-      beat.data  = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                    $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                    $urandom, $urandom};
+      beat.last = (b == p.tlast_beat);
+      beat.data = {
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      };
       if (b == 0) begin
-        beat.data[$bits(append_hdr_t)-1:0] = header;
-        beat.data[$bits(append_hdr_t)-1 -: 16] = 16'($urandom);
+        beat.data[$bits(append_hdr_t)-1:0]   = header;
+        beat.data[$bits(append_hdr_t)-1-:16] = 16'($urandom);
       end else if (b <= 2 * row_beats) begin
         for (int e = 0; e < 32; e++) begin
           int unsigned index;
           index = (b - 1) % row_beats * 32 + e;
-          beat.data[16*e +: 16] = (b <= row_beats) ? p.k[index] : p.v[index];
+          beat.data[16*e+:16] = (b <= row_beats) ? p.k[index] : p.v[index];
         end
       end
       beats.push_back(beat);
@@ -532,10 +565,10 @@ module tb_kv_append;
       longint unsigned value_line;
       longint unsigned value_start;
       int unsigned     first;
-      key_line    = page + k * 8 * h_dim + sector * 64;
-      value_start = page + 96 * h_dim + sector * 768;
-      value_line  = value_start + k * 64;
-      first       = (4096 - value_start % 4096) / 64;
+      key_line        = page + k * 8 * h_dim + sector * 64;
+      value_start     = page + 96 * h_dim + sector * 768;
+      value_line      = value_start + k * 64;
+      first           = (4096 - value_start % 4096) / 64;
       owner[key_line] = key;
       if (k == 0) owner[value_start] = key;
       if (k == first) owner[value_line] = key;
@@ -545,10 +578,10 @@ module tb_kv_append;
         bit           key_lost;
         bit           value_lost;
         for (int i = 0; i < 8; i++) begin
-          key_byte[i]   = p.k[8 * b + i][11 - k];
-          value_byte[i] = p.v[8 * b + i][11 - k];
+          key_byte[i]   = p.k[8*b+i][11-k];
+          value_byte[i] = p.v[8*b+i][11-k];
         end
-        key_lost   = failed == key_line;
+        key_lost = failed == key_line;
         value_lost = (failed == value_start && (k < first || first >= 12))
                   || (failed == value_start + first * 64 && k >= first && first < 12);
         set_byte(key_line + position * h_dim / 8 + b, key_byte, key_lost);
@@ -557,8 +590,8 @@ module tb_kv_append;
     end
     if (failed != 0) begin
       fault_rec_t rec;
-      rec         = append_fault(p, FC_APPEND_WRITE);
-      rec.address = failed;
+      rec              = append_fault(p, FC_APPEND_WRITE);
+      rec.address      = failed;
       error_at[failed] = 1'b1;
       faults_expected.push_back(rec);
     end
@@ -614,18 +647,24 @@ module tb_kv_append;
       @(posedge clk);
       waited++;
       if (waited > 100000) begin
-        fail($sformatf("%s: no drain, %0d beats, %0d faults expected, table %b", phase,
-                       beats.size(), faults_expected.size(), table_if.valid));
+        fail($sformatf(
+             "%s: no drain, %0d beats, %0d faults expected, table %b",
+             phase,
+             beats.size(),
+             faults_expected.size(),
+             table_if.valid
+             ));
         return;
       end
     end
     repeat (4) @(posedge clk);
     check_image();
     if (append_count != headers_taken)
-      fail($sformatf("%s: APPEND_COUNT %0d, %0d headers taken", phase, append_count, headers_taken));
+      fail($sformatf("%s: APPEND_COUNT %0d, %0d headers taken", phase, append_count, headers_taken
+           ));
     if (epoch_count[0] != 0 || epoch_count[1] != 0)
-      fail($sformatf("%s: epoch counts %0d and %0d not released", phase, epoch_count[0],
-                     epoch_count[1]));
+      fail($sformatf(
+           "%s: epoch counts %0d and %0d not released", phase, epoch_count[0], epoch_count[1]));
     $display("tb_kv_append: %s done at cycle %0d, %0d headers", phase, cycle, headers_taken);
   endtask
 
@@ -651,24 +690,23 @@ module tb_kv_append;
       failed = 0;
       // Now and then the previous packet's sector or token again, so that
       // packets meet in the table and the later one must win
-      reuse = n > 0 && chance(25);
+      reuse  = n > 0 && chance(25);
       if (reuse) begin
-        p.bt_base   = last_packet.bt_base;
-        p.kv_base   = last_packet.kv_base;
-        p.head_dim  = last_packet.head_dim;
-        p.beats     = last_packet.beats;
+        p.bt_base = last_packet.bt_base;
+        p.kv_base = last_packet.kv_base;
+        p.head_dim = last_packet.head_dim;
+        p.beats = last_packet.beats;
         p.tlast_beat = last_packet.tlast_beat;
         p.bt_length = last_packet.bt_length;
-        p.token     = chance(50) ? last_packet.token
-                                 : (last_packet.token & ~32'h3) | $urandom_range(3);
+        p.token = chance(50) ? last_packet.token : (last_packet.token & ~32'h3) | $urandom_range(3);
       end else if (chance(error_percent)) begin
         int unsigned ppn;
         int unsigned sector;
-        ppn    = page_ppn(p.bt_base, p.token / 64);
+        ppn = page_ppn(p.bt_base, p.token / 64);
         sector = (p.token % 64) / (512 / p.head_dim);
-        failed = p.kv_base + longint'(ppn) * 192 * p.head_dim
-               + (chance(50) ? longint'($urandom_range(11)) * 8 * p.head_dim + sector * 64
-                             : 96 * p.head_dim + sector * 768);
+        failed = p.kv_base + longint'(ppn) * 192 * p.head_dim +
+            (chance(50) ? longint'($urandom_range(11)) * 8 * p.head_dim + sector * 64 :
+             96 * p.head_dim + sector * 768);
       end
       expect_packet(p, failed);
       push_packet(p);
@@ -859,8 +897,12 @@ module tb_kv_append;
     drain("full rate");
 
     if (packets_good < 300 || bytes_checked < 100000 || faults_seen < 20)
-      fail($sformatf("too little checked: %0d packets, %0d bytes, %0d faults", packets_good,
-                     bytes_checked, faults_seen));
+      fail($sformatf(
+           "too little checked: %0d packets, %0d bytes, %0d faults",
+           packets_good,
+           bytes_checked,
+           faults_seen
+           ));
     $display("tb_kv_append: %0d packets, %0d bytes, %0d fault records checked, %0d errors",
              packets_good, bytes_checked, faults_seen, errors);
     $finish;
