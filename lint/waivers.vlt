@@ -13,6 +13,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bsk_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bsk_attn_top.sv" -match "*s_axis_t*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bsk_attn_top.sv" -match "*epoch*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bsk_attn_top.sv" -match "*inv_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bsk_attn_top.sv" -match "*perf_xlate_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bsk_attn_top.sv" -match "*fence*"
 
 // Interface fields carried for the survivor monitor, fault records and

@@ -1,5 +1,5 @@
 // ============================================================================
-// bsk_bt_xlate_chk.sv : translator handshake, fill and epoch assertions
+// bsk_bt_xlate_chk.sv : translator handshake, fill, epoch and invalidate assertions
 // ============================================================================
 
 module bsk_bt_xlate_chk
@@ -25,10 +25,18 @@ module bsk_bt_xlate_chk
     input logic                      fault_take,
     input logic [  CIDX_W-1:0]       fault_pick,
     input logic [CLUSTERS-1:0]       quiet,
-    input logic [CLUSTERS-1:0]       job_start
+    input logic [CLUSTERS-1:0]       job_start,
+    input logic                      inv_start,
+    input logic                      inv_flip,
+    input logic                      inv_busy,
+    input logic                      inv_drained,
+    input logic                      inv_done,
+    input logic [  RD_PORTS:0]       release_valid,
+    input logic [  RD_PORTS:0]       release_epoch
 );
 
   localparam int unsigned FILLS = 4;
+  localparam int unsigned PORTS = RD_PORTS + 1;
   localparam int unsigned COUNT_LIMIT = 16'h4000;
 
   logic                 rst_q;
@@ -42,6 +50,29 @@ module bsk_bt_xlate_chk
   end
 
   assign checking = rst_n && rst_q;
+
+  // Response registers of the lookup pipelines, append port last
+  logic [RD_PORTS:0] rsp_valid;
+  logic [RD_PORTS:0] rsp_ready;
+  logic [RD_PORTS:0] rsp_epoch;
+  logic [RD_PORTS:0] wait_valid;
+  logic [RD_PORTS:0] wait_epoch;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_rsp
+    if (p < RD_PORTS) begin : g_sched
+      assign wait_valid[p] = g_port[p].g_sched.u_lookup.s2_valid;
+      assign wait_epoch[p] = g_port[p].g_sched.u_lookup.s2_epoch;
+      assign rsp_valid[p] = g_port[p].g_sched.u_lookup.r_valid;
+      assign rsp_ready[p] = g_port[p].g_sched.u_lookup.port.rsp_ready;
+      assign rsp_epoch[p] = g_port[p].g_sched.u_lookup.port.rsp_epoch;
+    end else begin : g_append
+      assign wait_valid[p] = g_port[p].g_append.u_lookup.s2_valid;
+      assign wait_epoch[p] = g_port[p].g_append.u_lookup.s2_epoch;
+      assign rsp_valid[p] = g_port[p].g_append.u_lookup.r_valid;
+      assign rsp_ready[p] = g_port[p].g_append.u_lookup.port.rsp_ready;
+      assign rsp_epoch[p] = g_port[p].g_append.u_lookup.port.rsp_epoch;
+    end
+  end
 
   // ==========================================================================
   // Fills
@@ -65,6 +96,9 @@ module bsk_bt_xlate_chk
   a_install_current :
   assert property (@(posedge clk) disable iff (!checking) install |-> ret_valid && ret_current);
 
+  a_install_not_in_flip :
+  assert property (@(posedge clk) disable iff (!checking) inv_flip |-> !install);
+
   // ==========================================================================
   // Epoch counts never wrap
   // ==========================================================================
@@ -76,34 +110,83 @@ module bsk_bt_xlate_chk
   assert property (@(posedge clk) disable iff (!checking) epoch_count[1] < 16'(COUNT_LIMIT));
 
   // ==========================================================================
-  // Lookup pipelines
+  // Invalidate: no translation outlives its invalidate
   // ==========================================================================
 
-  for (genvar p = 0; p < RD_PORTS; p++) begin : g_port_chk
+  // Translations held by the clients per epoch, counted at the ports from
+  // the response register until the release
+  logic [1:0][15:0] held;
+  logic             running;
+  logic             old_epoch;
 
-    a_rsp_stable :
-    assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].r_valid && !g_port[p].rsp_accept |=> g_port[p].r_valid);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        logic [15:0] count;
+        count = held[e];
+        for (int p = 0; p < PORTS; p++) begin
+          if (rsp_valid[p] && rsp_ready[p] && (rsp_epoch[p] == e[0])) count = count + 16'd1;
+          if (release_valid[p] && (release_epoch[p] == e[0])) count = count - 16'd1;
+        end
+        held[e] <= count;
+      end
+    end
+  end
 
-    // A lookup counts in one epoch exactly while it waits in the cache stage
-    a_counted_epoch :
+  // An invalidate runs from its flip until its old epoch has drained
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else if (inv_flip) begin
+      running <= 1'b1;
+    end else if (inv_drained) begin
+      running <= 1'b0;
+    end
+  end
+
+  assign old_epoch = !epoch;
+
+  function automatic logic old_waiting(input logic [RD_PORTS:0] valid,
+                                       input logic [RD_PORTS:0] epochs, input logic old);
+    logic found;
+    found = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (valid[p] && (epochs[p] == old)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // At completion no client holds a translation of the old epoch and none
+  // waits in a response register
+  a_inv_drained :
+  assert property (@(posedge clk) disable iff (!checking)
+    inv_drained |-> (held[old_epoch] == '0) && !old_waiting(rsp_valid, rsp_epoch, old_epoch));
+
+  // A response of an older epoch appears only while an invalidate drains it
+  for (genvar p = 0; p < PORTS; p++) begin : g_rsp_chk
+    a_rsp_epoch :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].s2_resolve |-> (g_port[p].s2_epoch == epoch));
+      rsp_valid[p] && (rsp_epoch[p] != epoch) |-> running);
 
     a_counted_nonzero :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].s2_valid |-> epoch_count[g_port[p].s2_epoch] != '0);
+      wait_valid[p] |-> epoch_count[wait_epoch[p]] != '0);
 
-    a_stage_order :
+    a_release_held :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].s1_advance |-> !g_port[p].s2_valid || g_port[p].s2_advance);
-
-    for (genvar c = 0; c < CLUSTERS; c++) begin : g_idle_chk
-      a_idle_empty :
-      assert property (@(posedge clk) disable iff (!checking)
-        idle[c] |-> !(g_port[p].s2_valid && (g_port[p].s2_cluster == CLUSTER_W'(c))));
-    end
+      release_valid[p] |-> held[release_epoch[p]] != '0);
   end
+
+  a_drained_running :
+  assert property (@(posedge clk) disable iff (!checking) inv_drained |-> running);
+
+  a_done_after_drain :
+  assert property (@(posedge clk) disable iff (!checking) inv_done |-> $past(inv_drained));
+
+  a_inv_busy :
+  assert property (@(posedge clk) disable iff (!checking) running || inv_start |-> inv_busy);
 
   // ==========================================================================
   // One fault record per job
@@ -147,5 +230,12 @@ bind bsk_bt_xlate bsk_bt_xlate_chk #(
     .fault_take    (fault_take),
     .fault_pick    (fault_pick),
     .quiet         (quiet),
-    .job_start     (job_start)
+    .job_start     (job_start),
+    .inv_start     (inv_start),
+    .inv_flip      (inv_flip),
+    .inv_busy      (inv_busy),
+    .inv_drained   (u_inv.run_drained),
+    .inv_done      (inv_done),
+    .release_valid (release_valid),
+    .release_epoch (release_epoch)
 );

@@ -227,6 +227,9 @@ module bsk_csr
   logic [        31:0] set_weights;
   logic [        31:0] inv_base_lo;
   logic [        31:0] inv_base_hi;
+  logic [        31:0] inv_entries;
+  logic [         1:0] inv_outstanding;
+  logic                inv_accept;
   logic [         3:0] fence_bits;
   logic [         3:0] fence_done_prev;
   logic                inv_pending;
@@ -256,6 +259,12 @@ module bsk_csr
   assign inv_range_write = reg_wr && hit(reg_waddr, REG_INV_CMD) && reg_wstrb[0] && reg_wdata[0];
   assign inv_all_write   = reg_wr && hit(reg_waddr, REG_INV_CMD) && reg_wstrb[0] && reg_wdata[1];
 
+  // A start written while one waits is ignored. The pending one starts at the
+  // running one's completion, so a start in that cycle is taken.
+  assign inv_accept  = (inv_range_write || inv_all_write)
+                    && ((inv_outstanding < 2'd2) || inv_done);
+  assign inv_pending = (inv_outstanding == 2'd2);
+
   always_comb begin
     irq_set_all                 = irq_set;
     irq_set_all[IRQ_COMMIT]     = irq_set[IRQ_COMMIT] || commit_now;
@@ -277,10 +286,12 @@ module bsk_csr
       settings        <= SETTINGS_RESET;
       inv_base_lo     <= '0;
       inv_base_hi     <= '0;
+      inv_entries     <= '0;
+      inv_base        <= '0;
       inv_count       <= '0;
       inv_start       <= 1'b0;
       inv_all         <= 1'b0;
-      inv_pending     <= 1'b0;
+      inv_outstanding <= '0;
       fence_bits      <= '0;
       fence_done_prev <= '0;
       irq_level       <= 1'b0;
@@ -301,7 +312,7 @@ module bsk_csr
           REG_SET_WEIGHTS: set_weights <= merge(set_weights, wmask, reg_wdata, '1);
           REG_INV_BASE_LO: inv_base_lo <= merge(inv_base_lo, wmask, reg_wdata, '1);
           REG_INV_BASE_HI: inv_base_hi <= merge(inv_base_hi, wmask, reg_wdata, '1);
-          REG_INV_COUNT: inv_count <= merge(inv_count, wmask, reg_wdata, '1);
+          REG_INV_COUNT: inv_entries <= merge(inv_entries, wmask, reg_wdata, '1);
           REG_FENCE: fence_bits <= 4'(merge(32'(fence_bits), wmask, reg_wdata, 32'(FENCE_MASK)));
           default: ;
         endcase
@@ -321,22 +332,19 @@ module bsk_csr
         settings.weights      <= set_weights;
       end
 
-      // Invalidate start and pending tracker, a start while one waits is
-      // dropped
-      inv_start <= (inv_range_write || inv_all_write) && !inv_pending;
-      if ((inv_range_write || inv_all_write) && !inv_pending) begin
-        inv_all <= inv_all_write;
+      // Invalidate commands: one running and one pending, each with the
+      // range it was written with
+      inv_start <= inv_accept;
+      if (inv_accept) begin
+        inv_all   <= inv_all_write;
+        inv_base  <= {inv_base_hi, inv_base_lo};
+        inv_count <= inv_entries;
       end
-      if ((inv_range_write || inv_all_write) && (inv_busy || inv_start)) begin
-        inv_pending <= 1'b1;
-      end else if (inv_done) begin
-        inv_pending <= 1'b0;
-      end
+      inv_outstanding <= inv_outstanding + 2'(inv_accept) - 2'(inv_done && (inv_outstanding != '0));
     end
   end
 
   assign irq      = rst_n && irq_level;
-  assign inv_base = {inv_base_hi, inv_base_lo};
   assign fence    = fence_bits & FENCE_MASK;
 
   // ==========================================================================
@@ -364,7 +372,7 @@ module bsk_csr
       REG_ACT_WEIGHTS:  local_rdata = settings.weights;
       REG_INV_BASE_LO:  local_rdata = inv_base_lo;
       REG_INV_BASE_HI:  local_rdata = inv_base_hi;
-      REG_INV_COUNT:    local_rdata = inv_count;
+      REG_INV_COUNT:    local_rdata = inv_entries;
       REG_INV_CMD:      local_rdata = {30'd0, inv_pending, inv_busy};
       REG_FENCE:        local_rdata = 32'(fence);
       REG_FENCE_STATUS: local_rdata = 32'(fence_done & FENCE_MASK);

@@ -149,6 +149,8 @@ module bsk_attn_top
   logic [RD_PORTS-1:0][31:0] perf_key_beats;
   logic                      perf_key_beat;
   logic                      perf_value_beat;
+  logic                      perf_xlate_lookup;
+  logic                      perf_xlate_miss;
 
   logic [1:0][15:0]    epoch_count;
   logic                epoch;
@@ -156,6 +158,8 @@ module bsk_attn_top
   logic                inv_all;
   logic [ADDR_W-1:0]   inv_base;
   logic [31:0]         inv_count;
+  logic                inv_busy;
+  logic                inv_done;
   logic [3:0]          fence;
 
   // ==========================================================================
@@ -210,8 +214,8 @@ module bsk_attn_top
     .inv_all           (inv_all),
     .inv_base          (inv_base),
     .inv_count         (inv_count),
-    .inv_busy          (1'b0),
-    .inv_done          (1'b0),
+    .inv_busy          (inv_busy),
+    .inv_done          (inv_done),
     .fence             (fence)
   );
 
@@ -299,9 +303,17 @@ module bsk_attn_top
     .job        (job_ctl),
     .fault      (fault_source[1]),
     .job_err    (job_err_source[1]),
+    .inv_start  (inv_start),
+    .inv_all    (inv_all),
+    .inv_base   (inv_base),
+    .inv_count  (inv_count),
+    .inv_busy   (inv_busy),
+    .inv_done   (inv_done),
     .idle       (xlate_idle),
     .epoch_count(epoch_count),
-    .epoch      (epoch)
+    .epoch      (epoch),
+    .perf_lookup(perf_xlate_lookup),
+    .perf_miss  (perf_xlate_miss)
   );
 
   bsk_writeback #(

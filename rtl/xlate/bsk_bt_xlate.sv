@@ -10,10 +10,7 @@ module bsk_bt_xlate
 ) (
     input logic      clk,
     input logic      rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the tenant check and the page-pool limit apply here.
     input settings_t settings,
-    // verilator lint_on UNUSEDSIGNAL
 
     bsk_xlate_if.xlate xlate  [RD_PORTS],
     bsk_xlate_if.xlate append_xlate,
@@ -22,9 +19,19 @@ module bsk_bt_xlate
     bsk_fault_if.src   fault,
     bsk_job_err_if.src job_err,
 
+    // Invalidate command, range captured with the start pulse
+    input  logic              inv_start,
+    input  logic              inv_all,
+    input  logic [ADDR_W-1:0] inv_base,
+    input  logic [      31:0] inv_count,
+    output logic              inv_busy,
+    output logic              inv_done,
+
     output logic [CLUSTERS-1:0]       idle,
     output logic [         1:0][15:0] epoch_count,
-    output logic                      epoch
+    output logic                      epoch,
+    output logic                      perf_lookup,
+    output logic                      perf_miss
 );
 
   localparam int unsigned LINES = 4;
@@ -33,8 +40,10 @@ module bsk_bt_xlate
   localparam int unsigned LINE_ADDR_W = ADDR_W - 6;
   localparam int unsigned FILLS = 4;
   localparam int unsigned FILL_W = $clog2(FILLS);
-  localparam int unsigned XTAG_W = 8;
   localparam int unsigned CIDX_W = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1;
+
+  // Lookup ports: the scheduler's read ports, then the append unit
+  localparam int unsigned PORTS = RD_PORTS + 1;
 
   // A one-cluster build indexes its single entry with a constant. Builds with
   // fewer than four clusters leave upper bits of the field unused.
@@ -59,63 +68,73 @@ module bsk_bt_xlate
   end
 
   // ==========================================================================
-  // Append lookups
+  // Invalidate command
   // ==========================================================================
 
-  // The append unit's lookup port is not served yet
-  assign append_xlate.req_ready = 1'b0;
-  assign append_xlate.rsp_valid = 1'b0;
-  assign append_xlate.rsp_ppn   = '0;
-  assign append_xlate.rsp_fault = 1'b0;
-  assign append_xlate.rsp_cause = fault_cause_e'('0);
-  assign append_xlate.rsp_entry = '0;
-  assign append_xlate.rsp_epoch = 1'b0;
-  assign append_xlate.rsp_tag   = '0;
+  logic                   inv_flip;
+  logic                   inv_drop_all;
+  logic                   inv_drop_none;
+  logic [LINE_ADDR_W-1:0] inv_drop_first;
+  logic [  LINE_ADDR_W:0] inv_drop_last;
 
-  // ==========================================================================
-  // Invalidate hook
-  // ==========================================================================
-
-  // The invalidate command has no register yet. These requests flip the epoch
-  // and drop cached lines once the command processor drives them.
-  logic                   inv_start;
-  logic                   inv_all;
-  logic [LINE_ADDR_W-1:0] inv_first_line;
-  logic [LINE_ADDR_W-1:0] inv_last_line;
-
-  assign inv_start      = 1'b0;
-  assign inv_all        = 1'b0;
-  assign inv_first_line = '0;
-  assign inv_last_line  = '0;
+  bsk_xlate_inv #(
+      .LINE_ADDR_W(LINE_ADDR_W)
+  ) u_inv (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd_valid  (inv_start),
+      .cmd_all    (inv_all),
+      .cmd_base   (inv_base),
+      .cmd_count  (inv_count),
+      .epoch_count(epoch_count),
+      .epoch      (epoch),
+      .flip       (inv_flip),
+      .drop_all   (inv_drop_all),
+      .drop_none  (inv_drop_none),
+      .drop_first (inv_drop_first),
+      .drop_last  (inv_drop_last),
+      .busy       (inv_busy),
+      .done       (inv_done)
+  );
 
   // ==========================================================================
   // Cache lines of 16 entries, filled by one 64-byte read
   // ==========================================================================
 
-  logic [       LINES-1:0]                         line_valid;
-  logic [       LINES-1:0][ LINE_ADDR_W-1:0]       line_addr;
-  logic [       LINES-1:0][LINE_ENTRIES-1:0][31:0] line_data;
-  logic [      LINE_W-1:0]                         line_victim;
+  // Only entries whose valid bit is set are marked usable, so an invalid
+  // entry is read from the table again at every lookup.
+  logic [LINES-1:0]                                line_valid;
+  logic [LINES-1:0][ LINE_ADDR_W-1:0]              line_addr;
+  logic [LINES-1:0][LINE_ENTRIES-1:0]              line_entry_ok;
+  logic [LINES-1:0][LINE_ENTRIES-1:0][       31:0] line_data;
+  logic [LINE_W-1:0]                               line_victim;
 
-  // Fills in flight, answered in order
-  logic [       FILLS-1:0]                         fill_valid;
-  logic [       FILLS-1:0][ LINE_ADDR_W-1:0]       fill_line;
-  logic [       FILLS-1:0]                         fill_epoch;
-  logic [      FILL_W-1:0]                         fill_wr_ptr;
-  logic [      FILL_W-1:0]                         fill_rd_ptr;
-  logic [        FILL_W:0]                         fill_count;
+  // Fills in flight, answered in order. A stale fill is counted until it
+  // returns but serves and installs nothing.
+  logic [ FILLS-1:0]                   fill_valid;
+  logic [ FILLS-1:0][LINE_ADDR_W-1:0]  fill_line;
+  logic [ FILLS-1:0]                   fill_epoch;
+  logic [ FILLS-1:0]                   fill_stale;
+  logic [ FILLS-1:0]                   fill_open;
+  logic [FILL_W-1:0]                   fill_wr_ptr;
+  logic [FILL_W-1:0]                   fill_rd_ptr;
+  logic [  FILL_W:0]                   fill_count;
 
-  logic                                            ret_valid;
-  logic [ LINE_ADDR_W-1:0]                         ret_line;
-  logic                                            ret_current;
-  logic                                            ret_err;
-  logic [LINE_ENTRIES-1:0][            31:0]       ret_data;
+  logic                                ret_valid;
+  logic [LINE_ADDR_W-1:0]              ret_line;
+  logic                                ret_current;
+  logic                                ret_err;
+  logic [LINE_ENTRIES-1:0][31:0]       ret_data;
+  bt_entry_t [LINE_ENTRIES-1:0]        ret_fields;
 
+  // A fill returning in the flip cycle counts as old
   assign ret_valid   = fill_rd.rsp_valid;
   assign ret_line    = fill_line[fill_rd_ptr];
-  assign ret_current = (fill_epoch[fill_rd_ptr] == epoch);
+  assign ret_current = !fill_stale[fill_rd_ptr] && !inv_flip;
   assign ret_err     = fill_rd.rsp_err;
   assign ret_data    = fill_rd.rsp_data;
+  assign ret_fields  = ret_data;
+  assign fill_open   = fill_valid & ~fill_stale;
 
   function automatic logic line_cached(input logic [LINE_ADDR_W-1:0] addr,
                                        input logic [LINES-1:0] valid,
@@ -130,13 +149,13 @@ module bsk_bt_xlate
     return found;
   endfunction
 
-  function automatic logic line_filling(
-      input logic [LINE_ADDR_W-1:0] addr, input logic current_epoch, input logic [FILLS-1:0] valid,
-      input logic [FILLS-1:0][LINE_ADDR_W-1:0] tags, input logic [FILLS-1:0] epochs);
+  function automatic logic line_filling(input logic [LINE_ADDR_W-1:0] addr,
+                                        input logic [FILLS-1:0] open,
+                                        input logic [FILLS-1:0][LINE_ADDR_W-1:0] tags);
     logic found;
     found = 1'b0;
     for (int f = 0; f < FILLS; f++) begin
-      if (valid[f] && (tags[f] == addr) && (epochs[f] == current_epoch)) begin
+      if (open[f] && (tags[f] == addr)) begin
         found = 1'b1;
       end
     end
@@ -144,242 +163,123 @@ module bsk_bt_xlate
   endfunction
 
   // ==========================================================================
-  // Lookup pipelines, one per port
+  // Lookup pipelines
   // ==========================================================================
 
-  logic         [RD_PORTS-1:0]                  demand_want;
-  logic         [RD_PORTS-1:0][LINE_ADDR_W-1:0] demand_line;
-  logic         [RD_PORTS-1:0]                  prefetch_want;
-  logic         [RD_PORTS-1:0][LINE_ADDR_W-1:0] prefetch_line;
-  logic         [RD_PORTS-1:0]                  count_enter;
-  logic         [RD_PORTS-1:0]                  count_move;
-  logic         [RD_PORTS-1:0]                  release_valid;
-  logic         [RD_PORTS-1:0]                  release_epoch;
-  logic         [RD_PORTS-1:0]                  report_valid;
-  logic         [RD_PORTS-1:0][  CLUSTER_W-1:0] report_cluster;
-  fault_cause_e [RD_PORTS-1:0]                  report_cause;
-  logic         [RD_PORTS-1:0][     ADDR_W-1:0] report_addr;
-  logic         [RD_PORTS-1:0][    LPAGE_W-1:0] report_lpage;
-  logic         [RD_PORTS-1:0][           31:0] report_entry;
-  logic         [RD_PORTS-1:0][   CLUSTERS-1:0] port_busy;
+  logic         [PORTS-1:0]                  demand_want;
+  logic         [PORTS-1:0][LINE_ADDR_W-1:0] demand_line;
+  logic         [PORTS-1:0]                  prefetch_want;
+  logic         [PORTS-1:0][LINE_ADDR_W-1:0] prefetch_line;
+  logic         [PORTS-1:0]                  count_enter;
+  logic         [PORTS-1:0]                  count_move;
+  logic         [PORTS-1:0]                  release_valid;
+  logic         [PORTS-1:0]                  release_epoch;
+  logic         [PORTS-1:0]                  report_valid;
+  logic         [PORTS-1:0][  CLUSTER_W-1:0] report_cluster;
+  fault_cause_e [PORTS-1:0]                  report_cause;
+  logic         [PORTS-1:0][     ADDR_W-1:0] report_addr;
+  logic         [PORTS-1:0][    LPAGE_W-1:0] report_lpage;
+  logic         [PORTS-1:0][           31:0] report_entry;
+  logic         [PORTS-1:0][   CLUSTERS-1:0] port_busy;
+  logic         [PORTS-1:0]                  served;
+  logic         [PORTS-1:0]                  served_by_fill;
 
-  for (genvar p = 0; p < RD_PORTS; p++) begin : g_port
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    if (p < RD_PORTS) begin : g_sched
+      bsk_xlate_lookup #(
+          .CLUSTERS    (CLUSTERS),
+          .JOB_PORT    (1),
+          .LINES       (LINES),
+          .LINE_ENTRIES(LINE_ENTRIES),
+          .LINE_ADDR_W (LINE_ADDR_W),
+          .FILLS       (FILLS)
+      ) u_lookup (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .settings      (settings),
+          .port          (xlate[p]),
+          .job_stop      (job_stop),
+          .epoch         (epoch),
+          .line_valid    (line_valid),
+          .line_addr     (line_addr),
+          .line_entry_ok (line_entry_ok),
+          .line_data     (line_data),
+          .fill_open     (fill_open),
+          .fill_line     (fill_line),
+          .ret_valid     (ret_valid),
+          .ret_current   (ret_current),
+          .ret_line      (ret_line),
+          .ret_err       (ret_err),
+          .ret_data      (ret_data),
+          .demand_want   (demand_want[p]),
+          .demand_line   (demand_line[p]),
+          .prefetch_want (prefetch_want[p]),
+          .prefetch_line (prefetch_line[p]),
+          .count_enter   (count_enter[p]),
+          .count_move    (count_move[p]),
+          .report_valid  (report_valid[p]),
+          .report_cluster(report_cluster[p]),
+          .report_cause  (report_cause[p]),
+          .report_addr   (report_addr[p]),
+          .report_lpage  (report_lpage[p]),
+          .report_entry  (report_entry[p]),
+          .busy          (port_busy[p]),
+          .served        (served[p]),
+          .served_by_fill(served_by_fill[p])
+      );
 
-    // Accept stage: entry address and page bound
-    logic                           s1_valid;
-    logic         [  CLUSTER_W-1:0] s1_cluster;
-    logic         [     ADDR_W-1:0] s1_entry_addr;
-    logic         [     ADDR_W-1:0] s1_bt_base;
-    logic         [    LPAGE_W-1:0] s1_lpage;
-    logic         [           31:0] s1_bt_length;
-    logic         [            7:0] s1_tenant;
-    logic         [     XTAG_W-1:0] s1_tag;
-    logic                           s1_bound;
+      assign release_valid[p] = xlate[p].release_valid;
+      assign release_epoch[p] = xlate[p].release_epoch;
+    end else begin : g_append
+      bsk_xlate_lookup #(
+          .CLUSTERS    (CLUSTERS),
+          .JOB_PORT    (0),
+          .LINES       (LINES),
+          .LINE_ENTRIES(LINE_ENTRIES),
+          .LINE_ADDR_W (LINE_ADDR_W),
+          .FILLS       (FILLS)
+      ) u_lookup (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .settings      (settings),
+          .port          (append_xlate),
+          .job_stop      (job_stop),
+          .epoch         (epoch),
+          .line_valid    (line_valid),
+          .line_addr     (line_addr),
+          .line_entry_ok (line_entry_ok),
+          .line_data     (line_data),
+          .fill_open     (fill_open),
+          .fill_line     (fill_line),
+          .ret_valid     (ret_valid),
+          .ret_current   (ret_current),
+          .ret_line      (ret_line),
+          .ret_err       (ret_err),
+          .ret_data      (ret_data),
+          .demand_want   (demand_want[p]),
+          .demand_line   (demand_line[p]),
+          .prefetch_want (prefetch_want[p]),
+          .prefetch_line (prefetch_line[p]),
+          .count_enter   (count_enter[p]),
+          .count_move    (count_move[p]),
+          .report_valid  (report_valid[p]),
+          .report_cluster(report_cluster[p]),
+          .report_cause  (report_cause[p]),
+          .report_addr   (report_addr[p]),
+          .report_lpage  (report_lpage[p]),
+          .report_entry  (report_entry[p]),
+          .busy          (port_busy[p]),
+          .served        (served[p]),
+          .served_by_fill(served_by_fill[p])
+      );
 
-    // Cache stage: hit, or wait for the fill of the line
-    logic                           s2_valid;
-
-    logic                           s2_epoch;
-    logic         [  CLUSTER_W-1:0] s2_cluster;
-    logic         [     ADDR_W-1:0] s2_entry_addr;
-    logic         [     ADDR_W-1:0] s2_bt_base;
-    logic         [    LPAGE_W-1:0] s2_lpage;
-    logic         [           31:0] s2_bt_length;
-    logic         [            7:0] s2_tenant;
-    logic         [     XTAG_W-1:0] s2_tag;
-    logic                           s2_bound;
-    logic         [LINE_ADDR_W-1:0] s2_line;
-    logic                           s2_hit;
-    logic         [           31:0] s2_entry;
-    logic                           s2_fill_err;
-    logic                           s2_removed;
-    logic                           s2_resolve;
-    logic                           s2_advance;
-    logic                           s1_advance;
-    fault_cause_e                   s2_cause;
-    logic                           s2_fault;
-    bt_entry_t                      s2_fields;
-    logic                           rsp_free;
-    logic                           rsp_accept;
-    logic                           req_take;
-
-    // Response register
-    logic                           r_valid;
-
-    assign rsp_accept = xlate[p].rsp_ready;
-    assign req_take   = xlate[p].req_valid && xlate[p].req_ready;
-    assign rsp_free   = !r_valid || rsp_accept;
-    assign s2_line    = s2_entry_addr[ADDR_W-1:6];
-    assign s2_removed = s2_valid && job_stop[cluster_index(s2_cluster)];
-
-    // Cached line, or the fill returning in this cycle
-    always_comb begin
-      s2_hit      = 1'b0;
-      s2_entry    = '0;
-      s2_fill_err = 1'b0;
-      for (int l = 0; l < LINES; l++) begin
-        if (line_valid[l] && (line_addr[l] == s2_line)) begin
-          s2_hit   = 1'b1;
-          s2_entry = line_data[l][s2_entry_addr[5:2]];
-        end
-      end
-      if (ret_valid && ret_current && (ret_line == s2_line) && (s2_epoch == epoch)) begin
-        if (ret_err) begin
-          s2_fill_err = 1'b1;
-        end else begin
-          s2_hit   = 1'b1;
-          s2_entry = ret_data[s2_entry_addr[5:2]];
-        end
-      end
-    end
-
-    assign s2_fields = bt_entry_t'(s2_entry);
-
-    always_comb begin
-      s2_cause = FC_NONE;
-      if (s2_bound) begin
-        s2_cause = FC_PAGE_BOUND;
-      end else if (s2_fill_err) begin
-        s2_cause = FC_FILL_READ;
-      end else if (!s2_fields.valid) begin
-        s2_cause = FC_ENTRY_INVALID;
-      end else if (settings.tenant_check && (s2_fields.tenant != s2_tenant)) begin
-        s2_cause = FC_TENANT;
-      end else if ((PPN_W + 1)'(s2_fields.ppn) >= settings.pool_limit) begin
-        s2_cause = FC_POOL_BOUND;
-      end
-      s2_fault = s2_removed || (s2_cause != FC_NONE);
-    end
-
-    assign s2_resolve = s2_valid && (s2_epoch == epoch)
-                     && (s2_bound || s2_hit || s2_fill_err || s2_removed);
-    assign s2_advance = s2_resolve && rsp_free;
-    assign s1_advance = s1_valid && (!s2_valid || s2_advance);
-
-    assign xlate[p].req_ready = rst_n && (!s1_valid || s1_advance);
-
-    // A lookup counts in the epoch of its cache read. One left from an older
-    // epoch moves its count to the current one and reads again.
-    assign count_enter[p] = s1_advance;
-    assign count_move[p] = s2_valid && (s2_epoch != epoch);
-
-    // Fill for a miss, and prefetch of the next tile's entries
-    assign demand_want[p] = s2_valid && (s2_epoch == epoch) && !s2_bound
-                         && !s2_hit && !s2_fill_err && !s2_removed
-                         && !line_filling(
-        s2_line, epoch, fill_valid, fill_line, fill_epoch
-    );
-    assign demand_line[p] = s2_line;
-
-    always_comb begin
-      logic [LPAGE_W:0] next_page;
-      next_page = (LPAGE_W + 1)'({s2_lpage[LPAGE_W-1:2], 2'b11}) + (LPAGE_W + 1)'(1);
-      prefetch_line[p] = LINE_ADDR_W'((s2_bt_base + (ADDR_W'(next_page) << 2)) >> 6);
-      prefetch_want[p]  = s2_advance && !s2_fault && (32'(next_page) < s2_bt_length)
-                       && (prefetch_line[p] != s2_line)
-                       && !line_cached(prefetch_line[p], line_valid, line_addr) &&
-          !line_filling(prefetch_line[p], epoch, fill_valid, fill_line, fill_epoch);
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        s1_valid           <= 1'b0;
-        s1_cluster         <= '0;
-        s1_entry_addr      <= '0;
-        s1_bt_base         <= '0;
-        s1_lpage           <= '0;
-        s1_bt_length       <= '0;
-        s1_tenant          <= '0;
-        s1_tag             <= '0;
-        s1_bound           <= 1'b0;
-        s2_valid           <= 1'b0;
-
-        s2_epoch           <= 1'b0;
-        s2_cluster         <= '0;
-        s2_entry_addr      <= '0;
-        s2_bt_base         <= '0;
-        s2_lpage           <= '0;
-        s2_bt_length       <= '0;
-        s2_tenant          <= '0;
-        s2_tag             <= '0;
-        s2_bound           <= 1'b0;
-        r_valid            <= 1'b0;
-        xlate[p].rsp_ppn   <= '0;
-        xlate[p].rsp_fault <= 1'b0;
-        xlate[p].rsp_cause <= FC_NONE;
-        xlate[p].rsp_entry <= '0;
-        xlate[p].rsp_epoch <= 1'b0;
-        xlate[p].rsp_tag   <= '0;
-      end else begin
-        if (req_take) begin
-          s1_valid      <= 1'b1;
-          s1_cluster    <= xlate[p].req_cluster;
-          s1_entry_addr <= xlate[p].req_bt_base + (ADDR_W'(xlate[p].req_lpage) << 2);
-          s1_bt_base    <= xlate[p].req_bt_base;
-          s1_lpage      <= xlate[p].req_lpage;
-          s1_bt_length  <= xlate[p].req_bt_length;
-          s1_tenant     <= xlate[p].req_tenant;
-          s1_tag        <= xlate[p].req_tag;
-          s1_bound      <= (32'(xlate[p].req_lpage) >= xlate[p].req_bt_length);
-        end else if (s1_advance) begin
-          s1_valid <= 1'b0;
-        end
-
-        if (count_move[p]) begin
-          s2_epoch <= epoch;
-        end
-        if (s2_advance) begin
-          s2_valid <= 1'b0;
-        end
-        if (s1_advance) begin
-          s2_valid      <= 1'b1;
-          s2_epoch      <= epoch;
-          s2_cluster    <= s1_cluster;
-          s2_entry_addr <= s1_entry_addr;
-          s2_bt_base    <= s1_bt_base;
-          s2_lpage      <= s1_lpage;
-          s2_bt_length  <= s1_bt_length;
-          s2_tenant     <= s1_tenant;
-          s2_tag        <= s1_tag;
-          s2_bound      <= s1_bound;
-        end
-
-        if (r_valid && rsp_accept) begin
-          r_valid <= 1'b0;
-        end
-        if (s2_advance) begin
-          r_valid            <= 1'b1;
-          xlate[p].rsp_ppn   <= s2_fields.ppn;
-          xlate[p].rsp_fault <= s2_fault;
-          xlate[p].rsp_cause <= s2_removed ? FC_NONE : s2_cause;
-          xlate[p].rsp_entry <= s2_bound ? '0 : s2_entry;
-          xlate[p].rsp_epoch <= s2_epoch;
-          xlate[p].rsp_tag   <= s2_tag;
-        end
-      end
-    end
-
-    assign xlate[p].rsp_valid = r_valid;
-
-    // Fault report for the job, once per job
-    assign report_valid[p]   = s2_advance && !s2_removed && (s2_cause != FC_NONE);
-    assign report_cluster[p] = s2_cluster;
-    assign report_cause[p]   = s2_cause;
-    assign report_addr[p]    = s2_entry_addr;
-    assign report_lpage[p]   = s2_lpage;
-    assign report_entry[p]   = (s2_bound || s2_fill_err) ? '0 : s2_entry;
-
-    assign release_valid[p] = xlate[p].release_valid;
-    assign release_epoch[p] = xlate[p].release_epoch;
-
-    for (genvar c = 0; c < CLUSTERS; c++) begin : g_busy
-      assign port_busy[p][c] = (s1_valid && (s1_cluster == CLUSTER_W'(c)))
-                            || (s2_valid && (s2_cluster == CLUSTER_W'(c)));
+      assign release_valid[p] = append_xlate.release_valid;
+      assign release_epoch[p] = append_xlate.release_epoch;
     end
   end
 
   // ==========================================================================
-  // Fill requests: misses first, then one pending prefetch
+  // Fill requests: misses first, then one pending read-ahead
   // ==========================================================================
 
   logic                   prefetch_pending;
@@ -395,7 +295,7 @@ module bsk_bt_xlate
   always_comb begin
     demand_any  = 1'b0;
     demand_pick = '0;
-    for (int p = RD_PORTS - 1; p >= 0; p--) begin
+    for (int p = PORTS - 1; p >= 0; p--) begin
       if (demand_want[p]) begin
         demand_any  = 1'b1;
         demand_pick = demand_line[p];
@@ -412,11 +312,9 @@ module bsk_bt_xlate
     if (!fill_req_valid && fill_space) begin
       if (demand_any) begin
         fill_issue = 1'b1;
-      end else if (prefetch_pending && !line_cached(
-              prefetch_pending_line, line_valid, line_addr
-          ) && !line_filling(
-              prefetch_pending_line, epoch, fill_valid, fill_line, fill_epoch
-          )) begin
+      end else if (prefetch_pending
+                   && !line_cached(prefetch_pending_line, line_valid, line_addr)
+                   && !line_filling(prefetch_pending_line, fill_open, fill_line)) begin
         fill_issue = 1'b1;
       end
     end
@@ -444,7 +342,7 @@ module bsk_bt_xlate
           prefetch_pending <= 1'b0;
         end
       end
-      for (int p = 0; p < RD_PORTS; p++) begin
+      for (int p = 0; p < PORTS; p++) begin
         if (prefetch_want[p] && !(fill_issue && !demand_any)) begin
           prefetch_pending      <= 1'b1;
           prefetch_pending_line <= prefetch_line[p];
@@ -453,21 +351,26 @@ module bsk_bt_xlate
     end
   end
 
-  // Fill table: entered when the port takes the request
-
+  // Fill table: entered when the port takes the request. A fill sent in the
+  // flip cycle belongs to the old epoch, so it enters stale.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_valid  <= '0;
       fill_line   <= '0;
       fill_epoch  <= '0;
+      fill_stale  <= '0;
       fill_wr_ptr <= '0;
       fill_rd_ptr <= '0;
       fill_count  <= '0;
     end else begin
+      if (inv_flip) begin
+        fill_stale <= '1;
+      end
       if (fill_sent) begin
         fill_valid[fill_wr_ptr] <= 1'b1;
         fill_line[fill_wr_ptr]  <= fill_req_line;
         fill_epoch[fill_wr_ptr] <= epoch;
+        fill_stale[fill_wr_ptr] <= inv_flip;
         fill_wr_ptr             <= fill_wr_ptr + 1'b1;
       end
       if (ret_valid) begin
@@ -484,6 +387,7 @@ module bsk_bt_xlate
 
   logic              install;
   logic [LINE_W-1:0] install_line;
+  logic [LINES-1:0]  line_dropped;
 
   always_comb begin
     install      = ret_valid && ret_current && !ret_err;
@@ -495,27 +399,35 @@ module bsk_bt_xlate
     end
   end
 
+  always_comb begin
+    for (int l = 0; l < LINES; l++) begin
+      line_dropped[l] = inv_flip && (inv_drop_all || (!inv_drop_none
+                      && (line_addr[l] >= inv_drop_first)
+                      && ((LINE_ADDR_W + 1)'(line_addr[l]) <= inv_drop_last)));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      line_valid  <= '0;
-      line_addr   <= '0;
-      line_victim <= '0;
-      epoch       <= 1'b0;
+      line_valid    <= '0;
+      line_addr     <= '0;
+      line_entry_ok <= '0;
+      line_victim   <= '0;
+      epoch         <= 1'b0;
     end else begin
       if (install) begin
         line_valid[install_line] <= 1'b1;
         line_addr[install_line]  <= ret_line;
+        for (int e = 0; e < LINE_ENTRIES; e++) begin
+          line_entry_ok[install_line][e] <= ret_fields[e].valid;
+        end
         if (install_line == line_victim) begin
           line_victim <= line_victim + LINE_W'(1);
         end
       end
-      if (inv_start) begin
-        epoch <= !epoch;
-        for (int l = 0; l < LINES; l++) begin
-          if (inv_all || ((line_addr[l] - inv_first_line) <= (inv_last_line - inv_first_line))) begin
-            line_valid[l] <= 1'b0;
-          end
-        end
+      if (inv_flip) begin
+        epoch      <= !epoch;
+        line_valid <= line_valid & ~line_dropped;
       end
     end
   end
@@ -537,7 +449,7 @@ module bsk_bt_xlate
       for (int e = 0; e < 2; e++) begin
         logic [15:0] count;
         count = epoch_count[e];
-        for (int p = 0; p < RD_PORTS; p++) begin
+        for (int p = 0; p < PORTS; p++) begin
           if (count_enter[p] && (epoch == e[0])) begin
             count = count + 16'd1;
           end
@@ -560,6 +472,52 @@ module bsk_bt_xlate
         end
         epoch_count[e] <= count;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Lookup events for the performance counters
+  // ==========================================================================
+
+  // Several ports can answer in one cycle. The events are owed and given out
+  // one a cycle, so a counter of the pulses misses none. The owed count
+  // saturates at 15, which a burst of hits on every port reaches only after
+  // several cycles without a miss.
+  localparam int unsigned OWED_W = 4;
+  localparam int unsigned SUM_W = OWED_W + 2;
+
+  function automatic logic [OWED_W-1:0] owed_next(input logic [OWED_W-1:0] owed,
+                                                  input logic [OWED_W-1:0] events,
+                                                  input logic given);
+    logic [SUM_W-1:0] sum;
+    sum = SUM_W'(owed) + SUM_W'(events) - SUM_W'(given);
+    return (sum > SUM_W'({OWED_W{1'b1}})) ? {OWED_W{1'b1}} : OWED_W'(sum);
+  endfunction
+
+  logic [OWED_W-1:0] lookup_owed;
+  logic [OWED_W-1:0] miss_owed;
+  logic [OWED_W-1:0] lookup_events;
+  logic [OWED_W-1:0] miss_events;
+
+  always_comb begin
+    lookup_events = '0;
+    miss_events   = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      lookup_events = lookup_events + OWED_W'(served[p]);
+      miss_events   = miss_events + OWED_W'(served_by_fill[p]);
+    end
+  end
+
+  assign perf_lookup = (lookup_owed != '0);
+  assign perf_miss   = (miss_owed != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_owed <= '0;
+      miss_owed   <= '0;
+    end else begin
+      lookup_owed <= owed_next(lookup_owed, lookup_events, perf_lookup);
+      miss_owed   <= owed_next(miss_owed, miss_events, perf_miss);
     end
   end
 

@@ -20,6 +20,7 @@ rtl/common/bsk_ram_1r1w.sv
 -f rtl/xlate/xlate.f
 dv/chk/bsk_fetch_sched_chk.sv
 dv/chk/bsk_bt_xlate_chk.sv
+dv/chk/bsk_xlate_lookup_chk.sv
 dv/unit/fetch_sched/tb_fetch_pkg.sv
 dv/unit/fetch_sched/tb_fetch_cluster.sv
 dv/unit/fetch_sched/tb_fetch_env.sv

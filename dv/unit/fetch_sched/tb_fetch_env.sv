@@ -144,9 +144,17 @@ module tb_fetch_env
       .job        (job),
       .fault      (xlate_fault),
       .job_err    (xlate_job_err),
+      .inv_start  (1'b0),
+      .inv_all    (1'b0),
+      .inv_base   ('0),
+      .inv_count  ('0),
+      .inv_busy   (),
+      .inv_done   (),
       .idle       (xlate_idle),
       .epoch_count(epoch_count),
-      .epoch      (epoch)
+      .epoch      (epoch),
+      .perf_lookup(),
+      .perf_miss  ()
   );
 
   // ==========================================================================

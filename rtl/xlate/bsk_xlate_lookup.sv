@@ -1,0 +1,349 @@
+// ============================================================================
+// bsk_xlate_lookup.sv : one translator lookup pipeline
+// ============================================================================
+
+module bsk_xlate_lookup
+  import bsk_pkg::*;
+#(
+    parameter int unsigned CLUSTERS     = 1,
+    parameter int unsigned JOB_PORT     = 1,
+    parameter int unsigned LINES        = 4,
+    parameter int unsigned LINE_ENTRIES = 16,
+    parameter int unsigned LINE_ADDR_W  = ADDR_W - 6,
+    parameter int unsigned FILLS        = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the tenant check and the page-pool limit apply here.
+    input settings_t settings,
+    // verilator lint_on UNUSEDSIGNAL
+
+    bsk_xlate_if.xlate port,
+
+    input logic [CLUSTERS-1:0] job_stop,
+    input logic                epoch,
+
+    // Cache and fill table
+    input logic [LINES-1:0]                                line_valid,
+    input logic [LINES-1:0][ LINE_ADDR_W-1:0]              line_addr,
+    input logic [LINES-1:0][LINE_ENTRIES-1:0]              line_entry_ok,
+    input logic [LINES-1:0][LINE_ENTRIES-1:0][       31:0] line_data,
+    input logic [FILLS-1:0]                                fill_open,
+    input logic [FILLS-1:0][ LINE_ADDR_W-1:0]              fill_line,
+
+    // Fill returning in this cycle
+    input logic                                ret_valid,
+    input logic                                ret_current,
+    input logic [     LINE_ADDR_W-1:0]         ret_line,
+    input logic                                ret_err,
+    input logic [LINE_ENTRIES-1:0][31:0]       ret_data,
+
+    // Fill and read-ahead wishes
+    output logic                   demand_want,
+    output logic [LINE_ADDR_W-1:0] demand_line,
+    output logic                   prefetch_want,
+    output logic [LINE_ADDR_W-1:0] prefetch_line,
+
+    // Epoch count events
+    output logic count_enter,
+    output logic count_move,
+
+    // Fault report of a job lookup
+    output logic                 report_valid,
+    output logic [CLUSTER_W-1:0] report_cluster,
+    output fault_cause_e         report_cause,
+    output logic [   ADDR_W-1:0] report_addr,
+    output logic [  LPAGE_W-1:0] report_lpage,
+    output logic [         31:0] report_entry,
+
+    output logic [CLUSTERS-1:0] busy,
+    output logic                served,
+    output logic                served_by_fill
+);
+
+  localparam int unsigned ENTRY_W = $clog2(LINE_ENTRIES);
+
+  // ==========================================================================
+  // Lookup matching
+  // ==========================================================================
+
+  function automatic logic line_filling(input logic [LINE_ADDR_W-1:0] addr,
+                                        input logic [FILLS-1:0] open,
+                                        input logic [FILLS-1:0][LINE_ADDR_W-1:0] tags);
+    logic found;
+    found = 1'b0;
+    for (int f = 0; f < FILLS; f++) begin
+      if (open[f] && (tags[f] == addr)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic line_cached(input logic [LINE_ADDR_W-1:0] addr,
+                                       input logic [LINES-1:0] valid,
+                                       input logic [LINES-1:0][LINE_ADDR_W-1:0] tags);
+    logic found;
+    found = 1'b0;
+    for (int l = 0; l < LINES; l++) begin
+      if (valid[l] && (tags[l] == addr)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // A job port removes the lookups of a stopped job. Append lookups belong
+  // to no job.
+  function automatic logic stopped(input logic [CLUSTER_W-1:0] cluster,
+                                   input logic [CLUSTERS-1:0] stop);
+    logic hit;
+    hit = 1'b0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (stop[c] && (cluster == CLUSTER_W'(c))) begin
+        hit = 1'b1;
+      end
+    end
+    return (JOB_PORT != 0) && hit;
+  endfunction
+
+  // ==========================================================================
+  // Stages
+  // ==========================================================================
+
+  // Accept stage: entry address and page bound
+  logic                   s1_valid;
+  logic [CLUSTER_W-1:0]   s1_cluster;
+  logic [   ADDR_W-1:0]   s1_entry_addr;
+  logic [   ADDR_W-1:0]   s1_bt_base;
+  logic [  LPAGE_W-1:0]   s1_lpage;
+  logic [         31:0]   s1_bt_length;
+  logic [          7:0]   s1_tenant;
+  logic [port.TAG_W-1:0]  s1_tag;
+  logic                   s1_bound;
+  logic                   s1_removed;
+
+  // Cache stage: hit, or wait for the fill of the line
+  logic                   s2_valid;
+  logic                   s2_epoch;
+  logic [CLUSTER_W-1:0]   s2_cluster;
+  logic [   ADDR_W-1:0]   s2_entry_addr;
+  logic [   ADDR_W-1:0]   s2_bt_base;
+  logic [  LPAGE_W-1:0]   s2_lpage;
+  logic [         31:0]   s2_bt_length;
+  logic [          7:0]   s2_tenant;
+  logic [port.TAG_W-1:0]  s2_tag;
+  logic                   s2_bound;
+  logic                   s2_removed;
+
+  logic [LINE_ADDR_W-1:0] s2_line;
+  logic [    ENTRY_W-1:0] s2_index;
+  logic                   s2_hit;
+  logic                   s2_from_fill;
+  logic [           31:0] s2_entry;
+  logic                   s2_fill_err;
+  logic                   s2_gone;
+  logic                   s2_resolve;
+  logic                   s2_advance;
+  logic                   s1_advance;
+  fault_cause_e           s2_cause;
+  logic                   s2_fault;
+  bt_entry_t              s2_fields;
+
+  logic                   r_valid;
+  logic                   rsp_free;
+  logic                   req_take;
+
+  assign req_take = port.req_valid && port.req_ready;
+  assign rsp_free = !r_valid || port.rsp_ready;
+  assign s2_line  = s2_entry_addr[ADDR_W-1:6];
+  assign s2_index = s2_entry_addr[2+:ENTRY_W];
+  assign s2_gone  = s2_removed || stopped(s2_cluster, job_stop);
+
+  // Cached valid entry, or the fill returning in this cycle
+  always_comb begin
+    s2_hit       = 1'b0;
+    s2_from_fill = 1'b0;
+    s2_entry     = '0;
+    s2_fill_err  = 1'b0;
+    for (int l = 0; l < LINES; l++) begin
+      if (line_valid[l] && (line_addr[l] == s2_line) && line_entry_ok[l][s2_index]) begin
+        s2_hit   = 1'b1;
+        s2_entry = line_data[l][s2_index];
+      end
+    end
+    if (ret_valid && ret_current && (ret_line == s2_line) && (s2_epoch == epoch)) begin
+      if (ret_err) begin
+        s2_fill_err = 1'b1;
+      end else begin
+        s2_hit       = 1'b1;
+        s2_from_fill = 1'b1;
+        s2_entry     = ret_data[s2_index];
+      end
+    end
+  end
+
+  assign s2_fields = bt_entry_t'(s2_entry);
+
+  always_comb begin
+    s2_cause = FC_NONE;
+    if (s2_bound) begin
+      s2_cause = FC_PAGE_BOUND;
+    end else if (s2_fill_err) begin
+      s2_cause = FC_FILL_READ;
+    end else if (!s2_fields.valid) begin
+      s2_cause = FC_ENTRY_INVALID;
+    end else if (settings.tenant_check && (s2_fields.tenant != s2_tenant)) begin
+      s2_cause = FC_TENANT;
+    end else if ((PPN_W + 1)'(s2_fields.ppn) >= settings.pool_limit) begin
+      s2_cause = FC_POOL_BOUND;
+    end
+    s2_fault = s2_gone || (s2_cause != FC_NONE);
+  end
+
+  // A lookup answers only in the epoch it is counted in
+  assign s2_resolve = s2_valid && (s2_epoch == epoch)
+                   && (s2_gone || s2_bound || s2_hit || s2_fill_err);
+  assign s2_advance = s2_resolve && rsp_free;
+  assign s1_advance = s1_valid && (!s2_valid || s2_advance);
+
+  assign port.req_ready = rst_n && (!s1_valid || s1_advance);
+
+  // A lookup counts in the epoch of its cache read. One left from an older
+  // epoch moves its count to the current one and reads again.
+  assign count_enter = s1_advance;
+  assign count_move  = s2_valid && (s2_epoch != epoch);
+
+  // ==========================================================================
+  // Fill for a miss, and read-ahead of the next tile's entries
+  // ==========================================================================
+
+  assign demand_want = s2_valid && (s2_epoch == epoch) && !s2_gone && !s2_bound
+                    && !s2_hit && !s2_fill_err && !line_filling(s2_line, fill_open, fill_line);
+  assign demand_line = s2_line;
+
+  always_comb begin
+    logic [LPAGE_W:0] next_page;
+    next_page     = (LPAGE_W + 1)'({s2_lpage[LPAGE_W-1:2], 2'b11}) + (LPAGE_W + 1)'(1);
+    prefetch_line = LINE_ADDR_W'((s2_bt_base + (ADDR_W'(next_page) << 2)) >> 6);
+    prefetch_want = (JOB_PORT != 0) && s2_advance && !s2_fault
+                 && (32'(next_page) < s2_bt_length) && (prefetch_line != s2_line)
+                 && !line_cached(prefetch_line, line_valid, line_addr)
+                 && !line_filling(prefetch_line, fill_open, fill_line);
+  end
+
+  // ==========================================================================
+  // Pipeline registers
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid      <= 1'b0;
+      s1_cluster    <= '0;
+      s1_entry_addr <= '0;
+      s1_bt_base    <= '0;
+      s1_lpage      <= '0;
+      s1_bt_length  <= '0;
+      s1_tenant     <= '0;
+      s1_tag        <= '0;
+      s1_bound      <= 1'b0;
+      s1_removed    <= 1'b0;
+      s2_valid      <= 1'b0;
+      s2_epoch      <= 1'b0;
+      s2_cluster    <= '0;
+      s2_entry_addr <= '0;
+      s2_bt_base    <= '0;
+      s2_lpage      <= '0;
+      s2_bt_length  <= '0;
+      s2_tenant     <= '0;
+      s2_tag        <= '0;
+      s2_bound      <= 1'b0;
+      s2_removed    <= 1'b0;
+      r_valid       <= 1'b0;
+      port.rsp_ppn   <= '0;
+      port.rsp_fault <= 1'b0;
+      port.rsp_cause <= FC_NONE;
+      port.rsp_entry <= '0;
+      port.rsp_epoch <= 1'b0;
+      port.rsp_tag   <= '0;
+    end else begin
+      if (req_take) begin
+        s1_valid      <= 1'b1;
+        s1_cluster    <= (JOB_PORT != 0) ? port.req_cluster : '0;
+        s1_entry_addr <= port.req_bt_base + (ADDR_W'(port.req_lpage) << 2);
+        s1_bt_base    <= port.req_bt_base;
+        s1_lpage      <= port.req_lpage;
+        s1_bt_length  <= port.req_bt_length;
+        s1_tenant     <= port.req_tenant;
+        s1_tag        <= port.req_tag;
+        s1_bound      <= (32'(port.req_lpage) >= port.req_bt_length);
+        s1_removed    <= stopped(port.req_cluster, job_stop);
+      end else if (s1_advance) begin
+        s1_valid <= 1'b0;
+      end else if (stopped(s1_cluster, job_stop)) begin
+        s1_removed <= 1'b1;
+      end
+
+      if (count_move) begin
+        s2_epoch <= epoch;
+      end
+      if (stopped(s2_cluster, job_stop)) begin
+        s2_removed <= 1'b1;
+      end
+      if (s2_advance) begin
+        s2_valid <= 1'b0;
+      end
+      if (s1_advance) begin
+        s2_valid      <= 1'b1;
+        s2_epoch      <= epoch;
+        s2_cluster    <= s1_cluster;
+        s2_entry_addr <= s1_entry_addr;
+        s2_bt_base    <= s1_bt_base;
+        s2_lpage      <= s1_lpage;
+        s2_bt_length  <= s1_bt_length;
+        s2_tenant     <= s1_tenant;
+        s2_tag        <= s1_tag;
+        s2_bound      <= s1_bound;
+        s2_removed    <= s1_removed || stopped(s1_cluster, job_stop);
+      end
+
+      if (r_valid && port.rsp_ready) begin
+        r_valid <= 1'b0;
+      end
+      if (s2_advance) begin
+        r_valid        <= 1'b1;
+        port.rsp_ppn   <= s2_fields.ppn;
+        port.rsp_fault <= s2_fault;
+        port.rsp_cause <= s2_gone ? FC_NONE : s2_cause;
+        port.rsp_entry <= s2_bound ? '0 : s2_entry;
+        port.rsp_epoch <= s2_epoch;
+        port.rsp_tag   <= s2_tag;
+      end
+    end
+  end
+
+  assign port.rsp_valid = r_valid;
+
+  // ==========================================================================
+  // Reports, occupancy and lookup events
+  // ==========================================================================
+
+  assign report_valid   = (JOB_PORT != 0) && s2_advance && !s2_gone && (s2_cause != FC_NONE);
+  assign report_cluster = s2_cluster;
+  assign report_cause   = s2_cause;
+  assign report_addr    = s2_entry_addr;
+  assign report_lpage   = s2_lpage;
+  assign report_entry   = (s2_bound || s2_fill_err) ? '0 : s2_entry;
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_busy
+    assign busy[c] = (JOB_PORT != 0)
+                  && ((s1_valid && (s1_cluster == CLUSTER_W'(c)))
+                   || (s2_valid && (s2_cluster == CLUSTER_W'(c))));
+  end
+
+  assign served         = s2_advance && !s2_gone && !s2_bound && s2_hit;
+  assign served_by_fill = served && s2_from_fill;
+
+endmodule
