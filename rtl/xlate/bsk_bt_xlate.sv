@@ -481,9 +481,9 @@ module bsk_bt_xlate
 
   // Several ports can answer in one cycle. The events are owed and given out
   // one a cycle, so a counter of the pulses misses none. The owed count
-  // saturates at 15, which a burst of hits on every port reaches only after
-  // several cycles without a miss.
-  localparam int unsigned OWED_W = 4;
+  // saturates at 255, which a burst of hits on every port reaches only after
+  // hundreds of cycles without a miss.
+  localparam int unsigned OWED_W = 8;
   localparam int unsigned SUM_W = OWED_W + 2;
 
   function automatic logic [OWED_W-1:0] owed_next(input logic [OWED_W-1:0] owed,

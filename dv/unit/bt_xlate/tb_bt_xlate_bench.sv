@@ -1,0 +1,1155 @@
+// ============================================================================
+// tb_bt_xlate_bench.sv : translator bench with a block-table model
+// ============================================================================
+
+module tb_bt_xlate_bench
+  import bsk_pkg::*;
+#(
+    parameter int unsigned CLUSTERS = 1,
+    parameter int unsigned RD_PORTS = 1,
+    parameter string       NAME     = "small"
+) (
+    input  logic        clk,
+    output logic        done,
+    output int unsigned errors
+);
+
+  localparam int unsigned PORTS = RD_PORTS + 1;
+  localparam int unsigned APPEND = RD_PORTS;
+  localparam int unsigned TABLES = 6;
+  localparam int unsigned TABLE_ENTRIES = 40;
+  localparam longint TABLE_BASE = 64'h0000_0040_1000_0000;
+  localparam longint TABLE_STRIDE = 64'h400;
+  localparam int unsigned DONE_LIMIT = 40;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic                      rst_n;
+  settings_t                 settings;
+  logic                      inv_start;
+  logic                      inv_all;
+  logic       [ADDR_W-1:0]   inv_base;
+  logic       [      31:0]   inv_count;
+  logic                      inv_busy;
+  logic                      inv_done;
+  logic       [CLUSTERS-1:0] idle;
+  logic       [1:0][15:0]    epoch_count;
+  logic                      epoch;
+  logic                      perf_lookup;
+  logic                      perf_miss;
+
+  bsk_xlate_if   xlate_port [RD_PORTS] ();
+  bsk_xlate_if   append_port ();
+  bsk_rd_if      fill_rd ();
+  bsk_job_if     job [CLUSTERS] ();
+  bsk_fault_if   fault ();
+  bsk_job_err_if job_err ();
+
+  bsk_bt_xlate #(
+      .CLUSTERS(CLUSTERS),
+      .RD_PORTS(RD_PORTS)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .settings    (settings),
+      .xlate       (xlate_port),
+      .append_xlate(append_port),
+      .fill_rd     (fill_rd),
+      .job         (job),
+      .fault       (fault),
+      .job_err     (job_err),
+      .inv_start   (inv_start),
+      .inv_all     (inv_all),
+      .inv_base    (inv_base),
+      .inv_count   (inv_count),
+      .inv_busy    (inv_busy),
+      .inv_done    (inv_done),
+      .idle        (idle),
+      .epoch_count (epoch_count),
+      .epoch       (epoch),
+      .perf_lookup (perf_lookup),
+      .perf_miss   (perf_miss)
+  );
+
+  // Flat views of the lookup ports, the append port last
+  logic [PORTS-1:0]                req_valid;
+  logic [PORTS-1:0]                req_ready;
+  logic [PORTS-1:0][CLUSTER_W-1:0] req_cluster;
+  logic [PORTS-1:0][   ADDR_W-1:0] req_bt_base;
+  logic [PORTS-1:0][  LPAGE_W-1:0] req_lpage;
+  logic [PORTS-1:0][         31:0] req_bt_length;
+  logic [PORTS-1:0][          7:0] req_tenant;
+  logic [PORTS-1:0][          7:0] req_tag;
+  logic [PORTS-1:0]                rsp_valid;
+  logic [PORTS-1:0]                rsp_ready;
+  logic [PORTS-1:0][    PPN_W-1:0] rsp_ppn;
+  logic [PORTS-1:0]                rsp_fault;
+  fault_cause_e [PORTS-1:0]        rsp_cause;
+  logic [PORTS-1:0][         31:0] rsp_entry;
+  logic [PORTS-1:0]                rsp_epoch;
+  logic [PORTS-1:0][          7:0] rsp_tag;
+  logic [PORTS-1:0]                release_valid;
+  logic [PORTS-1:0]                release_epoch;
+
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_port_map
+    assign xlate_port[p].req_valid     = req_valid[p];
+    assign xlate_port[p].req_cluster   = req_cluster[p];
+    assign xlate_port[p].req_bt_base   = req_bt_base[p];
+    assign xlate_port[p].req_lpage     = req_lpage[p];
+    assign xlate_port[p].req_bt_length = req_bt_length[p];
+    assign xlate_port[p].req_tenant    = req_tenant[p];
+    assign xlate_port[p].req_tag       = req_tag[p];
+    assign xlate_port[p].rsp_ready     = rsp_ready[p];
+    assign xlate_port[p].release_valid = release_valid[p];
+    assign xlate_port[p].release_epoch = release_epoch[p];
+    assign req_ready[p]                = xlate_port[p].req_ready;
+    assign rsp_valid[p]                = xlate_port[p].rsp_valid;
+    assign rsp_ppn[p]                  = xlate_port[p].rsp_ppn;
+    assign rsp_fault[p]                = xlate_port[p].rsp_fault;
+    assign rsp_cause[p]                = xlate_port[p].rsp_cause;
+    assign rsp_entry[p]                = xlate_port[p].rsp_entry;
+    assign rsp_epoch[p]                = xlate_port[p].rsp_epoch;
+    assign rsp_tag[p]                  = xlate_port[p].rsp_tag;
+  end
+
+  assign append_port.req_valid     = req_valid[APPEND];
+  assign append_port.req_cluster   = req_cluster[APPEND];
+  assign append_port.req_bt_base   = req_bt_base[APPEND];
+  assign append_port.req_lpage     = req_lpage[APPEND];
+  assign append_port.req_bt_length = req_bt_length[APPEND];
+  assign append_port.req_tenant    = req_tenant[APPEND];
+  assign append_port.req_tag       = req_tag[APPEND];
+  assign append_port.rsp_ready     = rsp_ready[APPEND];
+  assign append_port.release_valid = release_valid[APPEND];
+  assign append_port.release_epoch = release_epoch[APPEND];
+  assign req_ready[APPEND]         = append_port.req_ready;
+  assign rsp_valid[APPEND]         = append_port.rsp_valid;
+  assign rsp_ppn[APPEND]           = append_port.rsp_ppn;
+  assign rsp_fault[APPEND]         = append_port.rsp_fault;
+  assign rsp_cause[APPEND]         = append_port.rsp_cause;
+  assign rsp_entry[APPEND]         = append_port.rsp_entry;
+  assign rsp_epoch[APPEND]         = append_port.rsp_epoch;
+  assign rsp_tag[APPEND]           = append_port.rsp_tag;
+
+  // Job controls
+  logic [CLUSTERS-1:0] job_start_drive;
+  logic [CLUSTERS-1:0] job_stop_drive;
+  job_t                job_drive [CLUSTERS];
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_job_map
+    assign job[c].start = job_start_drive[c];
+    assign job[c].stop  = job_stop_drive[c];
+    assign job[c].job   = job_drive[c];
+  end
+
+  // ==========================================================================
+  // Bench state
+  // ==========================================================================
+
+  typedef struct {
+    int     cluster;
+    int     job;
+    longint bt_base;
+    int     lpage;
+    int     bt_length;
+    int     tenant;
+    longint taken;
+    longint first_seen;
+    longint oldest_fill;
+    longint stopped_at;
+    logic [7:0] tag;
+  } lookup_t;
+
+  typedef struct {
+    logic   held_epoch;
+    longint due;
+  } held_t;
+
+  typedef struct {
+    int          cluster;
+    int          job;
+    fault_cause_e cause;
+    longint      addr;
+    int          lpage;
+    logic [31:0] entry;
+  } fault_seen_t;
+
+  lookup_t     pending  [PORTS][$];
+  lookup_t     issued   [PORTS][$];
+  held_t       held     [PORTS][$];
+  fault_seen_t faulted  [$];
+  fault_rec_t  records  [$];
+  int          record_job[$];
+  int          err_pulses[CLUSTERS];
+  int          rsp_ready_pct;
+  int          req_gap_pct;
+  int          release_delay_max;
+  int          served_count;
+  int          invalid_served;
+  int          lookup_pulses;
+  int          miss_pulses;
+  int          responses;
+  logic  [1:0][15:0] ledger;
+
+  int unsigned job_id     [CLUSTERS];
+  bit          job_stopped[CLUSTERS];
+  longint      stop_time  [CLUSTERS];
+  logic [31:0] job_tag    [CLUSTERS];
+
+  // ==========================================================================
+  // Errors and time
+  // ==========================================================================
+
+  longint now;
+
+  always @(posedge clk) now <= now + 1;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $error("[%s %0d] %s", NAME, now, text);
+  endfunction
+
+  // ==========================================================================
+  // Block-table memory with its write history
+  // ==========================================================================
+
+  typedef struct {
+    longint      time_written;
+    logic [31:0] value;
+  } write_t;
+
+  logic   [31:0] table_word[longint];
+  write_t        history   [longint][$];
+
+  function automatic logic [31:0] mem_read(longint word);
+    return table_word.exists(word) ? table_word[word] : 32'd0;
+  endfunction
+
+  function automatic void host_write(longint addr, logic [31:0] value);
+    longint word;
+    word = addr >> 2;
+    if (!history.exists(word)) history[word].push_back('{0, 32'd0});
+    table_word[word] = value;
+    history[word].push_back('{now, value});
+  endfunction
+
+  // The entry held the value at some time in [low, high]
+  function automatic bit held_between(longint addr, logic [31:0] value, longint low, longint high);
+    longint word;
+    word = addr >> 2;
+    if (!history.exists(word)) return (value == 32'd0);
+    for (int k = 0; k < history[word].size(); k++) begin
+      longint start;
+      longint stop;
+      start = history[word][k].time_written;
+      stop  = (k + 1 < history[word].size()) ? history[word][k+1].time_written : 64'h7FFF_FFFF_FFFF_FFFF;
+      if (history[word][k].value == value && start <= high && stop > low) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [31:0] make_entry(bit valid, int tenant, int ppn);
+    return {valid, 8'(tenant), 23'(ppn)};
+  endfunction
+
+  function automatic longint table_base(int table_index);
+    return TABLE_BASE + TABLE_STRIDE * table_index;
+  endfunction
+
+  function automatic int table_tenant(int table_index);
+    return 16 + table_index;
+  endfunction
+
+  // ==========================================================================
+  // Fill server: in-order responses, sampled at acceptance
+  // ==========================================================================
+
+  typedef struct {
+    longint      line;
+    longint      accepted;
+    longint      due;
+    longint      returned;
+    bit          err;
+    bit          old_epoch;
+    logic        fill_epoch;
+    logic [511:0] data;
+  } fill_t;
+
+  fill_t  fills_open[$];
+  fill_t  fills_done[$];
+  int     fill_ready_pct;
+  int     fill_err_pct;
+  int     fill_latency_min;
+  int     fill_latency_max;
+  longint fill_err_line;
+  longint last_flip;
+  int     fills_accepted;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_rd.req_ready <= 1'b0;
+      fill_rd.rsp_valid <= 1'b0;
+      fill_rd.rsp_err   <= 1'b0;
+      fill_rd.rsp_data  <= '0;
+      fill_rd.rsp_last  <= 1'b0;
+      fill_rd.rsp_tag   <= '0;
+      fills_open.delete();
+    end else begin
+      // A response driven in this cycle returns at this edge
+      if (fill_rd.rsp_valid) begin
+        fill_t head;
+        head          = fills_open.pop_front();
+        head.returned = now;
+        ledger[head.fill_epoch]--;
+        fills_done.push_back(head);
+      end
+
+      if (fill_rd.req_valid && fill_rd.req_ready) begin
+        fill_t entry;
+        longint line;
+        line = longint'(fill_rd.req_addr) >> 6;
+        if (fill_rd.req_addr[5:0] != 6'd0) fail("fill address not line aligned");
+        if (fill_rd.req_beats != 9'd1) fail("fill of more than one beat");
+        foreach (fills_open[f]) begin
+          if (fills_open[f].line == line && fills_open[f].accepted > last_flip)
+            fail($sformatf("second fill of line %h while one of this epoch is in flight", line));
+        end
+        entry.line       = line;
+        entry.accepted   = now;
+        entry.fill_epoch = epoch;
+        entry.old_epoch  = 1'b0;
+        entry.returned   = -1;
+        entry.err        = ($urandom_range(99) < fill_err_pct) || (line == fill_err_line);
+        for (int e = 0; e < 16; e++) entry.data[32*e+:32] = mem_read(line * 16 + e);
+        entry.due = now + $urandom_range(fill_latency_max, fill_latency_min);
+        if (fills_open.size() != 0 && entry.due <= fills_open[$].due)
+          entry.due = fills_open[$].due + 1;
+        fills_open.push_back(entry);
+        fills_accepted++;
+        ledger[epoch]++;
+      end
+
+      fill_rd.req_ready <= ($urandom_range(99) < fill_ready_pct);
+      fill_rd.rsp_valid <= 1'b0;
+      fill_rd.rsp_err   <= 1'b0;
+      fill_rd.rsp_data  <= {16{32'hDEAD_BEEF}};
+      if (fills_open.size() > 0 && fills_open[0].due <= now + 1) begin
+        fill_rd.rsp_valid <= 1'b1;
+        fill_rd.rsp_err   <= fills_open[0].err;
+        fill_rd.rsp_data  <= fills_open[0].data;
+        fill_rd.rsp_last  <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Jobs, stops and invalidate commands
+  // ==========================================================================
+
+  task automatic start_job(int c);
+    job_t context_value;
+    @(negedge clk);
+    job_id[c]++;
+    job_tag[c]             = $urandom();
+    job_stopped[c]         = 1'b0;
+    err_pulses[c]          = 0;
+    context_value          = '0;
+    context_value.qid      = QUEUE_W'(c + 1);
+    context_value.desc.tag = job_tag[c];
+    job_drive[c]           = context_value;
+    job_start_drive[c]     = 1'b1;
+    @(negedge clk);
+    job_start_drive[c] = 1'b0;
+  endtask
+
+  // Lookups of the job that have not been answered are marked with the stop
+  task automatic stop_job(int c);
+    @(negedge clk);
+    job_stopped[c] = 1'b1;
+    stop_time[c]   = now;
+    for (int p = 0; p < RD_PORTS; p++) begin
+      foreach (issued[p][i]) if (issued[p][i].cluster == c && issued[p][i].stopped_at < 0) issued[p][i].stopped_at = now;
+    end
+    job_stop_drive[c] = 1'b1;
+    @(negedge clk);
+    job_stop_drive[c] = 1'b0;
+  endtask
+
+  typedef struct {
+    bit     all;
+    longint first;
+    longint last;
+    longint issued;
+    longint started;
+    longint finished;
+    logic   old_epoch;
+  } inv_t;
+
+  inv_t inv_queue[$];
+  int   inv_started;
+  int   inv_finished;
+
+  // The range registers carry other values outside the start pulse
+  task automatic invalidate(bit all, longint base, int count);
+    inv_t command;
+    @(negedge clk);
+    command.all      = all;
+    command.first    = base;
+    command.last     = base + 4 * longint'(count) - 1;
+    command.issued   = now;
+    command.started  = -1;
+    command.finished = -1;
+    inv_queue.push_back(command);
+    inv_start = 1'b1;
+    inv_all   = all;
+    inv_base  = base;
+    inv_count = count;
+    @(negedge clk);
+    inv_start = 1'b0;
+    inv_all   = 1'($urandom());
+    inv_base  = {$urandom(), $urandom()};
+    inv_count = $urandom();
+  endtask
+
+  function automatic bit covers(inv_t command, longint addr);
+    return command.all || (addr >= command.first && addr <= command.last);
+  endfunction
+
+  // Latest start of a covering invalidate that the lookup must see: one
+  // that started before the lookup was taken, or before its answer was
+  // formed. A lookup answered in the flip cycle itself may use the old entry.
+  function automatic longint fresh_after(longint addr, longint taken, longint seen);
+    longint low;
+    low = 0;
+    foreach (inv_queue[i]) begin
+      if (inv_queue[i].started >= 0 && covers(inv_queue[i], addr) && inv_queue[i].started > low
+          && (inv_queue[i].started < taken || seen >= inv_queue[i].started + 2))
+        low = inv_queue[i].started;
+    end
+    return low;
+  endfunction
+
+  // ==========================================================================
+  // Lookup clients, one per port, the append port last
+  // ==========================================================================
+
+  function automatic int outstanding_lookups();
+    int total;
+    total = 0;
+    for (int p = 0; p < PORTS; p++) total += issued[p].size() + pending[p].size();
+    return total;
+  endfunction
+
+  function automatic int held_total();
+    int total;
+    total = 0;
+    for (int p = 0; p < PORTS; p++) total += held[p].size();
+    return total;
+  endfunction
+
+  function automatic longint oldest_open_fill(longint line, longint taken);
+    longint oldest;
+    oldest = taken;
+    foreach (fills_open[f]) begin
+      if (fills_open[f].line == line && fills_open[f].accepted < oldest)
+        oldest = fills_open[f].accepted;
+    end
+    return oldest;
+  endfunction
+
+  // An errored fill of the line returned while the lookup waited
+  function automatic bit fill_error_seen(longint line, longint taken, longint seen);
+    foreach (fills_done[f]) begin
+      if (fills_done[f].line == line && fills_done[f].err && fills_done[f].returned > taken
+          && fills_done[f].returned < seen)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Check one response against the model
+  function automatic void check_response(int p, lookup_t info, logic fault_bit,
+                                         fault_cause_e cause, logic [22:0] ppn,
+                                         logic [31:0] entry);
+    longint    addr;
+    longint    low;
+    bt_entry_t fields;
+    fault_cause_e expect_cause;
+    bit        removed;
+    addr    = info.bt_base + 4 * longint'(info.lpage);
+    removed = (p != APPEND) && (info.stopped_at >= 0) && (info.first_seen > info.stopped_at);
+    if (p == APPEND && fault_bit && cause == FC_NONE) begin
+      fail("append lookup removed");
+      return;
+    end
+    if (removed) begin
+      if (!(fault_bit && cause == FC_NONE))
+        fail($sformatf("port %0d: lookup of a stopped job answered with cause %0d", p, cause));
+      return;
+    end
+    if (fault_bit && cause == FC_NONE) begin
+      fail($sformatf("port %0d: lookup removed without a stop", p));
+      return;
+    end
+    if (info.lpage >= info.bt_length) begin
+      if (!(fault_bit && cause == FC_PAGE_BOUND && entry == 0))
+        fail($sformatf("port %0d: page %0d past bt_length %0d not faulted", p, info.lpage,
+                       info.bt_length));
+      else if (p != APPEND) faulted.push_back('{info.cluster, info.job, cause, addr, info.lpage, 32'd0});
+      return;
+    end
+    if (cause == FC_FILL_READ) begin
+      if (!fault_bit || !fill_error_seen(addr >> 6, info.taken, info.first_seen))
+        fail($sformatf("port %0d: FILL_READ at %h without a failed fill", p, addr));
+      else if (p != APPEND) faulted.push_back('{info.cluster, info.job, cause, addr, info.lpage, 32'd0});
+      return;
+    end
+
+    // Freshness: at or after the latest covering invalidate's start, and an
+    // invalid entry from a table read made for this lookup
+    low = fresh_after(addr, info.taken, info.first_seen);
+    fields = bt_entry_t'(entry);
+    if (!fields.valid && info.oldest_fill > low) low = info.oldest_fill;
+    if (!held_between(addr, entry, low, info.first_seen))
+      fail($sformatf("port %0d: entry %h at %h was not in the table between %0d and %0d",
+                     p, entry, addr, low, info.first_seen));
+
+    expect_cause = FC_NONE;
+    if (!fields.valid) expect_cause = FC_ENTRY_INVALID;
+    else if (settings.tenant_check && fields.tenant != 8'(info.tenant)) expect_cause = FC_TENANT;
+    else if ((PPN_W + 1)'(fields.ppn) >= settings.pool_limit) expect_cause = FC_POOL_BOUND;
+    if (cause != expect_cause || fault_bit != (expect_cause != FC_NONE))
+      fail($sformatf("port %0d: entry %h gave cause %0d, expected %0d", p, entry, cause,
+                     expect_cause));
+    if (ppn != fields.ppn) fail($sformatf("port %0d: ppn %h for entry %h", p, ppn, entry));
+    served_count++;
+    if (!fields.valid) invalid_served++;
+    if (expect_cause != FC_NONE && p != APPEND)
+      faulted.push_back('{info.cluster, info.job, expect_cause, addr, info.lpage, entry});
+  endfunction
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_client
+    logic [7:0] next_tag;
+    bit         presenting;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        req_valid[p]     <= 1'b0;
+        req_cluster[p]   <= '0;
+        req_bt_base[p]   <= '0;
+        req_lpage[p]     <= '0;
+        req_bt_length[p] <= '0;
+        req_tenant[p]    <= '0;
+        req_tag[p]       <= '0;
+        rsp_ready[p]     <= 1'b0;
+        release_valid[p] <= 1'b0;
+        release_epoch[p] <= 1'b0;
+        next_tag   = '0;
+        presenting = 1'b0;
+        issued[p].delete();
+        held[p].delete();
+      end else begin
+        // Lookup taken at this edge, removed at once if its job stops now
+        if (req_valid[p] && req_ready[p]) begin
+          lookup_t info;
+          info             = pending[p].pop_front();
+          info.taken       = now;
+          info.first_seen  = -1;
+          info.tag         = next_tag;
+          info.stopped_at  = -1;
+          info.oldest_fill = oldest_open_fill((info.bt_base + 4 * longint'(info.lpage)) >> 6, now);
+          if (p != APPEND && job_stopped[info.cluster] && stop_time[info.cluster] == now)
+            info.stopped_at = now;
+          issued[p].push_back(info);
+          next_tag++;
+          presenting = 1'b0;
+        end
+
+        // Response
+        if (rsp_valid[p]) begin
+          if (issued[p].size() == 0) begin
+            fail($sformatf("port %0d: response with no lookup", p));
+          end else begin
+            if (issued[p][0].first_seen < 0) issued[p][0].first_seen = now;
+            if (rsp_ready[p]) begin
+              lookup_t info;
+              info = issued[p].pop_front();
+              responses++;
+              ledger[rsp_epoch[p]]++;
+              if (rsp_tag[p] != info.tag)
+                fail($sformatf("port %0d: tag %0d, expected %0d", p, rsp_tag[p], info.tag));
+              check_response(p, info, rsp_fault[p], rsp_cause[p], rsp_ppn[p], rsp_entry[p]);
+              held[p].push_back('{rsp_epoch[p], now + $urandom_range(release_delay_max)});
+            end
+          end
+        end
+
+        // Release one translation a cycle
+        if (release_valid[p]) ledger[release_epoch[p]]--;
+        release_valid[p] <= 1'b0;
+        for (int h = 0; h < held[p].size(); h++) begin
+          if (held[p][h].due <= now) begin
+            release_valid[p] <= 1'b1;
+            release_epoch[p] <= held[p][h].held_epoch;
+            held[p].delete(h);
+            break;
+          end
+        end
+
+        rsp_ready[p] <= ($urandom_range(99) < rsp_ready_pct);
+
+        // Present the next lookup, never one of a stopped job
+        if (presenting && p != APPEND && job_stopped[pending[p][0].cluster]) begin
+          void'(pending[p].pop_front());
+          presenting = 1'b0;
+        end
+        if (!presenting) begin
+          while (p != APPEND && pending[p].size() > 0 && job_stopped[pending[p][0].cluster])
+            void'(pending[p].pop_front());
+          if (pending[p].size() > 0 && $urandom_range(99) >= req_gap_pct) presenting = 1'b1;
+        end
+        req_valid[p] <= presenting;
+        if (presenting) begin
+          req_cluster[p]   <= (p == APPEND) ? CLUSTER_W'($urandom()) : CLUSTER_W'(pending[p][0].cluster);
+          req_bt_base[p]   <= pending[p][0].bt_base;
+          req_lpage[p]     <= LPAGE_W'(pending[p][0].lpage);
+          req_bt_length[p] <= pending[p][0].bt_length;
+          req_tenant[p]    <= 8'(pending[p][0].tenant);
+          req_tag[p]       <= next_tag;
+        end
+      end
+    end
+  end
+
+  // Queue a lookup on a port
+  function automatic void lookup(int p, int cluster, int table_index, int lpage,
+                                 int bt_length = TABLE_ENTRIES, int tenant = -1);
+    lookup_t info;
+    info.cluster   = (p == APPEND) ? 0 : cluster;
+    info.job       = (p == APPEND) ? -1 : job_id[cluster];
+    info.bt_base   = table_base(table_index);
+    info.lpage     = lpage;
+    info.bt_length = bt_length;
+    info.tenant    = (tenant < 0) ? table_tenant(table_index) : tenant;
+    pending[p].push_back(info);
+  endfunction
+
+  // ==========================================================================
+  // Fault records, job errors and lookup events
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault.ready <= 1'b0;
+    end else begin
+      if (fault.valid && fault.ready) begin
+        int c;
+        c = int'(fault.rec.cluster);
+        if (fault.rec.source != FS_XLATE) fail("fault record source is not the translator");
+        if (c >= CLUSTERS) begin
+          fail($sformatf("fault record for cluster %0d", c));
+        end else begin
+          if (job_stopped[c]) fail($sformatf("fault record for the stopped job of cluster %0d", c));
+          if (fault.rec.tag != job_tag[c]) fail("fault record tag is not the job's");
+          if (fault.rec.qid != 4'(c + 1)) fail("fault record queue is not the job's");
+          records.push_back(fault.rec);
+          record_job.push_back(job_id[c]);
+        end
+      end
+      fault.ready <= ($urandom_range(99) < 70);
+
+      if (job_err.valid) begin
+        if (int'(job_err.cluster) >= CLUSTERS || job_err.status != ST_FAULT)
+          fail("job error for a missing cluster or with another status");
+        else err_pulses[job_err.cluster]++;
+      end
+      if (perf_lookup) lookup_pulses++;
+      if (perf_miss) miss_pulses++;
+    end
+  end
+
+  // ==========================================================================
+  // Epoch and invalidate monitor
+  // ==========================================================================
+
+  logic   epoch_seen;
+  longint old_holders_gone;
+
+  function automatic bit old_translation_left(logic old);
+    for (int p = 0; p < PORTS; p++) begin
+      foreach (held[p][h]) if (held[p][h].held_epoch == old) return 1'b1;
+      if (release_valid[p] && release_epoch[p] == old) return 1'b1;
+    end
+    // A fill taken at this edge belongs to the epoch after any flip
+    foreach (fills_open[f]) if (fills_open[f].fill_epoch == old && fills_open[f].accepted < now) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int running_index();
+    foreach (inv_queue[i]) if (inv_queue[i].started >= 0 && inv_queue[i].finished < 0) return i;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_seen       <= 1'b0;
+      old_holders_gone = -1;
+      last_flip        = -1;
+    end else begin
+      // Completion: nothing of the old epoch remains
+      if (inv_done) begin
+        int index;
+        index = running_index();
+        if (index < 0) begin
+          fail("invalidate done with none running");
+        end else begin
+          logic old;
+          old = inv_queue[index].old_epoch;
+          inv_queue[index].finished = now;
+          inv_finished++;
+          if (old_translation_left(old))
+            fail("invalidate done while a translation or fill of its old epoch is outstanding");
+          for (int p = 0; p < PORTS; p++) begin
+            if (rsp_valid[p] && rsp_epoch[p] == old)
+              fail("invalidate done while a response of its old epoch waits");
+          end
+          // A command pending at completion starts at the same edge
+          if (index + 1 < inv_queue.size() && inv_queue[index+1].issued <= now - 2
+              && epoch == epoch_seen)
+            fail("pending invalidate did not start at the completion of the running one");
+        end
+      end
+
+      // Flip: the oldest command that has not started started at the last edge
+      if (epoch != epoch_seen) begin
+        int index;
+        index = -1;
+        foreach (inv_queue[i]) if (index < 0 && inv_queue[i].started < 0) index = i;
+        if (index < 0) begin
+          fail("epoch flipped with no invalidate command");
+        end else begin
+          if (inv_started != inv_finished)
+            fail("an invalidate started before the running one completed");
+          inv_queue[index].started   = now - 1;
+          inv_queue[index].old_epoch = epoch_seen;
+          inv_started++;
+          last_flip = now - 1;
+        end
+      end
+      epoch_seen <= epoch;
+
+      // Completion follows the last old-epoch holder within a bound
+      if (running_index() >= 0 && !old_translation_left(inv_queue[running_index()].old_epoch)) begin
+        if (old_holders_gone < 0) old_holders_gone = now;
+        if (now - old_holders_gone == DONE_LIMIT)
+          fail($sformatf("invalidate not done %0d cycles after its old epoch drained", DONE_LIMIT));
+      end else begin
+        old_holders_gone = -1;
+      end
+    end
+  end
+
+  // Counts at rest equal the translations held and the fills in flight. Every
+  // update of the edge has been made by the falling edge.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      bit quiet;
+      quiet = 1'b1;
+      for (int p = 0; p < PORTS; p++) if (issued[p].size() != 0) quiet = 1'b0;
+      if (quiet && epoch_count != ledger)
+        fail($sformatf("epoch counts %0d/%0d, expected %0d/%0d", epoch_count[0], epoch_count[1],
+                       ledger[0], ledger[1]));
+    end
+  end
+
+  // ==========================================================================
+  // Test steps
+  // ==========================================================================
+
+  task automatic apply_reset();
+    rst_n  = 1'b0;
+    ledger = '0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic set_traffic(int ready_pct, int gap_pct, int release_max, int latency_min,
+                             int latency_max, int error_pct);
+    rsp_ready_pct     = ready_pct;
+    req_gap_pct       = gap_pct;
+    release_delay_max = release_max;
+    fill_latency_min  = latency_min;
+    fill_latency_max  = latency_max;
+    fill_err_pct      = error_pct;
+    fill_ready_pct    = 80;
+  endtask
+
+  // Tables: valid entries of the table's tenant, a few faults of each kind
+  task automatic fill_tables(int invalid_pct, int tenant_pct, int pool_pct);
+    for (int t = 0; t < TABLES; t++) begin
+      for (int e = 0; e < TABLE_ENTRIES; e++) begin
+        int  roll;
+        bit  valid;
+        int  tenant;
+        int  ppn;
+        roll   = $urandom_range(99);
+        valid  = roll >= invalid_pct;
+        tenant = ($urandom_range(99) < tenant_pct) ? table_tenant(t) + 100 : table_tenant(t);
+        ppn    = ($urandom_range(99) < pool_pct) ? 4096 + $urandom_range(100) : $urandom_range(4095);
+        host_write(table_base(t) + 4 * e, make_entry(valid, tenant, ppn));
+      end
+    end
+  endtask
+
+  task automatic wait_drained(string what);
+    int waited;
+    waited = 0;
+    while ((outstanding_lookups() != 0 || held_total() != 0 || fills_open.size() != 0
+            || inv_started != inv_finished || inv_started != inv_queue.size()) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail($sformatf("%s: not drained", what));
+    repeat (30) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Fault records and job errors match the faulting lookups of each job
+  task automatic check_records(string what);
+    for (int c = 0; c < CLUSTERS; c++) begin
+      int faults;
+      int recs;
+      faults = 0;
+      recs   = 0;
+      foreach (faulted[f]) if (faulted[f].cluster == c && faulted[f].job == job_id[c]) faults++;
+      foreach (records[r]) begin
+        if (int'(records[r].cluster) == c && record_job[r] == job_id[c]) begin
+          bit match;
+          recs++;
+          match = 1'b0;
+          foreach (faulted[f]) begin
+            if (faulted[f].cluster == c && faulted[f].job == job_id[c]
+                && faulted[f].cause == records[r].cause && faulted[f].addr == longint'(records[r].address)
+                && faulted[f].lpage == int'(records[r].lpage) && faulted[f].entry == records[r].entry)
+              match = 1'b1;
+          end
+          if (!match) fail($sformatf("%s: cluster %0d fault record matches no faulting lookup", what, c));
+        end
+      end
+      // A stop can take a record that was not yet sent
+      if (job_stopped[c]) begin
+        if (recs > 1 || err_pulses[c] > 1 || recs > err_pulses[c])
+          fail($sformatf("%s: %0d records and %0d job errors for one job", what, recs, err_pulses[c]));
+      end else begin
+        if (recs != (faults > 0 ? 1 : 0))
+          fail($sformatf("%s: cluster %0d has %0d records for %0d faulting lookups", what, c, recs, faults));
+        if (err_pulses[c] != recs)
+          fail($sformatf("%s: cluster %0d has %0d job errors and %0d records", what, c, err_pulses[c], recs));
+      end
+    end
+  endtask
+
+  task automatic new_jobs();
+    faulted.delete();
+    records.delete();
+    record_job.delete();
+    for (int c = 0; c < CLUSTERS; c++) start_job(c);
+  endtask
+
+  task automatic check_events(string what);
+    if (lookup_pulses != served_count)
+      fail($sformatf("%s: %0d lookup events for %0d lookups served", what, lookup_pulses, served_count));
+    if (miss_pulses > lookup_pulses || miss_pulses < invalid_served)
+      fail($sformatf("%s: %0d miss events, %0d lookups, %0d invalid entries served", what,
+                     miss_pulses, lookup_pulses, invalid_served));
+    if (idle != '1) fail($sformatf("%s: translator not idle after the drain", what));
+  endtask
+
+  // Random lookups on every port over the tables
+  task automatic random_lookups(int count, int spread);
+    for (int n = 0; n < count; n++) begin
+      int p;
+      int t;
+      p = $urandom_range(PORTS - 1);
+      t = $urandom_range(spread - 1);
+      lookup(p, $urandom_range(CLUSTERS - 1), t, $urandom_range(TABLE_ENTRIES - 1));
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic test_hits_and_misses();
+    $display("[%s %0d] test_hits_and_misses", NAME, now);
+    set_traffic(90, 20, 10, 4, 30, 0);
+    fill_tables(0, 0, 0);
+    new_jobs();
+    for (int n = 0; n < 8; n++) lookup(0, 0, 0, n);
+    random_lookups(300, 2);
+    wait_drained("hits");
+    random_lookups(400, TABLES);
+    wait_drained("misses");
+    check_records("hits and misses");
+    check_events("hits and misses");
+    if (miss_pulses == 0 || miss_pulses == lookup_pulses)
+      fail("hits and misses: no hit or no miss counted");
+  endtask
+
+  // Lookups of one line while its fill is in flight join it
+  task automatic test_fill_merge();
+    int fills_before;
+    $display("[%s %0d] test_fill_merge", NAME, now);
+    set_traffic(100, 0, 5, 150, 150, 0);
+    new_jobs();
+    fills_before = fills_accepted;
+    for (int n = 0; n < 12; n++) lookup(n % PORTS, 0, 5, n % 4);
+    wait_drained("merge");
+    if (fills_accepted - fills_before > 2)
+      fail($sformatf("merge: %0d fills for one line", fills_accepted - fills_before));
+    check_records("merge");
+  endtask
+
+  // An entry rewritten while its fill is in flight: the lookup of the old
+  // job is removed, the stale fill serves nothing and installs nothing
+  task automatic test_stale_fill();
+    longint addr;
+    $display("[%s %0d] test_stale_fill", NAME, now);
+    set_traffic(100, 0, 3, 200, 200, 0);
+    new_jobs();
+    addr = table_base(3) + 4 * 5;
+    host_write(addr, make_entry(1, table_tenant(3), 100));
+    invalidate(1'b1, 0, 0);
+    wait_drained("stale setup");
+    lookup(0, 0, 3, 5);
+    repeat (20) @(posedge clk);
+    stop_job(0);
+    host_write(addr, make_entry(1, table_tenant(3), 200));
+    invalidate(1'b0, addr, 1);
+    repeat (10) @(posedge clk);
+    start_job(0);
+    lookup(0, 0, 3, 5);
+    lookup(APPEND, 0, 3, 5);
+    wait_drained("stale fill");
+    check_records("stale fill");
+    // The cache must now hold the new entry
+    lookup(0, 0, 3, 5);
+    wait_drained("stale fill reread");
+  endtask
+
+  // A lookup waiting on a fill when the epoch flips is replayed in the new
+  // epoch and served with the rewritten entry
+  task automatic test_epoch_replay();
+    longint addr;
+    $display("[%s %0d] test_epoch_replay", NAME, now);
+    set_traffic(100, 0, 20, 120, 160, 0);
+    new_jobs();
+    addr = table_base(4) + 4 * 17;
+    host_write(addr, make_entry(1, table_tenant(4), 300));
+    invalidate(1'b1, 0, 0);
+    wait_drained("replay setup");
+    for (int p = 0; p < PORTS; p++) lookup(p, 0, 4, 17);
+    repeat (30) @(posedge clk);
+    host_write(addr, make_entry(1, table_tenant(4), 301));
+    invalidate(1'b0, addr - 8, 4);
+    wait_drained("replay");
+    check_records("replay");
+  endtask
+
+  // A second command waits for the first, keeps its own range and starts
+  // at the first one's completion
+  task automatic test_pending_invalidate();
+    longint first_addr;
+    longint second_addr;
+    $display("[%s %0d] test_pending_invalidate", NAME, now);
+    set_traffic(100, 0, 200, 20, 40, 0);
+    new_jobs();
+    first_addr  = table_base(1) + 4 * 2;
+    second_addr = table_base(2) + 4 * 33;
+    for (int n = 0; n < 6; n++) lookup(n % PORTS, 0, 1, 2);
+    for (int n = 0; n < 6; n++) lookup(n % PORTS, 0, 2, 33);
+    repeat (80) @(posedge clk);
+    host_write(first_addr, make_entry(1, table_tenant(1), 401));
+    host_write(second_addr, make_entry(1, table_tenant(2), 402));
+    invalidate(1'b0, first_addr, 1);
+    repeat (5) @(posedge clk);
+    if (!inv_busy) fail("pending: no invalidate busy");
+    invalidate(1'b0, second_addr, 1);
+    wait_drained("pending");
+    for (int n = 0; n < 4; n++) lookup(n % PORTS, 0, 1, 2);
+    for (int n = 0; n < 4; n++) lookup(n % PORTS, 0, 2, 33);
+    wait_drained("pending reread");
+    check_records("pending");
+  endtask
+
+  // Invalid entries fault and are read again on every lookup
+  task automatic test_invalid_reread();
+    longint addr;
+    int fills_before;
+    $display("[%s %0d] test_invalid_reread", NAME, now);
+    set_traffic(100, 0, 3, 10, 20, 0);
+    new_jobs();
+    addr = table_base(0) + 4 * 9;
+    host_write(addr, make_entry(0, table_tenant(0), 77));
+    invalidate(1'b1, 0, 0);
+    wait_drained("invalid setup");
+    lookup(0, 0, 0, 9);
+    wait_drained("invalid first");
+    fills_before = fills_accepted;
+    lookup(0, 0, 0, 8);
+    lookup(0, 0, 0, 9);
+    wait_drained("invalid second");
+    if (fills_accepted == fills_before) fail("invalid: second lookup of an invalid entry read no table line");
+    // Made valid without an invalidate, the next lookup must see it
+    new_jobs();
+    host_write(addr, make_entry(1, table_tenant(0), 78));
+    lookup(0, 0, 0, 9);
+    wait_drained("invalid made valid");
+    check_records("invalid");
+  endtask
+
+  // Fill read errors fault only the waiting lookups
+  task automatic test_fill_errors();
+    $display("[%s %0d] test_fill_errors", NAME, now);
+    set_traffic(80, 30, 10, 10, 60, 15);
+    for (int round = 0; round < 4; round++) begin
+      new_jobs();
+      invalidate(1'b1, 0, 0);
+      random_lookups(150, TABLES);
+      if (CLUSTERS > 1) begin
+        repeat (40) @(posedge clk);
+        stop_job(1);
+      end
+      wait_drained("fill errors");
+      check_records("fill errors");
+    end
+    fill_err_pct = 0;
+  endtask
+
+  // Tenant, pool and page-bound faults with their records
+  task automatic test_faults();
+    $display("[%s %0d] test_faults", NAME, now);
+    set_traffic(90, 20, 10, 4, 30, 0);
+    settings.pool_limit = 24'd4096;
+    fill_tables(10, 10, 10);
+    invalidate(1'b1, 0, 0);
+    for (int round = 0; round < 3; round++) begin
+      new_jobs();
+      for (int n = 0; n < 100; n++) begin
+        int t;
+        t = $urandom_range(TABLES - 1);
+        lookup($urandom_range(PORTS - 1), $urandom_range(CLUSTERS - 1), t,
+               $urandom_range(TABLE_ENTRIES - 1), ($urandom_range(9) == 0) ? 3 : TABLE_ENTRIES);
+      end
+      wait_drained("faults");
+      check_records("faults");
+    end
+    settings.tenant_check = 1'b0;
+    new_jobs();
+    random_lookups(100, TABLES);
+    wait_drained("faults without tenant check");
+    check_records("faults without tenant check");
+    settings.tenant_check = 1'b1;
+    settings.pool_limit   = {1'b1, {PPN_W{1'b0}}};
+  endtask
+
+  // Stops remove the waiting lookups of their job, never append lookups
+  task automatic test_abort();
+    $display("[%s %0d] test_abort", NAME, now);
+    set_traffic(70, 10, 10, 50, 200, 5);
+    fill_tables(5, 5, 0);
+    for (int round = 0; round < 5; round++) begin
+      new_jobs();
+      invalidate(1'b1, 0, 0);
+      random_lookups(120, TABLES);
+      for (int n = 0; n < 30; n++) lookup(APPEND, 0, $urandom_range(TABLES - 1), $urandom_range(39));
+      repeat ($urandom_range(150, 20)) @(posedge clk);
+      for (int c = 0; c < CLUSTERS; c++) if ($urandom_range(1) == 0 || c == 0) stop_job(c);
+      wait_drained("abort");
+      check_records("abort");
+    end
+  endtask
+
+  // Everything together, with rewrites followed by invalidates
+  task automatic test_random();
+    $display("[%s %0d] test_random", NAME, now);
+    for (int round = 0; round < 6; round++) begin
+      set_traffic($urandom_range(100, 40), $urandom_range(50), $urandom_range(80),
+                  2, $urandom_range(250, 10), $urandom_range(8));
+      new_jobs();
+      fork
+        random_lookups(250, TABLES);
+        begin
+          for (int n = 0; n < 6; n++) begin
+            int     t;
+            int     e;
+            longint addr;
+            repeat ($urandom_range(80, 5)) @(posedge clk);
+            t    = $urandom_range(TABLES - 1);
+            e    = $urandom_range(TABLE_ENTRIES - 1);
+            addr = table_base(t) + 4 * e;
+            host_write(addr, make_entry($urandom_range(9) != 0, table_tenant(t), $urandom_range(4095)));
+            if (inv_queue.size() - inv_finished < 2) begin
+              if ($urandom_range(3) == 0) invalidate(1'b1, 0, 0);
+              else invalidate(1'b0, addr - 4 * $urandom_range(3), $urandom_range(20, 1));
+            end
+          end
+        end
+      join
+      if (CLUSTERS > 1 && $urandom_range(1) == 0) stop_job($urandom_range(CLUSTERS - 1));
+      wait_drained("random");
+      check_records("random");
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    done      = 1'b0;
+    errors    = 0;
+    now       = 0;
+    rst_n     = 1'b0;
+    inv_start = 1'b0;
+    inv_all   = 1'b0;
+    inv_base  = '0;
+    inv_count = '0;
+    settings  = SETTINGS_RESET;
+    job_start_drive = '0;
+    job_stop_drive  = '0;
+    foreach (job_drive[c]) job_drive[c] = '0;
+    foreach (job_id[c]) begin
+      job_id[c]      = 0;
+      job_stopped[c] = 1'b0;
+      stop_time[c]   = 0;
+      job_tag[c]     = 0;
+    end
+    fill_err_line = -1;
+    set_traffic(100, 0, 5, 4, 20, 0);
+    apply_reset();
+    served_count   = 0;
+    invalid_served = 0;
+    lookup_pulses  = 0;
+    miss_pulses    = 0;
+    test_hits_and_misses();
+    test_fill_merge();
+    test_stale_fill();
+    test_epoch_replay();
+    test_pending_invalidate();
+    test_invalid_reread();
+    test_fill_errors();
+    test_faults();
+    test_abort();
+    test_random();
+    check_events("end");
+    $display("[%s %0d] %0d lookups answered, %0d fills, %0d invalidates", NAME, now, responses,
+             fills_accepted, inv_finished);
+    done = 1'b1;
+  end
+
+endmodule
