@@ -679,7 +679,7 @@ module tb_bt_xlate_bench
 
   function automatic bit old_translation_left(logic old);
     for (int p = 0; p < PORTS; p++) begin
-      foreach (held[p][h]) if (held[p][h].held_epoch == old) return 1'b1;
+      for (int h = 0; h < held[p].size(); h++) if (held[p][h].held_epoch == old) return 1'b1;
       if (release_valid[p] && release_epoch[p] == old) return 1'b1;
     end
     // A fill taken at this edge belongs to the epoch after any flip
@@ -816,6 +816,7 @@ module tb_bt_xlate_bench
     if (waited >= 20000) fail($sformatf("%s: not drained", what));
     repeat (30) @(posedge clk);
     @(negedge clk);
+    if (inv_busy) fail($sformatf("%s: invalidate busy with none outstanding", what));
   endtask
 
   // Fault records and job errors match the faulting lookups of each job
@@ -939,6 +940,23 @@ module tb_bt_xlate_bench
     // The cache must now hold the new entry
     lookup(0, 0, 3, 5);
     wait_drained("stale fill reread");
+
+    // The stale fill fails after the cluster took another job: nothing
+    // reaches that job
+    addr = table_base(3) + 4 * 21;
+    fill_err_line = addr >> 6;
+    lookup(0, 0, 3, 21);
+    repeat (20) @(posedge clk);
+    stop_job(0);
+    host_write(addr, make_entry(1, table_tenant(3), 201));
+    invalidate(1'b0, addr, 1);
+    start_job(0);
+    lookup(0, 0, 3, 2);
+    repeat (250) @(posedge clk);
+    fill_err_line = -1;
+    lookup(0, 0, 3, 21);
+    wait_drained("stale fill error");
+    check_records("stale fill error");
   endtask
 
   // A lookup waiting on a fill when the epoch flips is replayed in the new

@@ -2263,6 +2263,10 @@ module tb_cmd_proc_bench
     expect_eq("range invalidate", inv_last_all, 0);
     expect_eq("invalidate base", inv_last_base, 64'h0000_0012_ABCD_0040);
     expect_eq("invalidate count", inv_last_count, 77);
+    write_reg(12'h060, 32'h0000_1000);
+    write_reg(12'h068, 32'd5);
+    expect_eq("range held after a register write", inv_base, 64'h0000_0012_ABCD_0040);
+    expect_eq("count held after a register write", inv_count, 77);
     inv_busy <= 1'b1;
     repeat (2) @(posedge clk);
     check_reg(12'h06C, 32'h1, "INV_CMD busy");
