@@ -7,21 +7,23 @@ module bsk_fetch_complete_chk
   import bsk_fetch_pkg::*;
 #(
   parameter int unsigned STREAMS  = 1,
-  parameter int unsigned STREAM_W = 1
+  parameter int unsigned STREAM_W = 1,
+  parameter int unsigned READ_IDS = RD_IDS,
+  parameter int unsigned READ_ID_W = $clog2(READ_IDS)
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
 
   input logic                                  m_axi_rvalid,
   input logic                                  m_axi_rready,
-  input logic [RD_ID_W-1:0]                    m_axi_rid,
+  input logic [READ_ID_W-1:0]                    m_axi_rid,
   input logic [DATA_W-1:0]                     m_axi_rdata,
   input logic [1:0]                            m_axi_rresp,
 
-  input fetch_req_t [RD_IDS-1:0]               id_req,
-  input logic [RD_IDS-1:0][STREAM_W-1:0]       id_stream,
+  input fetch_req_t [READ_IDS-1:0]               id_req,
+  input logic [READ_IDS-1:0][STREAM_W-1:0]       id_stream,
   input logic                                  issue_valid,
-  input logic [RD_ID_W-1:0]                    issue_id,
+  input logic [READ_ID_W-1:0]                    issue_id,
 
   input logic [STREAMS-1:0]                    out_valid,
   input logic [STREAMS-1:0]                    out_ready,
@@ -30,7 +32,7 @@ module bsk_fetch_complete_chk
 );
 
   localparam int unsigned BEAT_CNT_W     = 5;
-  localparam int unsigned BURSTS         = 2 * RD_IDS;
+  localparam int unsigned BURSTS         = 2 * READ_IDS;
   localparam int unsigned BURST_W        = $clog2(BURSTS);
   localparam int unsigned PROGRESS_LIMIT = 16;
 
@@ -48,7 +50,7 @@ module bsk_fetch_complete_chk
   // the buffer, which can be before that beat leaves its output queue, so
   // the checker numbers bursts itself.
   logic               issue_late;
-  logic [RD_ID_W-1:0] issue_late_id;
+  logic [READ_ID_W-1:0] issue_late_id;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -66,8 +68,8 @@ module bsk_fetch_complete_chk
   logic [BURSTS-1:0][15:0]              beat_back;
   logic [BURSTS-1:0][15:0]              beat_err;
   logic [DATA_W-1:0]                    beat_data      [BURSTS][16];
-  logic [RD_IDS-1:0]                    id_busy;
-  logic [RD_IDS-1:0][BURST_W-1:0]       id_burst;
+  logic [READ_IDS-1:0]                    id_busy;
+  logic [READ_IDS-1:0][BURST_W-1:0]       id_burst;
   logic                                 r_take;
   logic [BURST_W-1:0]                   r_burst;
   logic [3:0]                           r_index;
@@ -211,8 +213,10 @@ module bsk_fetch_complete_chk
 endmodule
 
 bind bsk_rob bsk_fetch_complete_chk #(
-  .STREAMS (STREAMS),
-  .STREAM_W(STREAM_W)
+  .STREAMS  (STREAMS),
+  .STREAM_W (STREAM_W),
+  .READ_IDS (READ_IDS),
+  .READ_ID_W(READ_ID_W)
 ) u_fetch_complete_chk (
   .clk         (clk),
   .rst_n       (rst_n),

@@ -7,7 +7,11 @@ module bsk_ar_issue
   import bsk_fetch_pkg::*;
 #(
     parameter int unsigned RD_PORTS = 1,
-    parameter int unsigned STREAMS  = 1
+    parameter int unsigned STREAMS = 1,
+    parameter int unsigned READ_IDS = RD_IDS,
+    parameter int unsigned READ_ID_W = $clog2(READ_IDS),
+    parameter int unsigned REORDER_BEATS = ROB_BEATS,
+    parameter int unsigned REORDER_IDX_W = $clog2(REORDER_BEATS)
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -31,27 +35,27 @@ module bsk_ar_issue
     input  burst_xlate_t xlated_xlate,
 
     // AR channel
-    output logic               m_axi_arvalid,
-    input  logic               m_axi_arready,
-    output logic [RD_ID_W-1:0] m_axi_arid,
-    output logic [ ADDR_W-1:0] m_axi_araddr,
-    output logic [  LEN_W-1:0] m_axi_arlen,
-    output logic [        2:0] m_axi_arsize,
-    output logic [        1:0] m_axi_arburst,
-    output logic [        3:0] m_axi_arcache,
-    output logic [        2:0] m_axi_arprot,
+    output logic                 m_axi_arvalid,
+    input  logic                 m_axi_arready,
+    output logic [READ_ID_W-1:0] m_axi_arid,
+    output logic [   ADDR_W-1:0] m_axi_araddr,
+    output logic [    LEN_W-1:0] m_axi_arlen,
+    output logic [          2:0] m_axi_arsize,
+    output logic [          1:0] m_axi_arburst,
+    output logic [          3:0] m_axi_arcache,
+    output logic [          2:0] m_axi_arprot,
 
     // Burst records by read ID
-    output fetch_req_t   [ RD_IDS-1:0]                                        id_req,
-    output burst_xlate_t [ RD_IDS-1:0]                                        id_xlate,
-    output logic         [ RD_IDS-1:0][$clog2(STREAMS > 1 ? STREAMS : 2)-1:0] id_stream,
-    output logic         [ RD_IDS-1:0][                        ROB_IDX_W-1:0] id_rob_base,
-    output logic                                                              issue_valid,
-    output logic         [RD_ID_W-1:0]                                        issue_id,
+    output fetch_req_t   [ READ_IDS-1:0]                                        id_req,
+    output burst_xlate_t [ READ_IDS-1:0]                                        id_xlate,
+    output logic         [ READ_IDS-1:0][$clog2(STREAMS > 1 ? STREAMS : 2)-1:0] id_stream,
+    output logic         [ READ_IDS-1:0][                    REORDER_IDX_W-1:0] id_rob_base,
+    output logic                                                                issue_valid,
+    output logic         [READ_ID_W-1:0]                                        issue_id,
 
     // Returns from the reorder buffer
     input logic                                         id_free_valid,
-    input logic [                          RD_ID_W-1:0] id_free_id,
+    input logic [                        READ_ID_W-1:0] id_free_id,
     input logic                                         rob_free_valid,
     input logic [$clog2(STREAMS > 1 ? STREAMS : 2)-1:0] rob_free_stream,
 
@@ -60,12 +64,12 @@ module bsk_ar_issue
     output logic [CLUSTER_W-1:0] key_issued_cluster,
     output logic [    RUN_W-1:0] key_issued_run,
 
-    output logic [ID_COUNT_W-1:0]              ids_free,
-    output logic [   STREAMS-1:0][ROB_IDX_W:0] rob_free
+    output logic [ID_COUNT_W-1:0]                  ids_free,
+    output logic [   STREAMS-1:0][REORDER_IDX_W:0] rob_free
 );
 
   localparam int unsigned STREAM_W = $clog2(STREAMS > 1 ? STREAMS : 2);
-  localparam int unsigned STREAM_BEATS = ROB_BEATS / STREAMS;
+  localparam int unsigned STREAM_BEATS = REORDER_BEATS / STREAMS;
   localparam int unsigned STREAM_IDX_W = $clog2(STREAM_BEATS);
 
   // A one-stream port indexes its single entry with a constant
@@ -78,22 +82,31 @@ module bsk_ar_issue
   // Read IDs
   // ==========================================================================
 
-  logic [    RD_IDS-1:0] id_busy;
+  logic [  READ_IDS-1:0] id_busy;
   logic [ID_COUNT_W-1:0] ids_used;
   logic [ID_COUNT_W-1:0] limit;
   logic                  id_found;
-  logic [   RD_ID_W-1:0] id_next;
+  logic [ READ_ID_W-1:0] id_next;
 
-  assign limit    = id_limit(rd_id_limit);
+  always_comb begin
+    if (rd_id_limit == '0) begin
+      limit = ID_COUNT_W'(1);
+    end else if (32'(rd_id_limit) > READ_IDS) begin
+      limit = ID_COUNT_W'(READ_IDS);
+    end else begin
+      limit = ID_COUNT_W'(rd_id_limit);
+    end
+  end
+
   assign ids_free = (ids_used >= limit) ? '0 : limit - ids_used;
 
   always_comb begin
     id_found = 1'b0;
     id_next  = '0;
-    for (int i = RD_IDS - 1; i >= 0; i--) begin
+    for (int i = READ_IDS - 1; i >= 0; i--) begin
       if (!id_busy[i]) begin
         id_found = 1'b1;
-        id_next  = RD_ID_W'(i);
+        id_next  = READ_ID_W'(i);
       end
     end
   end
@@ -154,10 +167,10 @@ module bsk_ar_issue
     end
   end
 
-  assign pick_fits    = (rob_free[stream_index(pick_stream)] >= (ROB_IDX_W + 1)'(pick_req.beats));
-  assign take         = rst_n && pick_valid && ar_free && id_found && (ids_free != '0) && pick_fits;
+  assign pick_fits = (rob_free[stream_index(pick_stream)] >= (REORDER_IDX_W + 1)'(pick_req.beats));
+  assign take = rst_n && pick_valid && ar_free && id_found && (ids_free != '0) && pick_fits;
 
-  assign fill_ready   = take && take_fill;
+  assign fill_ready = take && take_fill;
   assign direct_ready = take && take_direct;
   assign xlated_ready = take && take_xlated;
 
@@ -174,7 +187,7 @@ module bsk_ar_issue
       id_busy       <= '0;
       ids_used      <= '0;
       for (int s = 0; s < STREAMS; s++) begin
-        rob_free[s] <= (ROB_IDX_W + 1)'(STREAM_BEATS);
+        rob_free[s] <= (REORDER_IDX_W + 1)'(STREAM_BEATS);
       end
     end else begin
       if (take && (take_direct || take_xlated)) begin
@@ -182,8 +195,8 @@ module bsk_ar_issue
       end
       for (int s = 0; s < STREAMS; s++) begin
         rob_free[s] <= rob_free[s]
-                     - ((take && (pick_stream == STREAM_W'(s))) ? (ROB_IDX_W + 1)'(pick_req.beats) : '0)
-                     + (ROB_IDX_W + 1)'(rob_free_valid && (rob_free_stream == STREAM_W'(s)));
+                     - ((take && (pick_stream == STREAM_W'(s))) ? (REORDER_IDX_W + 1)'(pick_req.beats) : '0)
+                     + (REORDER_IDX_W + 1)'(rob_free_valid && (rob_free_stream == STREAM_W'(s)));
       end
       if (take) begin
         rob_tail[stream_index(
@@ -205,7 +218,7 @@ module bsk_ar_issue
       id_req[id_next]      <= pick_req;
       id_xlate[id_next]    <= pick_xlate;
       id_stream[id_next]   <= pick_stream;
-      id_rob_base[id_next] <= ROB_IDX_W'(rob_tail[stream_index(pick_stream)]);
+      id_rob_base[id_next] <= REORDER_IDX_W'(rob_tail[stream_index(pick_stream)]);
     end
   end
 

@@ -8,33 +8,37 @@ module bsk_rob
 #(
     parameter int unsigned GROUP = 8,
     parameter int unsigned STREAMS = 1,
-    parameter int unsigned STREAM_W = $clog2(STREAMS > 1 ? STREAMS : 2)
+    parameter int unsigned STREAM_W = $clog2(STREAMS > 1 ? STREAMS : 2),
+    parameter int unsigned READ_IDS = RD_IDS,
+    parameter int unsigned READ_ID_W = $clog2(READ_IDS),
+    parameter int unsigned REORDER_BEATS = ROB_BEATS,
+    parameter int unsigned REORDER_IDX_W = $clog2(REORDER_BEATS)
 ) (
     input logic clk,
     input logic rst_n,
 
     // R channel
-    input  logic               m_axi_rvalid,
-    output logic               m_axi_rready,
-    input  logic [RD_ID_W-1:0] m_axi_rid,
-    input  logic [ DATA_W-1:0] m_axi_rdata,
-    input  logic [        1:0] m_axi_rresp,
+    input  logic                 m_axi_rvalid,
+    output logic                 m_axi_rready,
+    input  logic [READ_ID_W-1:0] m_axi_rid,
+    input  logic [   DATA_W-1:0] m_axi_rdata,
+    input  logic [          1:0] m_axi_rresp,
 
     // Burst records by read ID
-    input fetch_req_t   [ RD_IDS-1:0]                id_req,
-    input burst_xlate_t [ RD_IDS-1:0]                id_xlate,
-    input logic         [ RD_IDS-1:0][ STREAM_W-1:0] id_stream,
-    input logic         [ RD_IDS-1:0][ROB_IDX_W-1:0] id_rob_base,
-    input logic                                      issue_valid,
-    input logic         [RD_ID_W-1:0]                issue_id,
+    input fetch_req_t   [ READ_IDS-1:0]                    id_req,
+    input burst_xlate_t [ READ_IDS-1:0]                    id_xlate,
+    input logic         [ READ_IDS-1:0][     STREAM_W-1:0] id_stream,
+    input logic         [ READ_IDS-1:0][REORDER_IDX_W-1:0] id_rob_base,
+    input logic                                            issue_valid,
+    input logic         [READ_ID_W-1:0]                    issue_id,
 
     // Credits returned at release
-    output logic                id_free_valid,
-    output logic [ RD_ID_W-1:0] id_free_id,
-    output logic                rob_free_valid,
-    output logic [STREAM_W-1:0] rob_free_stream,
-    output logic                epoch_release_valid,
-    output logic                epoch_release_epoch,
+    output logic                 id_free_valid,
+    output logic [READ_ID_W-1:0] id_free_id,
+    output logic                 rob_free_valid,
+    output logic [ STREAM_W-1:0] rob_free_stream,
+    output logic                 epoch_release_valid,
+    output logic                 epoch_release_epoch,
 
     // Slot words of key sectors, one lookup port per stream
     output logic [STREAMS-1:0]                  slot_rd_en,
@@ -51,7 +55,7 @@ module bsk_rob
     output logic beat_accepted
 );
 
-  localparam int unsigned STREAM_BEATS = ROB_BEATS / STREAMS;
+  localparam int unsigned STREAM_BEATS = REORDER_BEATS / STREAMS;
   localparam int unsigned STREAM_IDX_W = $clog2(STREAM_BEATS);
 
   // A one-stream port indexes its single entry with a constant
@@ -61,31 +65,31 @@ module bsk_rob
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_PTR_W = 2;
 
-  function automatic logic [ROB_IDX_W-1:0] stream_addr(input logic [STREAM_W-1:0] stream,
-                                                       input logic [STREAM_IDX_W-1:0] offset);
-    return ROB_IDX_W'(32'(stream) * STREAM_BEATS) + ROB_IDX_W'(offset);
+  function automatic logic [REORDER_IDX_W-1:0] stream_addr(input logic [STREAM_W-1:0] stream,
+                                                           input logic [STREAM_IDX_W-1:0] offset);
+    return REORDER_IDX_W'(32'(stream) * STREAM_BEATS) + REORDER_IDX_W'(offset);
   endfunction
 
   // ==========================================================================
   // Beat arrival
   // ==========================================================================
 
-  logic                                 r_valid;
-  logic [     RD_ID_W-1:0]              r_id;
-  logic [      DATA_W-1:0]              r_data;
-  logic                                 r_err;
-  logic [      RD_IDS-1:0][        3:0] beat_count;
-  logic [   ROB_IDX_W-1:0]              write_addr;
-  logic [STREAM_IDX_W-1:0]              write_offset;
+  logic                                    r_valid;
+  logic [    READ_ID_W-1:0]                r_id;
+  logic [       DATA_W-1:0]                r_data;
+  logic                                    r_err;
+  logic [     READ_IDS-1:0][          3:0] beat_count;
+  logic [REORDER_IDX_W-1:0]                write_addr;
+  logic [ STREAM_IDX_W-1:0]                write_offset;
 
-  logic [   ROB_BEATS-1:0]              entry_valid;
-  logic [   ROB_BEATS-1:0][RD_ID_W-1:0] entry_id;
-  logic [   ROB_BEATS-1:0][        3:0] entry_index;
-  logic [   ROB_BEATS-1:0]              entry_err;
+  logic [REORDER_BEATS-1:0]                entry_valid;
+  logic [REORDER_BEATS-1:0][READ_ID_W-1:0] entry_id;
+  logic [REORDER_BEATS-1:0][          3:0] entry_index;
+  logic [REORDER_BEATS-1:0]                entry_err;
 
   // Reorder space is reserved at issue, so the port takes every beat whenever
   // it is out of reset
-  assign m_axi_rready  = rst_n;
+  assign m_axi_rready = rst_n;
   assign beat_accepted = m_axi_rvalid && m_axi_rready;
   assign write_offset = STREAM_IDX_W'(id_rob_base[r_id]) + STREAM_IDX_W'(beat_count[r_id]);
 
@@ -93,13 +97,13 @@ module bsk_rob
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      r_valid      <= 1'b0;
-      r_id         <= '0;
-      r_err        <= 1'b0;
+      r_valid <= 1'b0;
+      r_id    <= '0;
+      r_err   <= 1'b0;
     end else begin
-      r_valid      <= beat_accepted;
-      r_id         <= m_axi_rid;
-      r_err        <= (m_axi_rresp == AXI_SLVERR) || (m_axi_rresp == AXI_DECERR);
+      r_valid <= beat_accepted;
+      r_id    <= m_axi_rid;
+      r_err   <= (m_axi_rresp == AXI_SLVERR) || (m_axi_rresp == AXI_DECERR);
     end
   end
 
@@ -126,22 +130,22 @@ module bsk_rob
   // Release in issue order per stream
   // ==========================================================================
 
-  logic       [  STREAMS-1:0][STREAM_IDX_W-1:0] head;
-  logic       [  STREAMS-1:0]                   head_ready;
-  logic       [  STREAMS-1:0][     OUT_PTR_W:0] out_count;
-  logic       [  STREAMS-1:0][     OUT_PTR_W:0] out_inflight;
-  logic       [ STREAM_W-1:0]                   pointer;
-  logic                                         read;
-  logic       [ STREAM_W-1:0]                   read_stream;
-  logic       [ROB_IDX_W-1:0]                   read_addr;
-  logic                                         sel_valid;
-  logic       [ STREAM_W-1:0]                   sel_stream;
-  logic       [  RD_ID_W-1:0]                   sel_id;
-  logic       [          3:0]                   sel_index;
-  logic                                         sel_err;
-  fetch_req_t                                   sel_req;
-  beat_meta_t                                   sel_meta;
-  logic                                         sel_final;
+  logic       [      STREAMS-1:0][STREAM_IDX_W-1:0] head;
+  logic       [      STREAMS-1:0]                   head_ready;
+  logic       [      STREAMS-1:0][     OUT_PTR_W:0] out_count;
+  logic       [      STREAMS-1:0][     OUT_PTR_W:0] out_inflight;
+  logic       [     STREAM_W-1:0]                   pointer;
+  logic                                             read;
+  logic       [     STREAM_W-1:0]                   read_stream;
+  logic       [REORDER_IDX_W-1:0]                   read_addr;
+  logic                                             sel_valid;
+  logic       [     STREAM_W-1:0]                   sel_stream;
+  logic       [    READ_ID_W-1:0]                   sel_id;
+  logic       [              3:0]                   sel_index;
+  logic                                             sel_err;
+  fetch_req_t                                       sel_req;
+  beat_meta_t                                       sel_meta;
+  logic                                             sel_final;
 
   // A beat leaves in three steps: select and read the RAM, decode its burst
   // record and look up its slots, then load the output queue.
@@ -217,7 +221,7 @@ module bsk_rob
 
   bsk_ram_1r1w #(
       .WIDTH(DATA_W),
-      .DEPTH(ROB_BEATS)
+      .DEPTH(REORDER_BEATS)
   ) u_data (
       .clk    (clk),
       .wr_en  (r_valid),
