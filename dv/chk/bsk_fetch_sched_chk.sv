@@ -80,20 +80,20 @@ module bsk_fetch_sched_chk
 
     a_r_known_id :
     assert property (@(posedge clk) disable iff (!checking)
-      m_axi_rvalid[p] |-> g_port[p].u_issue.id_busy[m_axi_rid[p]]);
+      m_axi_rvalid[p] |-> g_port[p].u_port.u_issue.id_busy[m_axi_rid[p]]);
 
     // RLAST on exactly the final beat of each burst
     logic       [RD_IDS-1:0][4:0] beats_seen;
     fetch_req_t                   r_req;
 
-    assign r_req = g_port[p].u_issue.id_req[m_axi_rid[p]];
+    assign r_req = g_port[p].u_port.u_issue.id_req[m_axi_rid[p]];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         beats_seen <= '0;
       end else begin
-        if (g_port[p].u_issue.issue_valid) begin
-          beats_seen[g_port[p].u_issue.issue_id] <= '0;
+        if (g_port[p].u_port.u_issue.issue_valid) begin
+          beats_seen[g_port[p].u_port.u_issue.issue_id] <= '0;
         end
         if (m_axi_rvalid[p] && m_axi_rready[p]) begin
           beats_seen[m_axi_rid[p]] <= beats_seen[m_axi_rid[p]] + 5'd1;
@@ -113,86 +113,86 @@ module bsk_fetch_sched_chk
     // Read-ID and reorder credits
     a_ids_bound :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_issue.ids_used <= ID_COUNT_W'(RD_IDS));
+      g_port[p].u_port.u_issue.ids_used <= ID_COUNT_W'(RD_IDS));
 
     a_ids_count :
     assert property (@(posedge clk) disable iff (!checking)
-      32'(g_port[p].u_issue.ids_used) == $countones(
-        g_port[p].u_issue.id_busy
+      32'(g_port[p].u_port.u_issue.ids_used) == $countones(
+        g_port[p].u_port.u_issue.id_busy
     ));
 
     a_ids_limit :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_issue.take |-> g_port[p].u_issue.ids_used < g_port[p].u_issue.limit);
+      g_port[p].u_port.u_issue.take |-> g_port[p].u_port.u_issue.ids_used < g_port[p].u_port.u_issue.limit);
 
     a_id_free_busy :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_issue.id_free_valid |-> g_port[p].u_issue.id_busy[g_port[p].u_issue.id_free_id]);
+      g_port[p].u_port.u_issue.id_free_valid |-> g_port[p].u_port.u_issue.id_busy[g_port[p].u_port.u_issue.id_free_id]);
 
     for (genvar s = 0; s < STREAMS; s++) begin : g_stream_chk
       a_rob_bound :
       assert property (@(posedge clk) disable iff (!checking)
-        g_port[p].u_issue.rob_free[s] <= (ROB_IDX_W + 1)'(STREAM_BEATS));
+        g_port[p].u_port.u_issue.rob_free[s] <= (ROB_IDX_W + 1)'(STREAM_BEATS));
 
       // An open key window holds at most one beat a cycle
       a_window_open_beats :
       assert property (@(posedge clk) disable iff (!checking)
-        g_port[p].u_key_window.open_beats[s] <= g_port[p].u_key_window.open_cycles[s]);
+        g_port[p].u_port.u_key_window.open_beats[s] <= g_port[p].u_port.u_key_window.open_cycles[s]);
     end
 
     // Key phase totals
     a_window_beats :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_key_window.key_beats <= g_port[p].u_key_window.key_cycles);
+      g_port[p].u_port.u_key_window.key_beats <= g_port[p].u_port.u_key_window.key_cycles);
 
     a_window_commit :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_key_window.commit && !g_port[p].u_key_window.clear
-        |=> g_port[p].u_key_window.key_cycles != $past(
-        g_port[p].u_key_window.key_cycles
+      g_port[p].u_port.u_key_window.commit && !g_port[p].u_port.u_key_window.clear
+        |=> g_port[p].u_port.u_key_window.key_cycles != $past(
+        g_port[p].u_port.u_key_window.key_cycles
     ));
 
     a_rob_no_overwrite :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_rob.r_valid |-> !g_port[p].u_rob.entry_valid[g_port[p].u_rob.write_addr]);
+      g_port[p].u_port.u_rob.r_valid |-> !g_port[p].u_port.u_rob.entry_valid[g_port[p].u_port.u_rob.write_addr]);
 
     a_rob_read_valid :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_rob.read |-> g_port[p].u_rob.entry_valid[g_port[p].u_rob.read_addr]);
+      g_port[p].u_port.u_rob.read |-> g_port[p].u_port.u_rob.entry_valid[g_port[p].u_port.u_rob.read_addr]);
 
     // Translation requests and responses
     a_xlate_req_stable :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_xlate.xl_req_valid && !g_port[p].u_xlate.xl_req_ready
-        |=> g_port[p].u_xlate.xl_req_valid
+      g_port[p].u_port.u_xlate.xl_req_valid && !g_port[p].u_port.u_xlate.xl_req_ready
+        |=> g_port[p].u_port.u_xlate.xl_req_valid
           && $stable(
-        g_port[p].u_xlate.xl_req_lpage
+        g_port[p].u_port.u_xlate.xl_req_lpage
     ) && $stable(
-        g_port[p].u_xlate.xl_req_cluster
+        g_port[p].u_port.u_xlate.xl_req_cluster
     ));
 
     a_xlate_rsp_order :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_xlate.xl_rsp_valid |-> (g_port[p].u_xlate.wait_count != '0)
-        && (g_port[p].u_xlate.xl_rsp_tag == XLATE_TAG_W'(g_port[p].u_xlate.wait_rd_ptr)));
+      g_port[p].u_port.u_xlate.xl_rsp_valid |-> (g_port[p].u_port.u_xlate.wait_count != '0)
+        && (g_port[p].u_port.u_xlate.xl_rsp_tag == XLATE_TAG_W'(g_port[p].u_port.u_xlate.wait_rd_ptr)));
 
     a_xlate_wait_bound :
-    assert property (@(posedge clk) disable iff (!checking) g_port[p].u_xlate.wait_count <= 4'd8);
+    assert property (@(posedge clk) disable iff (!checking) g_port[p].u_port.u_xlate.wait_count <= 4'd8);
 
     a_release_owed :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_xlate.release_owed[0] < 8'd200 && g_port[p].u_xlate.release_owed[1] < 8'd200);
+      g_port[p].u_port.u_xlate.release_owed[0] < 8'd200 && g_port[p].u_port.u_xlate.release_owed[1] < 8'd200);
 
     // A held burst always finds room in the replay queue
     a_replay_room :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_xlate.rq_push |-> g_port[p].u_xlate.rq_count < 4'd8);
+      g_port[p].u_port.u_xlate.rq_push |-> g_port[p].u_port.u_xlate.rq_count < 4'd8);
 
     // Splitter output never crosses 4 KiB or exceeds 16 beats
     a_split_burst :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_split.out_valid |-> (g_port[p].u_split.out_req.beats != '0)
-        && (g_port[p].u_split.out_req.beats <= REQ_BEATS_W'(MAX_BURST_BEATS)));
+      g_port[p].u_port.u_split.out_valid |-> (g_port[p].u_port.u_split.out_req.beats != '0)
+        && (g_port[p].u_port.u_split.out_req.beats <= REQ_BEATS_W'(MAX_BURST_BEATS)));
   end
 
   // ==========================================================================
@@ -382,6 +382,6 @@ bind bsk_fetch_sched bsk_fetch_sched_chk #(
     .m_axi_rlast  (m_axi_rlast),
     .idle         (idle),
     .job_stop     (job_stop),
-    .burst_count  (burst_count),
-    .request_count(request_count)
+    .burst_count  (u_status.burst_count),
+    .request_count(u_status.request_count)
 );

@@ -124,20 +124,17 @@ module bsk_fetch_sched
   // Cluster state: stop drain and job errors
   // ==========================================================================
 
-  logic [CLUSTERS-1:0]              stopping;
-  logic [CLUSTERS-1:0]              errored;
-  logic [CLUSTERS-1:0]              key_drop;
-  logic [CLUSTERS-1:0]              halted;
-  logic [CLUSTERS-1:0]              engine_active;
-  logic [CLUSTERS-1:0][COUNT_W-1:0] request_count;
-  logic [CLUSTERS-1:0][COUNT_W-1:0] burst_count;
-  logic [CLUSTERS-1:0]              drained;
+  logic [CLUSTERS-1:0] stopping;
+  logic [CLUSTERS-1:0] errored;
+  logic [CLUSTERS-1:0] key_drop;
+  logic [CLUSTERS-1:0] halted;
+  logic [CLUSTERS-1:0] engine_active;
+  logic [CLUSTERS-1:0] drained;
 
   assign halted = stopping | errored;
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_drain
-    assign drained[c] = (request_count[c] == '0) && (burst_count[c] == '0);
-    assign idle[c]    = drained[c] && !engine_active[c];
+    assign idle[c] = drained[c] && !engine_active[c];
   end
 
   // ==========================================================================
@@ -293,7 +290,6 @@ module bsk_fetch_sched
   logic         [RD_PORTS-1:0][     RUN_W-1:0]              port_key_issued_run;
   logic         [RD_PORTS-1:0][ID_COUNT_W-1:0]              port_ids_free;
   logic         [RD_PORTS-1:0][   STREAMS-1:0][ROB_IDX_W:0] port_rob_free;
-  logic         [RD_PORTS-1:0]                              beat_accepted;
 
   // Delivered beats per cluster
   logic         [CLUSTERS-1:0]                              key_delivered;
@@ -313,25 +309,36 @@ module bsk_fetch_sched
   logic         [RD_TAG_W-1:0]                              shared_rsp_tag;
 
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_port
+    logic       [SOURCES-1:0]                  source_valid;
+    // verilator lint_off UNUSEDSIGNAL
+    // Ports other than port 0 leave the descriptor source idle.
+    logic       [SOURCES-1:0]                  source_ready;
+    // verilator lint_on UNUSEDSIGNAL
+    fetch_req_t [SOURCES-1:0]                  source_req;
+    logic                                      fill_valid;
+    logic       [STREAMS-1:0]                  stream_job_start;
+    logic       [STREAMS-1:0]                  out_valid;
+    logic       [STREAMS-1:0]                  out_ready;
+    beat_meta_t [STREAMS-1:0]                  out_meta;
+    logic       [STREAMS-1:0][     DATA_W-1:0] out_data;
+    logic       [STREAMS-1:0][SLOT_WORD_W-1:0] out_slots;
+    logic       [STREAMS-1:0]                  stream_slot_rd_en;
+    logic       [STREAMS-1:0][SECTOR_ID_W-1:0] stream_slot_rd_addr;
+    logic       [STREAMS-1:0][SLOT_WORD_W-1:0] stream_slot_rd_data;
 
     // ------------------------------------------------------------------------
-    // Client arbitration: descriptor, then query, key and value per stream
+    // Client sources
     // ------------------------------------------------------------------------
-
-    logic       [SOURCES-1:0] source_valid;
-    logic       [SOURCES-1:0] source_ready;
-    fetch_req_t [SOURCES-1:0] source_req;
-    logic                     arb_valid;
-    logic                     arb_ready;
-    fetch_req_t               arb_req;
 
     if (p == 0) begin : g_desc
       assign source_valid[0] = desc_rd.req_valid;
       assign source_req[0]   = desc_req;
       assign desc_req_ready  = source_ready[0];
+      assign fill_valid      = fill_rd.req_valid;
     end else begin : g_no_desc
       assign source_valid[0] = 1'b0;
       assign source_req[0]   = '0;
+      assign fill_valid      = 1'b0;
     end
 
     for (genvar s = 0; s < STREAMS; s++) begin : g_source
@@ -345,170 +352,38 @@ module bsk_fetch_sched
       assign source_valid[3+3*s] = value_req_valid[C];
       assign source_req[3+3*s]   = value_req[C];
       assign value_req_ready[C]  = source_ready[3+3*s];
+      assign stream_job_start[s] = job_start[C];
     end
 
-    bsk_rd_arbiter #(
-        .SOURCES(SOURCES)
-    ) u_arbiter (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (source_valid),
-        .in_ready (source_ready),
-        .in_req   (source_req),
-        .out_valid(arb_valid),
-        .out_ready(arb_ready),
-        .out_req  (arb_req)
-    );
-
-    logic                 take_any;
-    logic [CLUSTER_W-1:0] take_cluster;
-
-    always_comb begin
-      take_any     = 1'b0;
-      take_cluster = '0;
-      for (int s = 0; s < STREAMS; s++) begin
-        if (|(source_valid[3*s+1+:3] & source_ready[3*s+1+:3])) begin
-          take_any     = 1'b1;
-          take_cluster = CLUSTER_W'(s * RD_PORTS + p);
-        end
-      end
-    end
-
-    assign arb_take[p]         = take_any;
-    assign arb_take_cluster[p] = take_cluster;
-
-    // ------------------------------------------------------------------------
-    // Burst split
-    // ------------------------------------------------------------------------
-
-    logic       burst_valid;
-    logic       burst_ready;
-    fetch_req_t burst_req;
-    logic       burst_xlate;
-    logic       xl_in_ready;
-    logic       direct_ready;
-
-    bsk_burst_split u_split (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (arb_valid),
-        .in_ready (arb_ready),
-        .in_req   (arb_req),
-        .out_valid(burst_valid),
-        .out_ready(burst_ready),
-        .out_req  (burst_req)
-    );
-
-    assign burst_xlate           = (burst_req.kind == CL_KEY) || (burst_req.kind == CL_VALUE);
-    assign burst_ready           = burst_xlate ? xl_in_ready : direct_ready;
-
-    // Per-cluster request and burst accounting
-    assign split_take[p]         = burst_valid && burst_ready && (burst_req.kind != CL_DESC);
-    assign split_take_cluster[p] = burst_req.cluster;
-    assign split_final[p]        = burst_req.last;
-
-    // ------------------------------------------------------------------------
-    // Translation
-    // ------------------------------------------------------------------------
-
-    logic         xlated_valid;
-    logic         xlated_ready;
-    fetch_req_t   xlated_req;
-    burst_xlate_t xlated_xlate;
-    logic         epoch_release_valid;
-    logic         epoch_release_epoch;
-
-    bsk_burst_xlate #(
-        .CLUSTERS(CLUSTERS),
-        .ENTRIES (AT_ENTRIES)
-    ) u_xlate (
+    bsk_read_port #(
+        .PORT      (p),
+        .CLUSTERS  (CLUSTERS),
+        .RD_PORTS  (RD_PORTS),
+        .GROUP     (GROUP),
+        .AT_ENTRIES(AT_ENTRIES),
+        .STREAMS   (STREAMS),
+        .STREAM_W  (STREAM_W),
+        .SOURCES   (SOURCES)
+    ) u_port (
         .clk               (clk),
         .rst_n             (rst_n),
+        .rd_id_limit       (settings.rd_id_limit),
+        .perf_clear        (perf_clear),
+        .source_valid      (source_valid),
+        .source_ready      (source_ready),
+        .source_req        (source_req),
+        .fill_valid        (fill_valid),
+        .fill_ready        (port_fill_ready[p]),
+        .fill_addr         (fill_rd.req_addr),
+        .fill_tag          (fill_rd.req_tag),
         .job_bt_base       (job_bt_base),
         .job_bt_length     (job_bt_length),
         .job_tenant        (job_tenant),
         .job_kv_base       (job_kv_base),
         .halted            (halted),
-        .in_valid          (burst_valid && burst_xlate),
-        .in_ready          (xl_in_ready),
-        .in_req            (burst_req),
-        .xl_req_valid      (xlate[p].req_valid),
-        .xl_req_ready      (xlate[p].req_ready),
-        .xl_req_cluster    (xlate[p].req_cluster),
-        .xl_req_bt_base    (xlate[p].req_bt_base),
-        .xl_req_lpage      (xlate[p].req_lpage),
-        .xl_req_bt_length  (xlate[p].req_bt_length),
-        .xl_req_tenant     (xlate[p].req_tenant),
-        .xl_req_tag        (xlate[p].req_tag),
-        .xl_rsp_valid      (xlate[p].rsp_valid),
-        .xl_rsp_ready      (xlate[p].rsp_ready),
-        .xl_rsp_ppn        (xlate[p].rsp_ppn),
-        .xl_rsp_fault      (xlate[p].rsp_fault),
-        .xl_rsp_cause      (xlate[p].rsp_cause),
-        .xl_rsp_epoch      (xlate[p].rsp_epoch),
-        .xl_rsp_tag        (xlate[p].rsp_tag),
-        .xl_release_valid  (xlate[p].release_valid),
-        .xl_release_epoch  (xlate[p].release_epoch),
-        .at_valid          (append_table.valid),
-        .at_translated     (append_table.translated),
-        .at_kv_base        (append_table.kv_base),
-        .at_ppn            (append_table.ppn),
-        .at_sector         (append_table.sector),
-        .out_valid         (xlated_valid),
-        .out_ready         (xlated_ready),
-        .out_req           (xlated_req),
-        .out_xlate         (xlated_xlate),
-        .beat_release_valid(epoch_release_valid),
-        .beat_release_epoch(epoch_release_epoch),
-        .drop_valid        (xl_drop_valid[p]),
-        .drop_cluster      (xl_drop_cluster[p]),
-        .fault_valid       (xl_fault_valid[p]),
-        .fault_cluster     (xl_fault_cluster[p])
-    );
-
-    // ------------------------------------------------------------------------
-    // AR issue
-    // ------------------------------------------------------------------------
-
-    fetch_req_t   [  RD_IDS-1:0]                id_req;
-    burst_xlate_t [  RD_IDS-1:0]                id_xlate;
-    logic         [  RD_IDS-1:0][ STREAM_W-1:0] id_stream;
-    logic         [  RD_IDS-1:0][ROB_IDX_W-1:0] id_rob_base;
-    logic                                       issue_valid;
-    logic         [ RD_ID_W-1:0]                issue_id;
-    logic                                       id_free_valid;
-    logic         [ RD_ID_W-1:0]                id_free_id;
-    logic                                       rob_free_valid;
-    logic         [STREAM_W-1:0]                rob_free_stream;
-    logic                                       fill_valid;
-    logic                                       fill_ready;
-
-    if (p == 0) begin : g_fill
-      assign fill_valid = fill_rd.req_valid;
-    end else begin : g_no_fill
-      assign fill_valid = 1'b0;
-    end
-
-    assign port_fill_ready[p] = fill_ready;
-
-    bsk_ar_issue #(
-        .RD_PORTS(RD_PORTS),
-        .STREAMS (STREAMS)
-    ) u_issue (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .rd_id_limit       (settings.rd_id_limit),
-        .fill_valid        (fill_valid),
-        .fill_ready        (fill_ready),
-        .fill_addr         (fill_rd.req_addr),
-        .fill_tag          (fill_rd.req_tag),
-        .direct_valid      (burst_valid && !burst_xlate),
-        .direct_ready      (direct_ready),
-        .direct_req        (burst_req),
-        .xlated_valid      (xlated_valid),
-        .xlated_ready      (xlated_ready),
-        .xlated_req        (xlated_req),
-        .xlated_xlate      (xlated_xlate),
+        .stream_job_start  (stream_job_start),
+        .xlate             (xlate[p]),
+        .append_table      (append_table),
         .m_axi_arvalid     (m_axi_arvalid[p]),
         .m_axi_arready     (m_axi_arready[p]),
         .m_axi_arid        (m_axi_arid[p]),
@@ -518,70 +393,35 @@ module bsk_fetch_sched
         .m_axi_arburst     (m_axi_arburst[p]),
         .m_axi_arcache     (m_axi_arcache[p]),
         .m_axi_arprot      (m_axi_arprot[p]),
-        .id_req            (id_req),
-        .id_xlate          (id_xlate),
-        .id_stream         (id_stream),
-        .id_rob_base       (id_rob_base),
-        .issue_valid       (issue_valid),
-        .issue_id          (issue_id),
-        .id_free_valid     (id_free_valid),
-        .id_free_id        (id_free_id),
-        .rob_free_valid    (rob_free_valid),
-        .rob_free_stream   (rob_free_stream),
+        .m_axi_rvalid      (m_axi_rvalid[p]),
+        .m_axi_rready      (m_axi_rready[p]),
+        .m_axi_rid         (m_axi_rid[p]),
+        .m_axi_rdata       (m_axi_rdata[p]),
+        .m_axi_rresp       (m_axi_rresp[p]),
+        .arb_take          (arb_take[p]),
+        .arb_take_cluster  (arb_take_cluster[p]),
+        .split_take        (split_take[p]),
+        .split_take_cluster(split_take_cluster[p]),
+        .split_final       (split_final[p]),
+        .xl_drop_valid     (xl_drop_valid[p]),
+        .xl_drop_cluster   (xl_drop_cluster[p]),
+        .xl_fault_valid    (xl_fault_valid[p]),
+        .xl_fault_cluster  (xl_fault_cluster[p]),
         .key_issued_valid  (port_key_issued_valid[p]),
         .key_issued_cluster(port_key_issued_cluster[p]),
         .key_issued_run    (port_key_issued_run[p]),
         .ids_free          (port_ids_free[p]),
-        .rob_free          (port_rob_free[p])
-    );
-
-    // ------------------------------------------------------------------------
-    // Reorder buffer
-    // ------------------------------------------------------------------------
-
-    logic       [STREAMS-1:0]                  out_valid;
-    logic       [STREAMS-1:0]                  out_ready;
-    beat_meta_t [STREAMS-1:0]                  out_meta;
-    logic       [STREAMS-1:0][     DATA_W-1:0] out_data;
-    logic       [STREAMS-1:0][SLOT_WORD_W-1:0] out_slots;
-    logic       [STREAMS-1:0]                  stream_slot_rd_en;
-    logic       [STREAMS-1:0][SECTOR_ID_W-1:0] stream_slot_rd_addr;
-    logic       [STREAMS-1:0][SLOT_WORD_W-1:0] stream_slot_rd_data;
-
-    bsk_rob #(
-        .GROUP   (GROUP),
-        .STREAMS (STREAMS),
-        .STREAM_W(STREAM_W)
-    ) u_rob (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .m_axi_rvalid       (m_axi_rvalid[p]),
-        .m_axi_rready       (m_axi_rready[p]),
-        .m_axi_rid          (m_axi_rid[p]),
-        .m_axi_rdata        (m_axi_rdata[p]),
-        .m_axi_rresp        (m_axi_rresp[p]),
-        .id_req             (id_req),
-        .id_xlate           (id_xlate),
-        .id_stream          (id_stream),
-        .id_rob_base        (id_rob_base),
-        .issue_valid        (issue_valid),
-        .issue_id           (issue_id),
-        .id_free_valid      (id_free_valid),
-        .id_free_id         (id_free_id),
-        .rob_free_valid     (rob_free_valid),
-        .rob_free_stream    (rob_free_stream),
-        .epoch_release_valid(epoch_release_valid),
-        .epoch_release_epoch(epoch_release_epoch),
-
-        .slot_rd_en   (stream_slot_rd_en),
-        .slot_rd_addr (stream_slot_rd_addr),
-        .slot_rd_data (stream_slot_rd_data),
-        .out_valid    (out_valid),
-        .out_ready    (out_ready),
-        .out_meta     (out_meta),
-        .out_data     (out_data),
-        .out_slots    (out_slots),
-        .beat_accepted(beat_accepted[p])
+        .rob_free          (port_rob_free[p]),
+        .out_valid         (out_valid),
+        .out_ready         (out_ready),
+        .out_meta          (out_meta),
+        .out_data          (out_data),
+        .out_slots         (out_slots),
+        .slot_rd_en        (stream_slot_rd_en),
+        .slot_rd_addr      (stream_slot_rd_addr),
+        .slot_rd_data      (stream_slot_rd_data),
+        .perf_key_cycles   (perf_key_cycles[p]),
+        .perf_key_beats    (perf_key_beats[p])
     );
 
     // ------------------------------------------------------------------------
@@ -675,38 +515,6 @@ module bsk_fetch_sched
                           && (port_rob_free[p][s] >= (ROB_IDX_W + 1)'(MAX_BURST_BEATS));
       assign ids_scarce[C] = (port_ids_free[p] < ID_COUNT_W'(SCARCE_IDS));
     end
-
-    // ------------------------------------------------------------------------
-    // Key phase counters
-    // ------------------------------------------------------------------------
-
-    logic [STREAMS-1:0] stream_job_start;
-    logic               key_ar;
-    logic               key_beat_bus;
-
-    for (genvar s = 0; s < STREAMS; s++) begin : g_window_start
-      assign stream_job_start[s] = job_start[s*RD_PORTS+p];
-    end
-
-    assign key_ar = m_axi_arvalid[p] && m_axi_arready[p] && (id_req[m_axi_arid[p]].kind == CL_KEY);
-    assign key_beat_bus = beat_accepted[p] && (id_req[m_axi_rid[p]].kind == CL_KEY);
-
-    bsk_key_window #(
-        .STREAMS (STREAMS),
-        .STREAM_W(STREAM_W)
-    ) u_key_window (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .clear          (perf_clear),
-        .job_start      (stream_job_start),
-        .key_ar_valid   (key_ar),
-        .key_ar_stream  (id_stream[m_axi_arid[p]]),
-        .beat_valid     (beat_accepted[p]),
-        .key_beat_valid (key_beat_bus),
-        .key_beat_stream(id_stream[m_axi_rid[p]]),
-        .key_cycles     (perf_key_cycles[p]),
-        .key_beats      (perf_key_beats[p])
-    );
   end
 
   assign fill_rd.req_ready = |port_fill_ready;
@@ -734,174 +542,45 @@ module bsk_fetch_sched
   end
 
   // ==========================================================================
-  // Request and burst accounting per cluster
+  // Drain, read errors and job counters
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      request_count <= '0;
-      burst_count   <= '0;
-    end else begin
-      for (int c = 0; c < CLUSTERS; c++) begin
-        logic [COUNT_W-1:0] requests;
-        logic [COUNT_W-1:0] bursts;
-        requests = request_count[c];
-        bursts   = burst_count[c];
-        for (int p = 0; p < RD_PORTS; p++) begin
-          if (arb_take[p] && (arb_take_cluster[p] == CLUSTER_W'(c))) begin
-            requests = requests + COUNT_W'(1);
-          end
-          if (split_take[p] && (split_take_cluster[p] == CLUSTER_W'(c))) begin
-            bursts = bursts + COUNT_W'(1);
-            if (split_final[p]) begin
-              requests = requests - COUNT_W'(1);
-            end
-          end
-          if (xl_drop_valid[p] && (xl_drop_cluster[p] == CLUSTER_W'(c))) begin
-            bursts = bursts - COUNT_W'(1);
-          end
-        end
-        if (burst_done[c]) begin
-          bursts = bursts - COUNT_W'(1);
-        end
-        request_count[c] <= requests;
-        burst_count[c]   <= bursts;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Stop drain and read errors
-  // ==========================================================================
-
-  logic       [CLUSTERS-1:0] error_seen;
-  logic       [CLUSTERS-1:0] err_pending;
-  logic       [CLUSTERS-1:0] fault_pending;
-  fault_rec_t [CLUSTERS-1:0] fault_record;
-  logic                      fault_take;
-  logic       [  CIDX_W-1:0] fault_pick;
-  logic                      fault_any;
-  logic       [  CIDX_W-1:0] err_pick;
-  logic                      err_any;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stopping      <= '0;
-      errored       <= '0;
-      key_drop      <= '0;
-      error_seen    <= '0;
-      err_pending   <= '0;
-      fault_pending <= '0;
-      fault_record  <= '0;
-    end else begin
-      for (int c = 0; c < CLUSTERS; c++) begin
-        if (stopping[c] && drained[c]) begin
-          stopping[c] <= 1'b0;
-        end
-        if (job_start[c]) begin
-          errored[c]    <= 1'b0;
-          key_drop[c]   <= 1'b0;
-          error_seen[c] <= 1'b0;
-        end
-        for (int p = 0; p < RD_PORTS; p++) begin
-          if (xl_fault_valid[p] && (xl_fault_cluster[p] == CLUSTER_W'(c))) begin
-            errored[c] <= 1'b1;
-          end
-        end
-        // Key beats behind a read error are dropped before the lanes see them,
-        // so a lookahead plane never arrives without the plane below it.
-        if (error_event[c]) begin
-          key_drop[c] <= 1'b1;
-        end
-        if (error_event[c] && !error_seen[c]) begin
-          errored[c]              <= 1'b1;
-          error_seen[c]           <= 1'b1;
-          err_pending[c]          <= 1'b1;
-          fault_pending[c]        <= 1'b1;
-          fault_record[c]         <= '0;
-          fault_record[c].tag     <= job_ctx[c].desc.tag;
-          fault_record[c].cause   <= error_event_cause[c];
-          fault_record[c].qid     <= 4'(job_ctx[c].qid);
-          fault_record[c].source  <= FS_FETCH;
-          fault_record[c].cluster <= 8'(c);
-          fault_record[c].address <= error_event_addr[c];
-          fault_record[c].lpage   <= 32'(error_event_lpage[c]);
-        end
-        if (job_stop[c]) begin
-          stopping[c]      <= 1'b1;
-          errored[c]       <= 1'b0;
-          err_pending[c]   <= 1'b0;
-          fault_pending[c] <= 1'b0;
-        end
-      end
-      if (job_err.valid) begin
-        err_pending[cluster_index(CLUSTER_W'(err_pick))] <= 1'b0;
-      end
-      if (fault_take) begin
-        fault_pending[cluster_index(CLUSTER_W'(fault_pick))] <= 1'b0;
-      end
-    end
-  end
-
-  // One job error and one fault record at a time
-  always_comb begin
-    fault_any  = 1'b0;
-    fault_pick = '0;
-    err_any    = 1'b0;
-    err_pick   = '0;
-    for (int c = CLUSTERS - 1; c >= 0; c--) begin
-      if (fault_pending[c]) begin
-        fault_any  = 1'b1;
-        fault_pick = CIDX_W'(c);
-      end
-      if (err_pending[c]) begin
-        err_any  = 1'b1;
-        err_pick = CIDX_W'(c);
-      end
-    end
-  end
-
-  assign job_err.valid = err_any;
-  assign job_err.cluster = CLUSTER_W'(err_pick);
-  assign job_err.status = ST_READ_ERROR;
-
-  assign fault_take = fault_any && (!fault.valid || fault.ready);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fault.valid <= 1'b0;
-      fault.rec   <= '0;
-    end else begin
-      if (fault.valid && fault.ready) begin
-        fault.valid <= 1'b0;
-      end
-      if (fault_take) begin
-        fault.valid <= 1'b1;
-        fault.rec   <= fault_record[cluster_index(CLUSTER_W'(fault_pick))];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Job counters and performance events
-  // ==========================================================================
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      key_beats   <= '0;
-      value_beats <= '0;
-    end else begin
-      for (int c = 0; c < CLUSTERS; c++) begin
-        if (job_start[c]) begin
-          key_beats[c]   <= '0;
-          value_beats[c] <= '0;
-        end else begin
-          key_beats[c]   <= key_beats[c] + 32'(key_delivered[c]);
-          value_beats[c] <= value_beats[c] + 32'(value_delivered[c]);
-        end
-      end
-    end
-  end
+  bsk_fetch_status #(
+      .CLUSTERS(CLUSTERS),
+      .RD_PORTS(RD_PORTS),
+      .COUNT_W (COUNT_W),
+      .CIDX_W  (CIDX_W)
+  ) u_status (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_start         (job_start),
+      .job_stop          (job_stop),
+      .job_ctx           (job_ctx),
+      .arb_take          (arb_take),
+      .arb_take_cluster  (arb_take_cluster),
+      .split_take        (split_take),
+      .split_take_cluster(split_take_cluster),
+      .split_final       (split_final),
+      .xl_drop_valid     (xl_drop_valid),
+      .xl_drop_cluster   (xl_drop_cluster),
+      .xl_fault_valid    (xl_fault_valid),
+      .xl_fault_cluster  (xl_fault_cluster),
+      .burst_done        (burst_done),
+      .error_event       (error_event),
+      .error_event_cause (error_event_cause),
+      .error_event_addr  (error_event_addr),
+      .error_event_lpage (error_event_lpage),
+      .key_delivered     (key_delivered),
+      .value_delivered   (value_delivered),
+      .stopping          (stopping),
+      .errored           (errored),
+      .key_drop          (key_drop),
+      .drained           (drained),
+      .job_err           (job_err),
+      .fault             (fault),
+      .key_beats         (key_beats),
+      .value_beats       (value_beats)
+  );
 
   assign perf_key_beat   = |key_delivered;
   assign perf_value_beat = |value_delivered;

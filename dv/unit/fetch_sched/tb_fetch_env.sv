@@ -240,7 +240,7 @@ module tb_fetch_env
             end
           end
         end
-        if (u_dut.g_port[p].u_xlate.advance && u_dut.g_port[p].u_xlate.s2_pass) begin
+        if (u_dut.g_port[p].u_port.u_xlate.advance && u_dut.g_port[p].u_port.u_xlate.s2_pass) begin
           seen_valid.push_back(append_valid);
           seen_translated.push_back(append_translated);
           seen_ppn.push_back(int'(append_ppn));
@@ -494,10 +494,10 @@ module tb_fetch_env
   // A translated burst is issued only while its epoch still counts it
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_epoch_check
     always @(posedge clk) begin
-      if (rst_n && u_dut.g_port[p].u_issue.take && u_dut.g_port[p].u_issue.take_xlated) begin
-        if (epoch_count[u_dut.g_port[p].u_issue.xlated_xlate.epoch] == 0) begin
+      if (rst_n && u_dut.g_port[p].u_port.u_issue.take && u_dut.g_port[p].u_port.u_issue.take_xlated) begin
+        if (epoch_count[u_dut.g_port[p].u_port.u_issue.xlated_xlate.epoch] == 0) begin
           $error("build %0d: port %0d issues a burst of epoch %0d, which counts nothing", BUILD, p,
-                 u_dut.g_port[p].u_issue.xlated_xlate.epoch);
+                 u_dut.g_port[p].u_port.u_issue.xlated_xlate.epoch);
         end
       end
     end
@@ -507,7 +507,7 @@ module tb_fetch_env
   logic [RD_PORTS-1:0][6:0] ids_held;
 
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_ids
-    assign ids_held[p] = u_dut.g_port[p].u_issue.ids_used;
+    assign ids_held[p] = u_dut.g_port[p].u_port.u_issue.ids_used;
   end
 
   // ==========================================================================

@@ -1,0 +1,236 @@
+// ============================================================================
+// bsk_fetch_status.sv : per-cluster drain, read errors and job counters
+// ============================================================================
+
+module bsk_fetch_status
+  import bsk_pkg::*;
+#(
+    parameter int unsigned CLUSTERS = 1,
+    parameter int unsigned RD_PORTS = 1,
+    parameter int unsigned COUNT_W  = 10,
+    parameter int unsigned CIDX_W   = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [CLUSTERS-1:0] job_start,
+    input logic [CLUSTERS-1:0] job_stop,
+    input job_t [CLUSTERS-1:0] job_ctx,
+
+    // Requests and bursts taken and ended per port
+    input logic [RD_PORTS-1:0]                arb_take,
+    input logic [RD_PORTS-1:0][CLUSTER_W-1:0] arb_take_cluster,
+    input logic [RD_PORTS-1:0]                split_take,
+    input logic [RD_PORTS-1:0][CLUSTER_W-1:0] split_take_cluster,
+    input logic [RD_PORTS-1:0]                split_final,
+    input logic [RD_PORTS-1:0]                xl_drop_valid,
+    input logic [RD_PORTS-1:0][CLUSTER_W-1:0] xl_drop_cluster,
+    input logic [RD_PORTS-1:0]                xl_fault_valid,
+    input logic [RD_PORTS-1:0][CLUSTER_W-1:0] xl_fault_cluster,
+    input logic [CLUSTERS-1:0]                burst_done,
+
+    // Read errors and delivered beats per cluster
+    input logic         [CLUSTERS-1:0]              error_event,
+    input fault_cause_e [CLUSTERS-1:0]              error_event_cause,
+    input logic         [CLUSTERS-1:0][ ADDR_W-1:0] error_event_addr,
+    input logic         [CLUSTERS-1:0][LPAGE_W-1:0] error_event_lpage,
+    input logic         [CLUSTERS-1:0]              key_delivered,
+    input logic         [CLUSTERS-1:0]              value_delivered,
+
+    output logic [CLUSTERS-1:0] stopping,
+    output logic [CLUSTERS-1:0] errored,
+    output logic [CLUSTERS-1:0] key_drop,
+    output logic [CLUSTERS-1:0] drained,
+
+    bsk_job_err_if.src job_err,
+    bsk_fault_if.src   fault,
+
+    output logic [CLUSTERS-1:0][31:0] key_beats,
+    output logic [CLUSTERS-1:0][31:0] value_beats
+);
+
+  // A one-cluster build indexes its single entry with a constant
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [CIDX_W-1:0] cluster_index(input logic [CLUSTER_W-1:0] cluster);
+    return (CLUSTERS > 1) ? CIDX_W'(cluster) : '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic [CLUSTERS-1:0][COUNT_W-1:0] request_count;
+  logic [CLUSTERS-1:0][COUNT_W-1:0] burst_count;
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_drain
+    assign drained[c] = (request_count[c] == '0) && (burst_count[c] == '0);
+  end
+
+  // ==========================================================================
+  // Request and burst accounting per cluster
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_count <= '0;
+      burst_count   <= '0;
+    end else begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        logic [COUNT_W-1:0] requests;
+        logic [COUNT_W-1:0] bursts;
+        requests = request_count[c];
+        bursts   = burst_count[c];
+        for (int p = 0; p < RD_PORTS; p++) begin
+          if (arb_take[p] && (arb_take_cluster[p] == CLUSTER_W'(c))) begin
+            requests = requests + COUNT_W'(1);
+          end
+          if (split_take[p] && (split_take_cluster[p] == CLUSTER_W'(c))) begin
+            bursts = bursts + COUNT_W'(1);
+            if (split_final[p]) begin
+              requests = requests - COUNT_W'(1);
+            end
+          end
+          if (xl_drop_valid[p] && (xl_drop_cluster[p] == CLUSTER_W'(c))) begin
+            bursts = bursts - COUNT_W'(1);
+          end
+        end
+        if (burst_done[c]) begin
+          bursts = bursts - COUNT_W'(1);
+        end
+        request_count[c] <= requests;
+        burst_count[c]   <= bursts;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stop drain and read errors
+  // ==========================================================================
+
+  logic       [CLUSTERS-1:0] error_seen;
+  logic       [CLUSTERS-1:0] err_pending;
+  logic       [CLUSTERS-1:0] fault_pending;
+  fault_rec_t [CLUSTERS-1:0] fault_record;
+  logic                      fault_take;
+  logic       [  CIDX_W-1:0] fault_pick;
+  logic                      fault_any;
+  logic       [  CIDX_W-1:0] err_pick;
+  logic                      err_any;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopping      <= '0;
+      errored       <= '0;
+      key_drop      <= '0;
+      error_seen    <= '0;
+      err_pending   <= '0;
+      fault_pending <= '0;
+      fault_record  <= '0;
+    end else begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (stopping[c] && drained[c]) begin
+          stopping[c] <= 1'b0;
+        end
+        if (job_start[c]) begin
+          errored[c]    <= 1'b0;
+          key_drop[c]   <= 1'b0;
+          error_seen[c] <= 1'b0;
+        end
+        for (int p = 0; p < RD_PORTS; p++) begin
+          if (xl_fault_valid[p] && (xl_fault_cluster[p] == CLUSTER_W'(c))) begin
+            errored[c] <= 1'b1;
+          end
+        end
+        // Key beats behind a read error are dropped before the lanes see them,
+        // so a lookahead plane never arrives without the plane below it.
+        if (error_event[c]) begin
+          key_drop[c] <= 1'b1;
+        end
+        if (error_event[c] && !error_seen[c]) begin
+          errored[c]              <= 1'b1;
+          error_seen[c]           <= 1'b1;
+          err_pending[c]          <= 1'b1;
+          fault_pending[c]        <= 1'b1;
+          fault_record[c]         <= '0;
+          fault_record[c].tag     <= job_ctx[c].desc.tag;
+          fault_record[c].cause   <= error_event_cause[c];
+          fault_record[c].qid     <= 4'(job_ctx[c].qid);
+          fault_record[c].source  <= FS_FETCH;
+          fault_record[c].cluster <= 8'(c);
+          fault_record[c].address <= error_event_addr[c];
+          fault_record[c].lpage   <= 32'(error_event_lpage[c]);
+        end
+        if (job_stop[c]) begin
+          stopping[c]      <= 1'b1;
+          errored[c]       <= 1'b0;
+          err_pending[c]   <= 1'b0;
+          fault_pending[c] <= 1'b0;
+        end
+      end
+      if (job_err.valid) begin
+        err_pending[cluster_index(CLUSTER_W'(err_pick))] <= 1'b0;
+      end
+      if (fault_take) begin
+        fault_pending[cluster_index(CLUSTER_W'(fault_pick))] <= 1'b0;
+      end
+    end
+  end
+
+  // One job error and one fault record at a time
+  always_comb begin
+    fault_any  = 1'b0;
+    fault_pick = '0;
+    err_any    = 1'b0;
+    err_pick   = '0;
+    for (int c = CLUSTERS - 1; c >= 0; c--) begin
+      if (fault_pending[c]) begin
+        fault_any  = 1'b1;
+        fault_pick = CIDX_W'(c);
+      end
+      if (err_pending[c]) begin
+        err_any  = 1'b1;
+        err_pick = CIDX_W'(c);
+      end
+    end
+  end
+
+  assign job_err.valid = err_any;
+  assign job_err.cluster = CLUSTER_W'(err_pick);
+  assign job_err.status = ST_READ_ERROR;
+
+  assign fault_take = fault_any && (!fault.valid || fault.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault.valid <= 1'b0;
+      fault.rec   <= '0;
+    end else begin
+      if (fault.valid && fault.ready) begin
+        fault.valid <= 1'b0;
+      end
+      if (fault_take) begin
+        fault.valid <= 1'b1;
+        fault.rec   <= fault_record[cluster_index(CLUSTER_W'(fault_pick))];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Job counters and performance events
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_beats   <= '0;
+      value_beats <= '0;
+    end else begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (job_start[c]) begin
+          key_beats[c]   <= '0;
+          value_beats[c] <= '0;
+        end else begin
+          key_beats[c]   <= key_beats[c] + 32'(key_delivered[c]);
+          value_beats[c] <= value_beats[c] + 32'(value_delivered[c]);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,340 @@
+// ============================================================================
+// bsk_read_port.sv : one AXI read port of the fetch scheduler
+// ============================================================================
+
+module bsk_read_port
+  import bsk_pkg::*;
+  import bsk_fetch_pkg::*;
+#(
+    parameter int unsigned PORT       = 0,
+    parameter int unsigned CLUSTERS   = 1,
+    parameter int unsigned RD_PORTS   = 1,
+    parameter int unsigned GROUP      = 8,
+    parameter int unsigned AT_ENTRIES = 8,
+    parameter int unsigned STREAMS    = CLUSTERS / RD_PORTS,
+    parameter int unsigned STREAM_W   = $clog2(STREAMS > 1 ? STREAMS : 2),
+    parameter int unsigned SOURCES    = 1 + 3 * STREAMS
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [6:0] rd_id_limit,
+    input logic       perf_clear,
+
+    // Client requests: descriptor, then query, key and value per stream
+    input  logic       [SOURCES-1:0] source_valid,
+    output logic       [SOURCES-1:0] source_ready,
+    input  fetch_req_t [SOURCES-1:0] source_req,
+
+    // Block-table fill
+    input  logic                fill_valid,
+    output logic                fill_ready,
+    input  logic [  ADDR_W-1:0] fill_addr,
+    input  logic [RD_TAG_W-1:0] fill_tag,
+
+    // Job context per cluster
+    input logic [CLUSTERS-1:0][ADDR_W-1:0] job_bt_base,
+    input logic [CLUSTERS-1:0][      31:0] job_bt_length,
+    input logic [CLUSTERS-1:0][       7:0] job_tenant,
+    input logic [CLUSTERS-1:0][ADDR_W-1:0] job_kv_base,
+    input logic [CLUSTERS-1:0]             halted,
+    input logic [ STREAMS-1:0]             stream_job_start,
+
+    bsk_xlate_if.sched        xlate,
+    bsk_append_table_if.sched append_table,
+
+    // AXI4 read master
+    output logic               m_axi_arvalid,
+    input  logic               m_axi_arready,
+    output logic [RD_ID_W-1:0] m_axi_arid,
+    output logic [ ADDR_W-1:0] m_axi_araddr,
+    output logic [  LEN_W-1:0] m_axi_arlen,
+    output logic [        2:0] m_axi_arsize,
+    output logic [        1:0] m_axi_arburst,
+    output logic [        3:0] m_axi_arcache,
+    output logic [        2:0] m_axi_arprot,
+    input  logic               m_axi_rvalid,
+    output logic               m_axi_rready,
+    input  logic [RD_ID_W-1:0] m_axi_rid,
+    input  logic [ DATA_W-1:0] m_axi_rdata,
+    input  logic [        1:0] m_axi_rresp,
+
+    // Request and burst accounting
+    output logic                 arb_take,
+    output logic [CLUSTER_W-1:0] arb_take_cluster,
+    output logic                 split_take,
+    output logic [CLUSTER_W-1:0] split_take_cluster,
+    output logic                 split_final,
+    output logic                 xl_drop_valid,
+    output logic [CLUSTER_W-1:0] xl_drop_cluster,
+    output logic                 xl_fault_valid,
+    output logic [CLUSTER_W-1:0] xl_fault_cluster,
+
+    // Issue state for the run engines
+    output logic                               key_issued_valid,
+    output logic [ CLUSTER_W-1:0]              key_issued_cluster,
+    output logic [     RUN_W-1:0]              key_issued_run,
+    output logic [ID_COUNT_W-1:0]              ids_free,
+    output logic [   STREAMS-1:0][ROB_IDX_W:0] rob_free,
+
+    // Released beats per stream
+    output logic       [STREAMS-1:0]                  out_valid,
+    input  logic       [STREAMS-1:0]                  out_ready,
+    output beat_meta_t [STREAMS-1:0]                  out_meta,
+    output logic       [STREAMS-1:0][     DATA_W-1:0] out_data,
+    output logic       [STREAMS-1:0][SLOT_WORD_W-1:0] out_slots,
+    output logic       [STREAMS-1:0]                  slot_rd_en,
+    output logic       [STREAMS-1:0][SECTOR_ID_W-1:0] slot_rd_addr,
+    input  logic       [STREAMS-1:0][SLOT_WORD_W-1:0] slot_rd_data,
+
+    output logic [31:0] perf_key_cycles,
+    output logic [31:0] perf_key_beats
+);
+
+  // ==========================================================================
+  // Client arbitration
+  // ==========================================================================
+
+  logic       arb_valid;
+  logic       arb_ready;
+  fetch_req_t arb_req;
+
+  bsk_rd_arbiter #(
+      .SOURCES(SOURCES)
+  ) u_arbiter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (source_valid),
+      .in_ready (source_ready),
+      .in_req   (source_req),
+      .out_valid(arb_valid),
+      .out_ready(arb_ready),
+      .out_req  (arb_req)
+  );
+
+  always_comb begin
+    arb_take         = 1'b0;
+    arb_take_cluster = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (|(source_valid[3*s+1+:3] & source_ready[3*s+1+:3])) begin
+        arb_take         = 1'b1;
+        arb_take_cluster = CLUSTER_W'(s * RD_PORTS + PORT);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Burst split
+  // ==========================================================================
+
+  logic       burst_valid;
+  logic       burst_ready;
+  fetch_req_t burst_req;
+  logic       burst_xlate;
+  logic       xl_in_ready;
+  logic       direct_ready;
+
+  bsk_burst_split u_split (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (arb_valid),
+      .in_ready (arb_ready),
+      .in_req   (arb_req),
+      .out_valid(burst_valid),
+      .out_ready(burst_ready),
+      .out_req  (burst_req)
+  );
+
+  assign burst_xlate        = (burst_req.kind == CL_KEY) || (burst_req.kind == CL_VALUE);
+  assign burst_ready        = burst_xlate ? xl_in_ready : direct_ready;
+
+  assign split_take         = burst_valid && burst_ready && (burst_req.kind != CL_DESC);
+  assign split_take_cluster = burst_req.cluster;
+  assign split_final        = burst_req.last;
+
+  // ==========================================================================
+  // Translation
+  // ==========================================================================
+
+  logic         xlated_valid;
+  logic         xlated_ready;
+  fetch_req_t   xlated_req;
+  burst_xlate_t xlated_xlate;
+  logic         epoch_release_valid;
+  logic         epoch_release_epoch;
+
+  bsk_burst_xlate #(
+      .CLUSTERS(CLUSTERS),
+      .ENTRIES (AT_ENTRIES)
+  ) u_xlate (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_bt_base       (job_bt_base),
+      .job_bt_length     (job_bt_length),
+      .job_tenant        (job_tenant),
+      .job_kv_base       (job_kv_base),
+      .halted            (halted),
+      .in_valid          (burst_valid && burst_xlate),
+      .in_ready          (xl_in_ready),
+      .in_req            (burst_req),
+      .xl_req_valid      (xlate.req_valid),
+      .xl_req_ready      (xlate.req_ready),
+      .xl_req_cluster    (xlate.req_cluster),
+      .xl_req_bt_base    (xlate.req_bt_base),
+      .xl_req_lpage      (xlate.req_lpage),
+      .xl_req_bt_length  (xlate.req_bt_length),
+      .xl_req_tenant     (xlate.req_tenant),
+      .xl_req_tag        (xlate.req_tag),
+      .xl_rsp_valid      (xlate.rsp_valid),
+      .xl_rsp_ready      (xlate.rsp_ready),
+      .xl_rsp_ppn        (xlate.rsp_ppn),
+      .xl_rsp_fault      (xlate.rsp_fault),
+      .xl_rsp_cause      (xlate.rsp_cause),
+      .xl_rsp_epoch      (xlate.rsp_epoch),
+      .xl_rsp_tag        (xlate.rsp_tag),
+      .xl_release_valid  (xlate.release_valid),
+      .xl_release_epoch  (xlate.release_epoch),
+      .at_valid          (append_table.valid),
+      .at_translated     (append_table.translated),
+      .at_kv_base        (append_table.kv_base),
+      .at_ppn            (append_table.ppn),
+      .at_sector         (append_table.sector),
+      .out_valid         (xlated_valid),
+      .out_ready         (xlated_ready),
+      .out_req           (xlated_req),
+      .out_xlate         (xlated_xlate),
+      .beat_release_valid(epoch_release_valid),
+      .beat_release_epoch(epoch_release_epoch),
+      .drop_valid        (xl_drop_valid),
+      .drop_cluster      (xl_drop_cluster),
+      .fault_valid       (xl_fault_valid),
+      .fault_cluster     (xl_fault_cluster)
+  );
+
+  // ==========================================================================
+  // AR issue
+  // ==========================================================================
+
+  fetch_req_t   [  RD_IDS-1:0]                id_req;
+  burst_xlate_t [  RD_IDS-1:0]                id_xlate;
+  logic         [  RD_IDS-1:0][ STREAM_W-1:0] id_stream;
+  logic         [  RD_IDS-1:0][ROB_IDX_W-1:0] id_rob_base;
+  logic                                       issue_valid;
+  logic         [ RD_ID_W-1:0]                issue_id;
+  logic                                       id_free_valid;
+  logic         [ RD_ID_W-1:0]                id_free_id;
+  logic                                       rob_free_valid;
+  logic         [STREAM_W-1:0]                rob_free_stream;
+
+  bsk_ar_issue #(
+      .RD_PORTS(RD_PORTS),
+      .STREAMS (STREAMS)
+  ) u_issue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rd_id_limit       (rd_id_limit),
+      .fill_valid        (fill_valid),
+      .fill_ready        (fill_ready),
+      .fill_addr         (fill_addr),
+      .fill_tag          (fill_tag),
+      .direct_valid      (burst_valid && !burst_xlate),
+      .direct_ready      (direct_ready),
+      .direct_req        (burst_req),
+      .xlated_valid      (xlated_valid),
+      .xlated_ready      (xlated_ready),
+      .xlated_req        (xlated_req),
+      .xlated_xlate      (xlated_xlate),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .id_req            (id_req),
+      .id_xlate          (id_xlate),
+      .id_stream         (id_stream),
+      .id_rob_base       (id_rob_base),
+      .issue_valid       (issue_valid),
+      .issue_id          (issue_id),
+      .id_free_valid     (id_free_valid),
+      .id_free_id        (id_free_id),
+      .rob_free_valid    (rob_free_valid),
+      .rob_free_stream   (rob_free_stream),
+      .key_issued_valid  (key_issued_valid),
+      .key_issued_cluster(key_issued_cluster),
+      .key_issued_run    (key_issued_run),
+      .ids_free          (ids_free),
+      .rob_free          (rob_free)
+  );
+
+  // ==========================================================================
+  // Reorder buffer
+  // ==========================================================================
+
+  logic beat_accepted;
+
+  bsk_rob #(
+      .GROUP   (GROUP),
+      .STREAMS (STREAMS),
+      .STREAM_W(STREAM_W)
+  ) u_rob (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .id_req             (id_req),
+      .id_xlate           (id_xlate),
+      .id_stream          (id_stream),
+      .id_rob_base        (id_rob_base),
+      .issue_valid        (issue_valid),
+      .issue_id           (issue_id),
+      .id_free_valid      (id_free_valid),
+      .id_free_id         (id_free_id),
+      .rob_free_valid     (rob_free_valid),
+      .rob_free_stream    (rob_free_stream),
+      .epoch_release_valid(epoch_release_valid),
+      .epoch_release_epoch(epoch_release_epoch),
+      .slot_rd_en         (slot_rd_en),
+      .slot_rd_addr       (slot_rd_addr),
+      .slot_rd_data       (slot_rd_data),
+      .out_valid          (out_valid),
+      .out_ready          (out_ready),
+      .out_meta           (out_meta),
+      .out_data           (out_data),
+      .out_slots          (out_slots),
+      .beat_accepted      (beat_accepted)
+  );
+
+  // ==========================================================================
+  // Key phase counters
+  // ==========================================================================
+
+  logic key_ar;
+  logic key_beat_bus;
+
+  assign key_ar       = m_axi_arvalid && m_axi_arready && (id_req[m_axi_arid].kind == CL_KEY);
+  assign key_beat_bus = beat_accepted && (id_req[m_axi_rid].kind == CL_KEY);
+
+  bsk_key_window #(
+      .STREAMS (STREAMS),
+      .STREAM_W(STREAM_W)
+  ) u_key_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (perf_clear),
+      .job_start      (stream_job_start),
+      .key_ar_valid   (key_ar),
+      .key_ar_stream  (id_stream[m_axi_arid]),
+      .beat_valid     (beat_accepted),
+      .key_beat_valid (key_beat_bus),
+      .key_beat_stream(id_stream[m_axi_rid]),
+      .key_cycles     (perf_key_cycles),
+      .key_beats      (perf_key_beats)
+  );
+
+endmodule
