@@ -356,13 +356,14 @@ attention reads. The unit counts accepted headers for the append fence and
 backpressures the stream while the table is full. It is not built in this
 release.
 
-The fetch scheduler checks every key and value run against the table after
-translation. It takes no new lookup while any registered packet is still
-untranslated, and it holds a run whose physical sector (kv_base, ppn, sector)
+The fetch scheduler compares every translated key and value run with the
+table in the cycle that AR issue takes it, so a packet registered while the
+run waits for a read ID still holds it. A run is held while any registered
+packet is untranslated, or while its physical sector (kv_base, ppn, sector)
 matches a translated packet. Comparing physical sectors catches a run that
 reaches the same page through another block table, as after a fork or a table
-copy. A held run releases its translation and count and waits in a replay
-queue of eight runs. Only the head of the queue is looked up again, at most
+copy. No new lookup starts while a packet is untranslated. A held run releases
+its translation and count and waits in a replay queue of eight runs. Only the head of the queue is looked up again, at most
 once every 16 cycles, ahead of new lookups, and the value runs of a cluster
 queue behind a held value run so that value beats keep their run order.
 

@@ -118,12 +118,12 @@ SR-1   131,072 tokens with the offset at its maximum. Accuracy target  Weights a
        offset. The model copied the rounding, so
        model comparisons passed.
 
-SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes). Planned:
-       both tables holds ppn 7. An append of token 70                  translation. Every run is held while a         top_fork_append, not yet built because
-       through A's table is registered under A's                       registered packet is untranslated, and a held  the append unit is not built.
-       entry address, and B's job reads the same                       run releases its translation and repeats the
-       sector through B's table. The entry addresses                   lookup.
-       differ, the read is issued and B scores a key
+SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes). Fetch
+       both tables holds ppn 7. An append of token 70                  translation, in the cycle AR issue takes them. scheduler bench: packets registered
+       through A's table is registered under A's                       Every run is held while a registered packet is after a run's translation hold it until
+       entry address, and B's job reads the same                       untranslated, and a held run releases its      issue (make unit-fetch_sched, passes).
+       sector through B's table. The entry addresses                   translation and repeats the lookup.            Planned: top_fork_append, not yet built
+       differ, the read is issued and B scores a key                                                                  because the append unit is not built.
        of mixed planes. A table copied by the host
        fails the same way.
 

@@ -48,9 +48,10 @@ The following parts of the specification are not in this release.
   decision, in 55 minutes. The threshold task was clean to step 7. The loader
   part passes to depth 20, and the fetch-completeness proof passes to depth 14
   in both port configurations. ``make formal`` is therefore not in CI. The
-  same property runs as a bound checker in every simulation. The proofs also
-  need size parameters that the reorder buffer, AR issue and threshold unit
-  take from the package today, so that wrap and progress can be reached.
+  same property runs as a bound checker in every simulation. The reorder
+  buffer and AR issue take their read IDs and buffer beats as parameters, so
+  the proofs can run them at small sizes. The threshold unit still takes its
+  sizes from the package.
 
 3. Weaknesses
 -------------
@@ -59,9 +60,6 @@ The following parts of the specification are not in this release.
   of such an entry faults without reading the table again. The specification
   says invalid entries are never cached. This matters once the host can
   rewrite tables and invalidate them.
-- The append hazard comparison and the read issue are separated by three
-  register stages in the scheduler, where the specification asks for one
-  step. This matters once the append unit exists.
 - A pending invalidate is started by the command processor at once instead of
   when the running one completes, and its range registers are live. This
   matters once the invalidate command exists.
@@ -73,9 +71,8 @@ The following parts of the specification are not in this release.
   not caught by the lane array bench.
 - The cover point for a submission ring wrap (``c_sq_wrap``) is not reached
   by any top-level case. The command processor bench covers ring wrap.
-- ``rtl/fetch/bsk_fetch_sched.sv`` is about 900 lines, past the 600-line split
-  rule, and ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
-  ``bsk_bt_xlate.sv`` are just over it.
+- ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and ``bsk_bt_xlate.sv`` are
+  just over the 600-line split rule.
 - Timing rests on the synthesis tool's layout estimate (``make synth``, 2,372
   ps for the small build). Its static report before placement still shows
   negative slack on high-fanout nets that are buffered only at placement, so

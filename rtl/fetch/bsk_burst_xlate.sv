@@ -1,5 +1,5 @@
 // ============================================================================
-// bsk_burst_xlate.sv : per-burst translation and append hazard check
+// bsk_burst_xlate.sv : per-burst translation and append hazard at issue
 // ============================================================================
 
 module bsk_burst_xlate
@@ -118,6 +118,8 @@ module bsk_burst_xlate
   logic                   replay_ready;
   logic                   replay_room;
   logic                   s2_valid;
+  logic                   s3_valid;
+  logic                   out_full;
   logic                   lookup_held;
   logic                   held_replay;
   logic                   from_replay;
@@ -134,7 +136,8 @@ module bsk_burst_xlate
   // New lookups leave room in the replay queue for every burst that could
   // still be held, so a held burst never stalls the responses behind it.
   assign room = (wait_count < (PTR_W + 1)'(DEPTH))
-             && (32'(rq_count) + 32'(wait_count) + 32'(s2_valid) < REPLAYS);
+             && (32'(rq_count) + 32'(wait_count) + 32'(s2_valid) + 32'(s3_valid)
+                 + 32'(out_full) < REPLAYS);
   assign replay_ready = (rq_count != '0) && !rq_outstanding && (rq_wait == '0);
 
   // A request once shown is held, with its source, until it is taken
@@ -188,34 +191,37 @@ module bsk_burst_xlate
   end
 
   // ==========================================================================
-  // Responses, page base and hazard check
+  // Responses and page base
   // ==========================================================================
 
-  logic                    advance;
-  fetch_req_t              s2_req;
-  logic                    s2_replay;
-  logic                    s2_epoch;
-  logic       [ PPN_W-1:0] s2_ppn;
-  logic       [PPN_W+14:0] s2_ppn_bytes;
-  logic                    s2_hazard;
-  logic                    s2_behind;
-  logic                    s2_divert;
-  logic                    s2_retry;
-  logic                    s2_pass;
+  logic                           advance;
+  fetch_req_t                     s2_req;
+  logic                           s2_replay;
+  logic                           s2_epoch;
+  logic       [        PPN_W-1:0] s2_ppn;
+  logic       [       PPN_W+14:0] s2_ppn_bytes;
 
-  logic                    s3_valid;
-  fetch_req_t              s3_req;
-  logic                    s3_epoch;
-  logic       [ PPN_W-1:0] s3_ppn;
-  logic       [ADDR_W-1:0] s3_page_base;
-  fetch_req_t              head_req;
-  logic                    head_replay;
-  logic                    rsp_take;
-  logic                    rsp_drop;
+  fetch_req_t                     s3_req;
+  logic                           s3_replay;
+  logic                           s3_epoch;
+  logic       [        PPN_W-1:0] s3_ppn;
+  logic       [       ADDR_W-1:0] s3_page_base;
+  fetch_req_t                     head_req;
+  logic                           head_replay;
+  logic                           rsp_take;
+  logic                           rsp_drop;
+
+  logic                           out_replay;
+  logic       [PAGE_OFFSET_W-1:0] out_offset;
+  logic                           out_hazard;
+  logic                           out_behind;
+  logic                           out_divert;
+  logic                           out_retry;
+  logic                           out_issue;
 
   assign head_req      = wait_req[wait_rd_ptr];
   assign head_replay   = wait_replay[wait_rd_ptr];
-  assign advance       = !out_valid || out_ready;
+  assign advance       = !out_full || out_issue || out_divert || out_retry;
   assign xl_rsp_ready  = rst_n && advance;
   assign rsp_take      = xl_rsp_valid && xl_rsp_ready;
   assign wait_pop      = rsp_take;
@@ -225,33 +231,6 @@ module bsk_burst_xlate
   assign drop_cluster  = head_req.cluster;
   assign fault_valid   = rsp_take && xl_rsp_fault && (xl_rsp_cause != FC_NONE);
   assign fault_cluster = head_req.cluster;
-
-  // A run covering a sector with append writes outstanding is held
-  always_comb begin
-    logic [3:0] span_last;
-    logic [4:0] span_end;
-    span_end  = 5'(s2_req.sector) + ((s2_req.kind == CL_KEY) ? 5'(s2_req.beats) - 5'd1 : 5'd2);
-    span_last = (span_end > 5'd15) ? 4'd15 : 4'(span_end);
-    s2_hazard = 1'b0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (at_valid[e] && !at_translated[e]) begin
-        s2_hazard = 1'b1;
-      end
-      if (at_valid[e] && at_translated[e] && (at_kv_base[e] == job_kv_base[cluster_index(
-              s2_req.cluster
-          )]) && (at_ppn[e] == s2_ppn) && (at_sector[e] >= s2_req.sector) &&
-              (at_sector[e] <= span_last)) begin
-        s2_hazard = 1'b1;
-      end
-    end
-  end
-
-  assign s2_behind = (s2_req.kind == CL_VALUE) && !s2_replay && (rq_values[cluster_index(
-      s2_req.cluster
-  )] != '0);
-  assign s2_divert = s2_valid && !s2_replay && (s2_hazard || s2_behind);
-  assign s2_retry = s2_valid && s2_replay && s2_hazard;
-  assign s2_pass = s2_valid && !s2_hazard && !s2_behind;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,15 +242,18 @@ module bsk_burst_xlate
       s2_ppn_bytes <= '0;
       s3_valid     <= 1'b0;
       s3_req       <= '0;
+      s3_replay    <= 1'b0;
       s3_epoch     <= 1'b0;
       s3_ppn       <= '0;
       s3_page_base <= '0;
-      out_valid    <= 1'b0;
+      out_full     <= 1'b0;
+      out_replay   <= 1'b0;
+      out_offset   <= '0;
       out_req      <= '0;
       out_xlate    <= '0;
     end else begin
-      if (out_valid && out_ready) begin
-        out_valid <= 1'b0;
+      if (out_issue || out_divert || out_retry) begin
+        out_full <= 1'b0;
       end
       if (advance) begin
         s2_valid  <= rsp_take && !rsp_drop;
@@ -285,14 +267,17 @@ module bsk_burst_xlate
           s2_ppn_bytes <= ({15'd0, xl_rsp_ppn} << 13) + ({15'd0, xl_rsp_ppn} << 12);
         end
 
-        s3_valid     <= s2_pass;
+        s3_valid     <= s2_valid;
         s3_req       <= s2_req;
+        s3_replay    <= s2_replay;
         s3_epoch     <= s2_epoch;
         s3_ppn       <= s2_ppn;
         s3_page_base <= job_kv_base[cluster_index(s2_req.cluster)] + ADDR_W'(s2_ppn_bytes);
 
         if (s3_valid) begin
-          out_valid            <= 1'b1;
+          out_full             <= 1'b1;
+          out_replay           <= s3_replay;
+          out_offset           <= PAGE_OFFSET_W'(s3_req.addr);
           out_req              <= s3_req;
           out_req.addr         <= s3_page_base + s3_req.addr;
           out_xlate.translated <= 1'b1;
@@ -304,12 +289,51 @@ module bsk_burst_xlate
   end
 
   // ==========================================================================
+  // Append hazard at issue
+  // ==========================================================================
+
+  // The table is compared in the cycle the burst is offered to AR issue, so a
+  // packet registered while the burst waits for a read ID still holds it.
+  always_comb begin
+    logic [3:0] span_last;
+    logic [4:0] span_end;
+    span_end   = 5'(out_req.sector) + ((out_req.kind == CL_KEY) ? 5'(out_req.beats) - 5'd1 : 5'd2);
+    span_last  = (span_end > 5'd15) ? 4'd15 : 4'(span_end);
+    out_hazard = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (at_valid[e] && !at_translated[e]) begin
+        out_hazard = 1'b1;
+      end
+      if (at_valid[e] && at_translated[e] && (at_kv_base[e] == job_kv_base[cluster_index(
+              out_req.cluster
+          )]) && (at_ppn[e] == out_xlate.ppn) && (at_sector[e] >= out_req.sector) &&
+              (at_sector[e] <= span_last)) begin
+        out_hazard = 1'b1;
+      end
+    end
+  end
+
+  // Value bursts of a cluster with a held value burst queue up behind it
+  assign out_behind = (out_req.kind == CL_VALUE) && !out_replay && (rq_values[cluster_index(
+      out_req.cluster
+  )] != '0);
+
+  assign out_valid = out_full && !out_hazard && !out_behind;
+  assign out_issue = out_valid && out_ready;
+  assign out_divert = out_full && !out_replay && (out_hazard || out_behind);
+  assign out_retry = out_full && out_replay && out_hazard;
+
+  // ==========================================================================
   // Replay queue updates
   // ==========================================================================
 
-  assign rq_push     = advance && s2_divert;
-  assign rq_push_req = s2_req;
-  assign rq_pop      = (advance && s2_valid && s2_replay && s2_pass) || (rsp_drop && head_replay);
+  assign rq_push = out_divert;
+  // A held burst goes back with its page offset, as it came from the splitter
+  always_comb begin
+    rq_push_req      = out_req;
+    rq_push_req.addr = ADDR_W'(out_offset);
+  end
+  assign rq_pop = (out_issue && out_replay) || (rsp_drop && head_replay);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -326,7 +350,7 @@ module bsk_burst_xlate
       if (lookup_take && from_replay) begin
         rq_outstanding <= 1'b1;
       end
-      if (advance && s2_retry) begin
+      if (out_retry) begin
         rq_outstanding <= 1'b0;
         rq_wait        <= 4'(RETRY_WAIT);
       end
@@ -362,7 +386,7 @@ module bsk_burst_xlate
   logic                      release_pick;
   logic                      release_hazard;
 
-  assign release_hazard   = advance && (s2_divert || s2_retry);
+  assign release_hazard   = out_divert || out_retry;
   assign release_pick     = (release_owed[0] == '0);
   assign xl_release_valid = (release_owed[0] != '0) || (release_owed[1] != '0);
   assign xl_release_epoch = release_pick;
@@ -374,7 +398,7 @@ module bsk_burst_xlate
       for (int e = 0; e < 2; e++) begin
         release_owed[e] <= release_owed[e]
                          + RELEASE_W'(rsp_drop && (xl_rsp_epoch == e[0]))
-                         + RELEASE_W'(release_hazard && (s2_epoch == e[0]))
+                         + RELEASE_W'(release_hazard && (out_xlate.epoch == e[0]))
                          + RELEASE_W'(beat_release_valid && (beat_release_epoch == e[0]))
                          - RELEASE_W'(xl_release_valid && (release_pick == e[0]));
       end

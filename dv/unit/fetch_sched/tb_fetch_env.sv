@@ -199,54 +199,38 @@ module tb_fetch_env
     return addr >= KV_BASE;
   endfunction
 
-  // The table is compared when a burst passes the hazard check, and bursts
-  // leave that check for the AR channel in order. Each passing burst keeps the
-  // table state it was compared against until it is issued.
+  // A translated burst is compared with the table in the cycle AR issue takes
+  // it, so the table as it stood before that edge must not hold it
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_append_check
-    bit seen_valid     [$];
-    bit seen_translated[$];
-    int seen_ppn       [$];
-    int seen_sector    [$];
-
     always @(posedge clk) begin
-      if (!rst_n) begin
-        seen_valid.delete();
-        seen_translated.delete();
-        seen_ppn.delete();
-        seen_sector.delete();
-      end else begin
-        if (m_axi_arvalid[p] && m_axi_arready[p] && job_burst(longint'(m_axi_araddr[p]))) begin
-          if (seen_valid.size() == 0) begin
-            $error("port %0d: translated burst at %h never passed the hazard check", p,
-                   m_axi_araddr[p]);
-          end else begin
-            bit valid;
-            bit translated;
-            int ppn;
-            int sector;
-            valid      = seen_valid.pop_front();
-            translated = seen_translated.pop_front();
-            ppn        = seen_ppn.pop_front();
-            sector     = seen_sector.pop_front();
-            if (valid && !translated) begin
-              $error("port %0d: burst at %h passed while an append was untranslated", p,
-                     m_axi_araddr[p]);
-            end
-            if (valid && translated && burst_covers(
-                    longint'(m_axi_araddr[p]), int'(m_axi_arlen[p]) + 1, ppn, sector
-                )) begin
-              $error("port %0d: burst at %h passed over page %0d sector %0d during its append", p,
-                     m_axi_araddr[p], ppn, sector);
-            end
-          end
+      if (rst_n && u_dut.g_port[p].u_port.u_issue.take
+          && u_dut.g_port[p].u_port.u_issue.take_xlated) begin
+        longint addr;
+        int     beats;
+        addr  = longint'(u_dut.g_port[p].u_port.u_issue.pick_req.addr);
+        beats = int'(u_dut.g_port[p].u_port.u_issue.pick_req.beats);
+        if (append_valid && !append_translated) begin
+          $error("port %0d: burst at %h issued while an append was untranslated", p, addr);
         end
-        if (u_dut.g_port[p].u_port.u_xlate.advance && u_dut.g_port[p].u_port.u_xlate.s2_pass) begin
-          seen_valid.push_back(append_valid);
-          seen_translated.push_back(append_translated);
-          seen_ppn.push_back(int'(append_ppn));
-          seen_sector.push_back(int'(append_sector));
+        if (append_valid && append_translated
+            && burst_covers(addr, beats, int'(append_ppn), int'(append_sector))) begin
+          $error("port %0d: burst at %h issued over page %0d sector %0d during its append", p,
+                 addr, append_ppn, append_sector);
         end
       end
+    end
+  end
+
+  // Late episodes register their packet when a burst of cluster 0 has been
+  // translated but not yet issued, and translate it onto that burst's sector
+  int unsigned late_episodes;
+  int unsigned late_holds;
+  bit          late_active;
+
+  always @(posedge clk) begin
+    if (rst_n && late_active && u_dut.g_port[0].u_port.u_xlate.out_full
+        && !u_dut.g_port[0].u_port.u_xlate.out_valid) begin
+      late_holds++;
     end
   end
 
@@ -257,9 +241,33 @@ module tb_fetch_env
     append_sector     = '0;
     append_since      = 0;
     append_episodes   = 0;
+    late_episodes     = 0;
+    late_holds        = 0;
+    late_active       = 1'b0;
     forever begin
       @(posedge clk);
-      if (append_enable && rst_n && $urandom_range(999, 0) < 2) begin
+      if (append_enable && rst_n && u_dut.g_port[0].u_port.u_xlate.s3_valid
+          && (u_dut.g_port[0].u_port.u_xlate.s3_req.cluster == '0) && $urandom_range(99, 0) < 2) begin
+        int ppn;
+        int sector;
+        ppn               = int'(u_dut.g_port[0].u_port.u_xlate.s3_ppn);
+        sector            = int'(u_dut.g_port[0].u_port.u_xlate.s3_req.sector);
+        append_valid      <= 1'b1;
+        append_translated <= 1'b0;
+        late_active = 1'b1;
+        append_since = cycle;
+        repeat ($urandom_range(12, 1)) @(posedge clk);
+        append_translated <= 1'b1;
+        append_ppn        <= PPN_W'(ppn);
+        append_sector     <= 4'(sector);
+        append_since = cycle;
+        repeat ($urandom_range(200, 20)) @(posedge clk);
+        append_valid      <= 1'b0;
+        append_translated <= 1'b0;
+        late_active = 1'b0;
+        append_episodes++;
+        late_episodes++;
+      end else if (append_enable && rst_n && $urandom_range(999, 0) < 2) begin
         append_valid      <= 1'b1;
         append_translated <= 1'b0;
         append_since = cycle;
@@ -895,9 +903,14 @@ module tb_fetch_env
     if (epoch_count[0] != 0 || epoch_count[1] != 0) begin
       $error("epoch counts %0d and %0d after the last job", epoch_count[0], epoch_count[1]);
     end
+    if (!$test$plusargs("perf") && (late_episodes == 0 || late_holds == 0)) begin
+      $error("no burst was held by a packet registered after its translation (%0d episodes)",
+             late_episodes);
+    end
     $display(
-        "build %0d done: %0d descriptors, %0d append episodes, %0d invalidates (longest drain %0d cycles) at cycle %0d",
-        BUILD, desc_count, append_episodes, invalidates, inv_longest, cycle);
+        "build %0d done: %0d descriptors, %0d append episodes (%0d late, %0d held cycles), %0d invalidates (longest drain %0d cycles) at cycle %0d",
+        BUILD, desc_count, append_episodes, late_episodes, late_holds, invalidates, inv_longest,
+        cycle);
     done = 1'b1;
   end
 
