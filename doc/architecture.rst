@@ -284,7 +284,9 @@ jobs can be queued for the write port. Output rows go out in bursts of at most
 
 Writeback arbitrates output rows and completion and fault records by burst
 in round robin, and ``bsk_wr_arb`` alternates its bursts with those of the
-append unit. Record writes report their response to the command
+append unit. The arbiter keeps an address it has presented until it is
+taken, and a four-entry queue of granted sources passes the data of each
+burst whole and in address order. Responses are routed by ID. Record writes report their response to the command
 processor, and the end of a job's output rows is reported with its write error
 flag. A completion record whose write fails makes writeback emit a
 RECORD_WRITE fault record (source 4). A fault record whose write fails emits

@@ -66,10 +66,10 @@ The following parts of the specification are not in this release.
   Until it does, an append header accepted at the top level stays
   untranslated, holds every key and value run, and the stream stops after
   eight headers. The append unit bench uses its own translator model.
-- The write arbiter between writeback and the append unit runs only in the
-  top-level cases, and none of them sends append packets yet, so bursts of
-  the two sources have not been interleaved in simulation. Its mutants are
-  not drawn, because the append unit bench does not contain it.
+- No top-level case sends append packets yet, so the append unit and the
+  real writeback have not shared the write port in simulation. The append
+  unit bench runs the write arbiter against a model of writeback that issues
+  one burst at a time with its data presented beside the address.
 - ``m_axi_bready`` is a function of ``m_axi_bid``, because a response with
   the append ID waits while an APPEND_WRITE record is pending and other
   responses do not. AXI4 allows this, but some interconnects expect a ready

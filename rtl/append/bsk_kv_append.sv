@@ -173,12 +173,16 @@ module bsk_kv_append
 
   logic lookup_skip;
   logic lookup_take;
+  logic lookup_offered;
 
-  assign lookup_skip = busy[lookup_ptr] && !lookup_passed[lookup_ptr] && dropped[lookup_ptr];
+  // A request once offered stays up until taken, even when its packet is
+  // dropped meanwhile, because the valid of a handshake must not fall back
+  assign lookup_skip = busy[lookup_ptr] && !lookup_passed[lookup_ptr] && dropped[lookup_ptr]
+                    && !lookup_offered;
   assign lookup_take = xlate.req_valid && xlate.req_ready;
 
-  assign xlate.req_valid     = rst_n && busy[lookup_ptr] && !lookup_passed[lookup_ptr]
-                            && !dropped[lookup_ptr];
+  assign xlate.req_valid = rst_n && busy[lookup_ptr] && !lookup_passed[lookup_ptr]
+                        && (!dropped[lookup_ptr] || lookup_offered);
   assign xlate.req_cluster = '0;
   assign xlate.req_bt_base = slot_bt_base[lookup_ptr];
   assign xlate.req_lpage = slot_lpage[lookup_ptr];
@@ -192,9 +196,13 @@ module bsk_kv_append
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lookup_ptr <= '0;
-    end else if (lookup_take || lookup_skip) begin
-      lookup_ptr <= lookup_ptr + ENTRY_W'(1);
+      lookup_ptr     <= '0;
+      lookup_offered <= 1'b0;
+    end else begin
+      lookup_offered <= xlate.req_valid && !xlate.req_ready;
+      if (lookup_take || lookup_skip) begin
+        lookup_ptr <= lookup_ptr + ENTRY_W'(1);
+      end
     end
   end
 

@@ -28,6 +28,35 @@ module tb_kv_append;
   logic [ DATA_W-1:0] s_axis_tdata;
   logic               s_axis_tlast;
 
+  logic               ap_awvalid;
+  logic               ap_awready;
+  logic [WR_ID_W-1:0] ap_awid;
+  logic [ ADDR_W-1:0] ap_awaddr;
+  logic [  LEN_W-1:0] ap_awlen;
+  logic [        2:0] ap_awsize;
+  logic [        1:0] ap_awburst;
+  logic [        3:0] ap_awcache;
+  logic [        2:0] ap_awprot;
+  logic               ap_wvalid;
+  logic               ap_wready;
+  logic [ DATA_W-1:0] ap_wdata;
+  logic [ STRB_W-1:0] ap_wstrb;
+  logic               ap_wlast;
+  logic               ap_bvalid;
+  logic               ap_bready;
+
+  logic               wb_awvalid;
+  logic               wb_awready;
+  logic [WR_ID_W-1:0] wb_awid;
+  logic [ ADDR_W-1:0] wb_awaddr;
+  logic [  LEN_W-1:0] wb_awlen;
+  logic               wb_wvalid;
+  logic               wb_wready;
+  logic [ DATA_W-1:0] wb_wdata;
+  logic               wb_wlast;
+  logic               wb_bvalid;
+  logic               wb_bready;
+
   logic               awvalid;
   logic               awready;
   logic [WR_ID_W-1:0] awid;
@@ -44,6 +73,7 @@ module tb_kv_append;
   logic               wlast;
   logic               bvalid;
   logic               bready;
+  logic [WR_ID_W-1:0] bid;
   logic [        1:0] bresp;
   logic [       31:0] append_count;
 
@@ -61,6 +91,68 @@ module tb_kv_append;
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tlast (s_axis_tlast),
+      .m_axi_awvalid(ap_awvalid),
+      .m_axi_awready(ap_awready),
+      .m_axi_awid   (ap_awid),
+      .m_axi_awaddr (ap_awaddr),
+      .m_axi_awlen  (ap_awlen),
+      .m_axi_awsize (ap_awsize),
+      .m_axi_awburst(ap_awburst),
+      .m_axi_awcache(ap_awcache),
+      .m_axi_awprot (ap_awprot),
+      .m_axi_wvalid (ap_wvalid),
+      .m_axi_wready (ap_wready),
+      .m_axi_wdata  (ap_wdata),
+      .m_axi_wstrb  (ap_wstrb),
+      .m_axi_wlast  (ap_wlast),
+      .m_axi_bvalid (ap_bvalid),
+      .m_axi_bready (ap_bready),
+      .m_axi_bresp  (bresp),
+      .xlate        (xlate),
+      .table_out    (table_if),
+      .fault        (fault),
+      .append_count (append_count)
+  );
+
+  // The append writes share the memory with a writeback model through the
+  // write arbiter
+  bsk_wr_arb #(
+      .APPEND_ID(WRITE_ID)
+  ) u_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wb_awvalid   (wb_awvalid),
+      .wb_awready   (wb_awready),
+      .wb_awid      (wb_awid),
+      .wb_awaddr    (wb_awaddr),
+      .wb_awlen     (wb_awlen),
+      .wb_awsize    (3'd6),
+      .wb_awburst   (2'b01),
+      .wb_awcache   (4'b0011),
+      .wb_awprot    (3'b000),
+      .wb_wvalid    (wb_wvalid),
+      .wb_wready    (wb_wready),
+      .wb_wdata     (wb_wdata),
+      .wb_wstrb     ('1),
+      .wb_wlast     (wb_wlast),
+      .wb_bvalid    (wb_bvalid),
+      .wb_bready    (wb_bready),
+      .ap_awvalid   (ap_awvalid),
+      .ap_awready   (ap_awready),
+      .ap_awid      (ap_awid),
+      .ap_awaddr    (ap_awaddr),
+      .ap_awlen     (ap_awlen),
+      .ap_awsize    (ap_awsize),
+      .ap_awburst   (ap_awburst),
+      .ap_awcache   (ap_awcache),
+      .ap_awprot    (ap_awprot),
+      .ap_wvalid    (ap_wvalid),
+      .ap_wready    (ap_wready),
+      .ap_wdata     (ap_wdata),
+      .ap_wstrb     (ap_wstrb),
+      .ap_wlast     (ap_wlast),
+      .ap_bvalid    (ap_bvalid),
+      .ap_bready    (ap_bready),
       .m_axi_awvalid(awvalid),
       .m_axi_awready(awready),
       .m_axi_awid   (awid),
@@ -77,11 +169,7 @@ module tb_kv_append;
       .m_axi_wlast  (wlast),
       .m_axi_bvalid (bvalid),
       .m_axi_bready (bready),
-      .m_axi_bresp  (bresp),
-      .xlate        (xlate),
-      .table_out    (table_if),
-      .fault        (fault),
-      .append_count (append_count)
+      .m_axi_bid    (bid)
   );
 
   // ==========================================================================
@@ -115,11 +203,12 @@ module tb_kv_append;
   } sector_t;
 
   typedef struct {
-    longint unsigned addr;
-    int unsigned     beats;
-    int unsigned     taken;
-    bit              error;
-    longint unsigned due;
+    logic [WR_ID_W-1:0] id;
+    longint unsigned    addr;
+    int unsigned        beats;
+    int unsigned        taken;
+    bit                 error;
+    longint unsigned    due;
   } burst_t;
 
   typedef struct {
@@ -262,8 +351,11 @@ module tb_kv_append;
   // Write memory model
   // ==========================================================================
 
-  // One write ID, so responses return in order; an address in error_at
-  // answers SLVERR once and writes nothing.
+  // Responses of one ID return in order and those of different IDs in any
+  // order. An append address in error_at answers SLVERR once and writes
+  // nothing.
+  int b_current;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_queue.delete();
@@ -275,17 +367,18 @@ module tb_kv_append;
     end else begin
       if (awvalid && awready) begin
         burst_t burst;
-        if (awid != WRITE_ID) fail($sformatf("awid %0d", awid));
         if (awsize != 3'd6 || awburst != 2'b01 || awcache != 4'b0011 || awprot != 3'b000)
           fail("AW attributes");
         if (awaddr[5:0] != '0) fail($sformatf("unaligned write %h", awaddr));
         if ((awaddr >> 12) != ((awaddr + 64 * (longint'(awlen) + 1) - 1) >> 12))
           fail($sformatf("burst %h len %0d crosses 4 KiB", awaddr, awlen));
-        if (!owner.exists(awaddr)) fail($sformatf("write to %h that no packet expects", awaddr));
+        if (awid == WRITE_ID && !owner.exists(awaddr))
+          fail($sformatf("write to %h that no packet expects", awaddr));
+        burst.id    = awid;
         burst.addr  = awaddr;
         burst.beats = int'(awlen) + 1;
         burst.taken = 0;
-        burst.error = error_at.exists(awaddr);
+        burst.error = awid == WRITE_ID && error_at.exists(awaddr);
         if (burst.error) error_at.delete(awaddr);
         burst.due = 0;
         aw_queue.push_back(burst);
@@ -317,17 +410,159 @@ module tb_kv_append;
         end
       end
       if (bvalid && bready) begin
-        void'(b_queue.pop_front());
+        b_queue.delete(b_current);
         bvalid <= 1'b0;
       end
-      if ((!bvalid || bready) && b_queue.size() != 0 && b_queue[0].due <= cycle && !chance(
-              mem_bp
-          )) begin
-        bvalid <= 1'b1;
-        bresp  <= b_queue[0].error ? 2'b10 : 2'b00;
+      if ((!bvalid || bready) && !chance(mem_bp)) begin
+        int eligible[$];
+        eligible.delete();
+        for (int n = 0; n < b_queue.size(); n++) begin
+          bit older;
+          older = 0;
+          for (int m = 0; m < n; m++) if (b_queue[m].id == b_queue[n].id) older = 1;
+          if (!older && b_queue[n].due <= cycle) eligible.push_back(n);
+        end
+        if (eligible.size() != 0) begin
+          b_current = eligible[$urandom_range(eligible.size()-1)];
+          bvalid <= 1'b1;
+          bid    <= b_queue[b_current].id;
+          bresp  <= b_queue[b_current].error ? 2'b10 : 2'b00;
+        end
       end
       awready <= !chance(mem_bp);
       wready  <= aw_queue.size() != 0 && !chance(mem_bp);
+    end
+  end
+
+  // ==========================================================================
+  // Writeback model
+  // ==========================================================================
+
+  // Bursts of full lines above WB_REGION with IDs 0 to 14, one burst at a
+  // time as writeback issues them, with data presented with the address
+  localparam longint unsigned WB_REGION = 64'h4000_0000_0000_0000;
+
+  int unsigned              wb_rate;
+  bit                       wb_active;
+  bit                       wb_aw_done;
+  int unsigned              wb_beat;
+  int unsigned              wb_beats;
+  logic        [WR_IDS-2:0] wb_id_busy;
+  int unsigned              wb_bursts;
+  int unsigned              aw_wait    [2];
+
+  function automatic logic [DATA_W-1:0] wb_line(input longint unsigned addr);
+    logic [DATA_W-1:0] line;
+    for (int w = 0; w < DATA_W / 64; w++) line[64*w+:64] = addr * 64'h9E37_79B9_7F4A_7C15 + w;
+    return line;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_active  = 0;
+      wb_id_busy = '0;
+      wb_awvalid <= 1'b0;
+      wb_wvalid  <= 1'b0;
+      wb_bready  <= 1'b0;
+    end else begin
+      if (wb_bvalid && wb_bready) begin
+        if (bid == WRITE_ID || !wb_id_busy[bid])
+          fail($sformatf("writeback response for ID %0d", bid));
+        if (bresp != 2'b00) fail("writeback response not OKAY");
+        wb_id_busy[bid] = 1'b0;
+        wb_bursts++;
+      end
+      if (wb_awvalid && wb_awready) begin
+        wb_awvalid <= 1'b0;
+        wb_aw_done = 1;
+      end
+      if (wb_wvalid && wb_wready) begin
+        for (int b = 0; b < 64; b++) begin
+          expected[wb_awaddr+64*wb_beat+b] = wb_wdata[8*b+:8];
+          if (dontcare.exists(wb_awaddr + 64 * wb_beat + b))
+            dontcare.delete(wb_awaddr + 64 * wb_beat + b);
+        end
+        wb_beat++;
+        wb_wvalid <= 1'b0;
+        if (wb_beat < wb_beats) begin
+          wb_wvalid <= 1'b1;
+          wb_wdata  <= wb_line(wb_awaddr + 64 * wb_beat);
+          wb_wlast  <= wb_beat + 1 == wb_beats;
+        end
+      end
+      if (wb_active && wb_aw_done && wb_beat == wb_beats) wb_active = 0;
+      if (!wb_active && wb_id_busy != '1 && chance(wb_rate)) begin
+        longint unsigned addr;
+        int unsigned id;
+        id = 0;
+        while (wb_id_busy[id]) id++;
+        wb_id_busy[id] = 1'b1;
+        wb_beats       = 1 + $urandom_range(15);
+        addr           = WB_REGION + 64 * $urandom_range(511);
+        if ((addr % 4096) / 64 + wb_beats > 64) addr = addr - 64 * wb_beats;
+        wb_active  = 1;
+        wb_aw_done = 0;
+        wb_beat    = 0;
+        wb_awvalid <= 1'b1;
+        wb_awid    <= WR_ID_W'(id);
+        wb_awaddr  <= addr;
+        wb_awlen   <= LEN_W'(wb_beats - 1);
+        wb_wvalid  <= 1'b1;
+        wb_wdata   <= wb_line(addr);
+        wb_wlast   <= wb_beats == 1;
+      end
+      wb_bready <= !chance(mem_bp);
+    end
+  end
+
+  // The shared channels hold their payload until taken
+  aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen}
+  ))
+  else fail("address changed before it was taken");
+
+  w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ))
+  else fail("data changed before it was taken");
+
+  // Two addresses in a row go to one source only when the other has not
+  // waited through both
+  bit last_grant_valid;
+  bit last_grant;
+  bit last_other_waiting;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_grant_valid = 0;
+    end else if (awvalid && awready) begin
+      bit grant;
+      bit other_waiting;
+      grant         = awid == WRITE_ID;
+      other_waiting = grant ? wb_awvalid : ap_awvalid;
+      if (last_grant_valid && grant == last_grant && other_waiting && last_other_waiting)
+        fail($sformatf("two bursts in a row to source %0d while the other waits", grant));
+      last_grant         = grant;
+      last_other_waiting = other_waiting;
+      last_grant_valid   = 1;
+    end
+  end
+
+  // Neither source waits long for the shared address channel
+  always @(posedge clk) begin
+    if (rst_n) begin
+      aw_wait[0] = (wb_awvalid && !wb_awready) ? aw_wait[0] + 1 : 0;
+      aw_wait[1] = (ap_awvalid && !ap_awready) ? aw_wait[1] + 1 : 0;
+      if (aw_wait[0] > 500 || aw_wait[1] > 500) begin
+        fail($sformatf("address waits %0d and %0d cycles", aw_wait[0], aw_wait[1]));
+        aw_wait[0] = 0;
+        aw_wait[1] = 0;
+      end
+    end else begin
+      aw_wait[0] = 0;
+      aw_wait[1] = 0;
     end
   end
 
@@ -405,11 +640,19 @@ module tb_kv_append;
   always @(posedge clk) begin
     if (rst_n) begin
       foreach (aw_queue[n]) begin
-        if (owner.exists(aw_queue[n].addr) && !table_holds(owner[aw_queue[n].addr], 1'b1))
+        if (aw_queue[n].id == WRITE_ID && owner.exists(
+                aw_queue[n].addr
+            ) && !table_holds(
+                owner[aw_queue[n].addr], 1'b1
+            ))
           fail($sformatf("write at %h in flight without its table entry", aw_queue[n].addr));
       end
       foreach (b_queue[n]) begin
-        if (owner.exists(b_queue[n].addr) && !table_holds(owner[b_queue[n].addr], 1'b1))
+        if (b_queue[n].id == WRITE_ID && owner.exists(
+                b_queue[n].addr
+            ) && !table_holds(
+                owner[b_queue[n].addr], 1'b1
+            ))
           fail($sformatf("write at %h unanswered without its table entry", b_queue[n].addr));
       end
     end
@@ -637,12 +880,22 @@ module tb_kv_append;
   function automatic bit quiet();
     return beats.size() == 0 && !s_axis_tvalid && table_if.valid == '0 && aw_queue.size() == 0
         && b_queue.size() == 0 && !bvalid && lookups.size() == 0 && !xlate.rsp_valid
-        && !awvalid && !wvalid && !fault.valid && !xlate.release_valid;
+        && !awvalid && !wvalid && !fault.valid && !xlate.release_valid && !wb_active
+        && wb_id_busy == '0;
   endfunction
 
   task automatic drain(input string phase);
     int unsigned waited;
+    int unsigned saved_rate;
     waited = 0;
+    // Writeback traffic goes on until the packets are through
+    while (beats.size() != 0 || s_axis_tvalid || table_if.valid != '0 || lookups.size() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 100000) break;
+    end
+    saved_rate = wb_rate;
+    wb_rate    = 0;
     while (!quiet() || faults_expected.size() != 0) begin
       @(posedge clk);
       waited++;
@@ -657,6 +910,7 @@ module tb_kv_append;
         return;
       end
     end
+    wb_rate = saved_rate;
     repeat (4) @(posedge clk);
     check_image();
     if (append_count != headers_taken)
@@ -732,6 +986,8 @@ module tb_kv_append;
     xlate_bp      = 20;
     xlate_latency = 8;
     fault_bp      = 30;
+    wb_rate       = 10;
+    wb_bursts     = 0;
     xlate_stall   = 0;
     headers_taken = 0;
     rst_n         = 1'b0;
@@ -896,15 +1152,17 @@ module tb_kv_append;
     send_good(60, 50, 0);
     drain("full rate");
 
-    if (packets_good < 300 || bytes_checked < 100000 || faults_seen < 20)
+    if (packets_good < 300 || bytes_checked < 100000 || faults_seen < 20 || wb_bursts < 100)
       fail($sformatf(
-           "too little checked: %0d packets, %0d bytes, %0d faults",
+           "too little checked: %0d packets, %0d bytes, %0d faults, %0d writeback bursts",
            packets_good,
            bytes_checked,
-           faults_seen
+           faults_seen,
+           wb_bursts
            ));
-    $display("tb_kv_append: %0d packets, %0d bytes, %0d fault records checked, %0d errors",
-             packets_good, bytes_checked, faults_seen, errors);
+    $display(
+        "tb_kv_append: %0d packets, %0d bytes, %0d fault records, %0d writeback bursts checked, %0d errors",
+        packets_good, bytes_checked, faults_seen, wb_bursts, errors);
     $finish;
   end
 
