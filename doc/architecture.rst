@@ -385,7 +385,9 @@ A row register holds the 12 low bits of each element. Plane k of a row is bit
 of the 64-byte beat and strobes only the token's own bytes, so no shifter is
 needed on the data. A packet's writes are 24 beats in 13 or 14 bursts, and the
 next row is loaded in 2 to 4 cycles, so the write data channel stays busy while
-packets wait. A packet is written only after its last beat has arrived, so a
+packets wait. With no backpressure and no translation misses, the unit's
+write data channel carried 1,440 beats of 60 packets in 1,440 to 1,444 cycles
+(``make unit-kv_append``, phase full rate). A packet is written only after its last beat has arrived, so a
 packet dropped for its format never writes.
 
 Every append write carries write ID 15, so the responses come back in issue

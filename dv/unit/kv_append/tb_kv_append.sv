@@ -247,6 +247,7 @@ module tb_kv_append;
   int unsigned     mem_latency;
   int unsigned     xlate_bp;
   int unsigned     xlate_latency;
+  int unsigned     xlate_miss;
   int unsigned     fault_bp;
   bit              xlate_stall;
 
@@ -309,7 +310,7 @@ module tb_kv_append;
         lookup.lpage     = int'(xlate.req_lpage);
         lookup.bt_length = xlate.req_bt_length;
         lookup.epoch     = $urandom_range(1);
-        lookup.due       = cycle + 1 + (chance(10) ? 150 : $urandom_range(xlate_latency));
+        lookup.due       = cycle + 1 + (chance(xlate_miss) ? 150 : $urandom_range(xlate_latency));
         if ((lookup.bt_base & SLOW_TABLE) != 0) lookup.due = cycle + 400;
         epoch_count[lookup.epoch]++;
         lookups.push_back(lookup);
@@ -547,6 +548,20 @@ module tb_kv_append;
       last_grant         = grant;
       last_other_waiting = other_waiting;
       last_grant_valid   = 1;
+    end
+  end
+
+  // Write data beats of the unit while a phase is measured
+  bit              w_measure;
+  int unsigned     w_beats;
+  longint unsigned w_first;
+  longint unsigned w_last;
+
+  always @(posedge clk) begin
+    if (rst_n && w_measure && ap_wvalid && ap_wready) begin
+      if (w_beats == 0) w_first = cycle;
+      w_last = cycle;
+      w_beats++;
     end
   end
 
@@ -986,6 +1001,9 @@ module tb_kv_append;
     xlate_bp      = 20;
     xlate_latency = 8;
     fault_bp      = 30;
+    xlate_miss    = 10;
+    w_measure     = 0;
+    w_beats       = 0;
     wb_rate       = 10;
     wb_bursts     = 0;
     xlate_stall   = 0;
@@ -1143,14 +1161,24 @@ module tb_kv_append;
     send_good(60, 50, 10);
     drain("backpressure");
 
-    // Light load, no backpressure
+    // No backpressure and no translation misses: the unit's own write data
+    // channel must carry a beat in nearly every cycle while packets wait
     mem_bp      = 0;
     xlate_bp    = 0;
+    xlate_miss  = 0;
     fault_bp    = 0;
     stream_gap  = 0;
     mem_latency = 2;
+    wb_rate     = 0;
+    w_measure   = 1;
     send_good(60, 50, 0);
     drain("full rate");
+    w_measure = 0;
+    if (w_beats != 60 * 24 || w_beats * 100 < 90 * (w_last - w_first + 1))
+      fail($sformatf(
+           "write data: %0d beats in %0d cycles at full rate", w_beats, w_last - w_first + 1));
+    $display("tb_kv_append: full rate, %0d write beats in %0d cycles", w_beats,
+             w_last - w_first + 1);
 
     if (packets_good < 300 || bytes_checked < 100000 || faults_seen < 20 || wb_bursts < 100)
       fail($sformatf(
