@@ -141,7 +141,7 @@ Port                    Dir   Small      Large      Description
 ``m_axi_bid``           in    4          4          Write response ID
 ``m_axi_bresp``         in    2          2          Write response
 ``s_axis_tvalid``       in    1          1          Append stream valid
-``s_axis_tready``       out   1          1          Append stream ready                                  
+``s_axis_tready``       out   1          1          Append stream ready
 ``s_axis_tdata``        in    512        512        Append stream data
 ``s_axis_tlast``        in    1          1          Last beat of an append packet
 ``irq``                 out   1          1          Interrupt, level, active high
@@ -182,10 +182,10 @@ order for two packets that write the same sector.
 ``m_axi_bready`` is high whenever the block is out of reset, with two
 exceptions. It is low while the RECORD_WRITE fault record of a failed
 completion record write waits to enter the command processor's fault buffer,
-and it is low for a response with ID 15 while the APPEND_WRITE record of an
-earlier append write waits to be passed on. The command processor takes such
-a record within a few cycles, because its buffer holds four records and drops
-further ones as for a full ring.
+and while the APPEND_WRITE record of a failed append write waits to be passed
+on. The command processor takes such a record within a few cycles, because
+its buffer holds four records and drops further ones as for a full ring.
+``m_axi_bready`` does not depend on ``m_axi_bid``.
 
 A response of OKAY or EXOKAY is a success. SLVERR and DECERR are errors, with
 the actions given in the section on errors.
@@ -1268,17 +1268,18 @@ sector that holds a survivor.
 An append header is malformed when head_dim is not 64 or 128, kv_base is not 4
 KiB aligned, bt_base is not 64-byte aligned, token is 131,072 or more, or
 ``s_axis_tlast`` is not on the packet's last beat. A packet whose tlast comes
-early is dropped and ends at that beat. A packet without tlast on its last beat is dropped
-and the beats up to the next tlast are discarded. A packet dropped after some
-of its writes were issued leaves the token's bytes unspecified, and the host
-must send it again. An append write error does not drop the packet. Its
-other writes complete, the bytes of the failed burst are unspecified, and the
-packet produces one APPEND_WRITE record, for the first of its writes that
-returned an error. A packet that both faults in translation and ends
-malformed gives an APPEND_XLATE and then an APPEND_FORMAT record when the
-translation fault comes first, and only the APPEND_FORMAT record otherwise. A dropped packet's in-flight entry clears once the writes
-it issued have responded, at once when it issued none. Every accepted header
-counts in APPEND_COUNT, including those of dropped packets.
+early is dropped and ends at that beat. A packet without tlast on its last
+beat is dropped and the beats up to the next tlast are discarded. A packet
+dropped after some of its writes were issued leaves the token's bytes
+unspecified, and the host must send it again. An append write error does not
+drop the packet. Its other writes complete, the bytes of the failed burst are
+unspecified, and the packet produces one APPEND_WRITE record, for the first of
+its writes that returned an error. A packet that both faults in translation
+and ends malformed gives an APPEND_XLATE and then an APPEND_FORMAT record when
+the translation fault comes first, and only the APPEND_FORMAT record
+otherwise. A dropped packet's in-flight entry clears once the writes it issued
+have responded, at once when it issued none. Every accepted header counts in
+APPEND_COUNT, including those of dropped packets.
 
 A queue stopped by an error takes no descriptor until the host clears
 QCTRL.enable and sets it again. A failed completion record does not advance

@@ -70,10 +70,10 @@ The following parts of the specification are not in this release.
   real writeback have not shared the write port in simulation. The append
   unit bench runs the write arbiter against a model of writeback that issues
   one burst at a time with its data presented beside the address.
-- ``m_axi_bready`` is a function of ``m_axi_bid``, because a response with
-  the append ID waits while an APPEND_WRITE record is pending and other
-  responses do not. AXI4 allows this, but some interconnects expect a ready
-  that does not depend on the payload.
+- While an APPEND_WRITE record waits to be passed on, responses to output
+  and record writes wait as well, and the other way round, because
+  ``m_axi_bready`` is shared. Each wait lasts only until the command
+  processor takes the record.
 - The synthesis figures in the README were measured before the append unit,
   its 64 × 512 packet buffer and the write arbiter were added, and
   ``make synth`` has not been run since. The macro count of 130 in the

@@ -176,11 +176,14 @@ module bsk_wr_arb
   // Responses
   // ==========================================================================
 
+  // Ready is high only when both sources can take a response, so that it
+  // does not depend on the response ID. Each source sees a response only in
+  // a cycle where the other one is ready too.
   logic to_append;
 
   assign to_append    = m_axi_bid == APPEND_ID;
-  assign wb_bvalid    = m_axi_bvalid && !to_append;
-  assign ap_bvalid    = m_axi_bvalid && to_append;
-  assign m_axi_bready = rst_n && (to_append ? ap_bready : wb_bready);
+  assign wb_bvalid    = m_axi_bvalid && !to_append && ap_bready;
+  assign ap_bvalid    = m_axi_bvalid && to_append && wb_bready;
+  assign m_axi_bready = rst_n && wb_bready && ap_bready;
 
 endmodule
