@@ -74,10 +74,11 @@ The following parts of the specification are not in this release.
   and record writes wait as well, and the other way round, because
   ``m_axi_bready`` is shared. Each wait lasts only until the command
   processor takes the record.
-- The synthesis figures in the README were measured before the append unit,
-  its 64 × 512 packet buffer and the write arbiter were added, and
-  ``make synth`` has not been run since. The macro count of 130 in the
-  microarchitecture is counted from the RAM table, not measured.
+- The synthesis and coverage figures in the README were measured before the
+  append unit, its 64 × 512 packet buffer and the write arbiter were added.
+  Neither ``make synth`` nor the full ``make coverage`` has been run since.
+  The macro count of 130 in the microarchitecture is counted from the RAM
+  table, not measured.
 - A pending invalidate is started by the command processor at once instead of
   when the running one completes, and its range registers are live. This
   matters once the invalidate command exists.
