@@ -55,18 +55,19 @@ The following parts of the specification are not in this release.
 3. Weaknesses
 -------------
 
-- The write arbiter between writeback and the append unit runs only in the
-  top-level cases, and none of them sends append packets yet, so bursts of
-  the two sources have not been interleaved in simulation. Its mutants are
-  not drawn, because the append unit bench does not contain it.
-- ``m_axi_bready`` is a function of ``m_axi_bid``, because a response with
-  the append ID waits while an APPEND_WRITE record is pending and other
-  responses do not. AXI4 allows this, but some interconnects expect a ready
-  that does not depend on the payload.
-- The synthesis figures in the README were measured before the append unit,
-  its 64 × 512 packet buffer and the write arbiter were added, and
-  ``make synth`` has not been run since. The macro count of 130 in the
-  microarchitecture is counted from the RAM table, not measured.
+- No top-level case sends append packets yet, so the append unit and the
+  real writeback have not shared the write port in simulation. The append
+  unit bench runs the write arbiter against a model of writeback that issues
+  one burst at a time with its data presented beside the address.
+- While an APPEND_WRITE record waits to be passed on, responses to output
+  and record writes wait as well, and the other way round, because
+  ``m_axi_bready`` is shared. Each wait lasts only until the command
+  processor takes the record.
+- The synthesis and coverage figures in the README were measured before the
+  append unit, its 64 × 512 packet buffer and the write arbiter were added.
+  Neither ``make synth`` nor the full ``make coverage`` has been run since.
+  The macro count of 130 in the microarchitecture is counted from the RAM
+  table, not measured.
 - KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, so in the large
   build they can read low when two clusters receive beats in the same cycle.
 - A writeback that rounds half up instead of to nearest even passes the
