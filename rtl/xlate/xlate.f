@@ -3,4 +3,5 @@
 // ============================================================================
 rtl/xlate/bsk_xlate_inv.sv
 rtl/xlate/bsk_xlate_lookup.sv
+rtl/xlate/bsk_xlate_events.sv
 rtl/xlate/bsk_bt_xlate.sv
