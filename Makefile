@@ -159,7 +159,8 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/
 FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
                 fetch_complete:small_cover fetch_complete:large_cover \
                 soundness:loader soundness:threshold soundness:lanes soundness:lanes_narrow \
-                soundness:loader_cover soundness:threshold_cover soundness:lanes_cover
+                soundness:loader_cover soundness:threshold_cover soundness:lanes_cover \
+                invalidate:bmc invalidate:cover
 
 .PHONY: formal
 

@@ -6,7 +6,10 @@ module bsk_bt_xlate
   import bsk_pkg::*;
 #(
     parameter int unsigned CLUSTERS = 1,
-    parameter int unsigned RD_PORTS = 1
+    parameter int unsigned RD_PORTS = 1,
+    // Cache lines and fills in flight, smaller only in proofs
+    parameter int unsigned LINES    = 4,
+    parameter int unsigned FILLS    = 4
 ) (
     input logic      clk,
     input logic      rst_n,
@@ -34,11 +37,9 @@ module bsk_bt_xlate
     output logic                      perf_miss
 );
 
-  localparam int unsigned LINES = 4;
   localparam int unsigned LINE_W = $clog2(LINES);
   localparam int unsigned LINE_ENTRIES = 16;
   localparam int unsigned LINE_ADDR_W = ADDR_W - 6;
-  localparam int unsigned FILLS = 4;
   localparam int unsigned FILL_W = $clog2(FILLS);
   localparam int unsigned CIDX_W = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1;
 

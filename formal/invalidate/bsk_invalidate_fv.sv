@@ -1,0 +1,422 @@
+// ============================================================================
+// bsk_invalidate_fv.sv : no read uses a translation after its invalidate
+// ============================================================================
+
+module bsk_invalidate_fv
+  import bsk_pkg::*;
+#(
+    parameter int unsigned LINES = 2,
+    parameter int unsigned FILLS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Watched entry, taken while rst_n is low
+    input logic [4:0] watch_in,
+
+    // Host: rewrites of the watched entry and invalidate commands
+    input logic       rewrite_in,
+    input logic       inv_go_in,
+    input logic       inv_all_in,
+    input logic [6:0] inv_base_in,
+    input logic [5:0] inv_count_in,
+
+    // Lookups of the scheduler port and the append port
+    input logic [1:0]      req_valid_in,
+    input logic [1:0][4:0] req_lpage_in,
+    input logic [1:0]      rsp_ready_in,
+    input logic [1:0]      release_in,
+    input logic [1:0]      release_slot_in,
+
+    // Job stop and fault record sink
+    input logic job_start_in,
+    input logic job_stop_in,
+    input logic fault_ready_in,
+
+    // Block-table memory
+    input logic         fill_ready_in,
+    input logic         fill_return_in,
+    input logic         fill_err_in
+);
+
+  localparam int unsigned PORTS = 2;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned FILL_W = $clog2(FILLS);
+  localparam int unsigned VERSION_W = 4;
+
+  // ==========================================================================
+  // Reset and watched entry
+  // ==========================================================================
+
+  // One reset at the start, then none
+  logic first_cycle = 1'b1;
+  logic reset_released = 1'b0;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+    if (rst_n) begin
+      reset_released <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first_cycle) begin
+      assume (!rst_n);
+    end
+    if (reset_released) begin
+      assume (rst_n);
+    end
+  end
+
+  logic [4:0] watch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch <= watch_in;
+    end
+  end
+
+  // The watched entry holds its version as the page number
+  function automatic logic [31:0] entry_of(input logic [VERSION_W-1:0] version);
+    return {1'b1, 8'd0, 23'(version)};
+  endfunction
+
+  // ==========================================================================
+  // Translator, one read port and the append port
+  // ==========================================================================
+
+  settings_t         settings;
+  logic              inv_start;
+  logic              inv_all;
+  logic [ADDR_W-1:0] inv_base;
+  logic [31:0]       inv_count;
+  logic              inv_busy;
+  logic              inv_done;
+  logic [0:0]        idle;
+  logic [1:0][15:0]  epoch_count;
+  logic              epoch;
+  logic              perf_lookup;
+  logic              perf_miss;
+
+  bsk_xlate_if   xlate [1] ();
+  bsk_xlate_if   append_xlate ();
+  bsk_rd_if      fill_rd ();
+  bsk_job_if     job [1] ();
+  bsk_fault_if   fault ();
+  bsk_job_err_if job_err ();
+
+  assign settings = '{
+      rd_id_limit: 7'd64,
+      burst_cap: 5'd16,
+      lookahead: 1'b1,
+      tenant_check: 1'b1,
+      pool_limit: {1'b1, {PPN_W{1'b0}}},
+      weights: '0
+  };
+
+  bsk_bt_xlate #(
+      .CLUSTERS(1),
+      .RD_PORTS(1),
+      .LINES   (LINES),
+      .FILLS   (FILLS)
+  ) u_xlate (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .settings    (settings),
+      .xlate       (xlate),
+      .append_xlate(append_xlate),
+      .fill_rd     (fill_rd),
+      .job         (job),
+      .fault       (fault),
+      .job_err     (job_err),
+      .inv_start   (inv_start),
+      .inv_all     (inv_all),
+      .inv_base    (inv_base),
+      .inv_count   (inv_count),
+      .inv_busy    (inv_busy),
+      .inv_done    (inv_done),
+      .idle        (idle),
+      .epoch_count (epoch_count),
+      .epoch       (epoch),
+      .perf_lookup (perf_lookup),
+      .perf_miss   (perf_miss)
+  );
+
+  assign job[0].start = job_start_in;
+  assign job[0].stop  = job_stop_in;
+  assign job[0].job   = '0;
+  assign fault.ready  = fault_ready_in;
+
+  // ==========================================================================
+  // Host: one table of 32 entries at address 0, at most two commands
+  // ==========================================================================
+
+  logic [VERSION_W-1:0] version;
+  logic [VERSION_W-1:0] version_before;
+  logic [1:0]           commands;
+  logic                 command_covers;
+
+  assign inv_start = inv_go_in;
+  assign inv_all   = inv_all_in;
+  assign inv_base  = ADDR_W'({inv_base_in[6:2], 2'b00});
+  assign inv_count = 32'(inv_count_in);
+
+  assign command_covers = inv_all_in
+                       || ((inv_count_in != '0) && (7'({watch, 2'b00}) >= {inv_base_in[6:2], 2'b00})
+                           && (8'({watch, 2'b00}) <= 8'({inv_base_in[6:2], 2'b00}) + 8'({inv_count_in, 2'b00}) - 8'd1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      version        <= '0;
+      version_before <= '0;
+      commands       <= '0;
+    end else begin
+      version_before <= version;
+      if (rewrite_in) begin
+        version <= version + 1'b1;
+      end
+      commands <= commands + 2'(inv_go_in) - 2'(inv_done);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset_released) begin
+      assume (!inv_go_in || (commands < 2'd2));
+      assume (version != '1 || !rewrite_in);
+    end
+  end
+
+  // Commands in order: covered flag, then the version at the flip
+  logic [1:0] queue_covers;
+  logic [1:0] queue_started;
+  logic [1:0][VERSION_W-1:0] queue_version;
+  logic [1:0] queue_count;
+  logic       epoch_seen;
+  logic [VERSION_W-1:0] floor;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_covers  <= '0;
+      queue_started <= '0;
+      queue_version <= '0;
+      queue_count   <= '0;
+      epoch_seen    <= 1'b0;
+      floor         <= '0;
+    end else begin
+      logic [1:0] covers_next;
+      logic [1:0] started_next;
+      logic [1:0][VERSION_W-1:0] version_next;
+      logic [1:0] count_next;
+      covers_next  = queue_covers;
+      started_next = queue_started;
+      version_next = queue_version;
+      count_next   = queue_count;
+
+      // Completion of the head raises the floor of a covered entry
+      if (inv_done) begin
+        if (covers_next[0] && (version_next[0] > floor)) begin
+          floor <= version_next[0];
+        end
+        covers_next[0]  = covers_next[1];
+        started_next[0] = started_next[1];
+        version_next[0] = version_next[1];
+        started_next[1] = 1'b0;
+        count_next      = count_next - 2'd1;
+      end
+
+      // A flip at the last edge started the oldest waiting command. It
+      // covers the rewrites made before that edge.
+      if (epoch != epoch_seen) begin
+        if (!started_next[0]) begin
+          started_next[0] = 1'b1;
+          version_next[0] = version_before;
+        end else begin
+          started_next[1] = 1'b1;
+          version_next[1] = version_before;
+        end
+      end
+
+      if (inv_go_in) begin
+        covers_next[count_next[0]]  = command_covers;
+        started_next[count_next[0]] = 1'b0;
+        count_next                  = count_next + 2'd1;
+      end
+
+      queue_covers  <= covers_next;
+      queue_started <= started_next;
+      queue_version <= version_next;
+      queue_count   <= count_next;
+      epoch_seen    <= epoch;
+    end
+  end
+
+  // ==========================================================================
+  // Block-table memory: in-order fills, the watched word at its version
+  // ==========================================================================
+
+  logic [FILLS-1:0]                fill_open;
+  logic [FILLS-1:0]                fill_line;
+  logic [FILLS-1:0][VERSION_W-1:0] fill_version;
+  logic [FILL_W-1:0]               fill_head;
+  logic [FILL_W-1:0]               fill_tail;
+  logic [FILL_W:0]                 fill_count;
+  logic [511:0]                    fill_data;
+
+  assign fill_rd.req_ready = fill_ready_in;
+  assign fill_rd.rsp_valid = fill_return_in && (fill_count != '0);
+  assign fill_rd.rsp_err   = fill_err_in;
+  assign fill_rd.rsp_last  = 1'b1;
+  assign fill_rd.rsp_tag   = '0;
+
+  // Other entries hold version 0, so that they read as valid translations
+  always_comb begin
+    fill_data = {16{entry_of('0)}};
+    if (fill_line[fill_head] == watch[4]) begin
+      fill_data[32*watch[3:0]+:32] = entry_of(fill_version[fill_head]);
+    end
+  end
+
+  assign fill_rd.rsp_data = fill_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_open    <= '0;
+      fill_line    <= '0;
+      fill_version <= '0;
+      fill_head    <= '0;
+      fill_tail    <= '0;
+      fill_count   <= '0;
+    end else begin
+      if (fill_rd.req_valid && fill_rd.req_ready) begin
+        fill_open[fill_tail]    <= 1'b1;
+        fill_line[fill_tail]    <= fill_rd.req_addr[6];
+        fill_version[fill_tail] <= version;
+        fill_tail               <= fill_tail + 1'b1;
+      end
+      if (fill_rd.rsp_valid) begin
+        fill_open[fill_head] <= 1'b0;
+        fill_head            <= fill_head + 1'b1;
+      end
+      fill_count <= fill_count + (FILL_W + 1)'(fill_rd.req_valid && fill_rd.req_ready)
+                  - (FILL_W + 1)'(fill_rd.rsp_valid);
+    end
+  end
+
+  // The table lies in the first 128 bytes
+  always @(posedge clk) begin
+    if (reset_released && fill_rd.req_valid) begin
+      assume (fill_rd.req_addr[ADDR_W-1:7] == '0);
+    end
+  end
+
+  // ==========================================================================
+  // Clients: each holds at most two translations until it releases them
+  // ==========================================================================
+
+  logic [PORTS-1:0]                           rsp_valid;
+  logic [PORTS-1:0]                           rsp_ready;
+  logic [PORTS-1:0]                           rsp_fault;
+  logic [PORTS-1:0][31:0]                     rsp_entry;
+  logic [PORTS-1:0]                           rsp_epoch;
+  logic [PORTS-1:0][4:0]                      rsp_lpage;
+  logic [PORTS-1:0]                           req_ready;
+  logic [PORTS-1:0][SLOTS-1:0]                held;
+  logic [PORTS-1:0][SLOTS-1:0]                held_watch;
+  logic [PORTS-1:0][SLOTS-1:0][VERSION_W-1:0] held_version;
+  logic [PORTS-1:0][SLOTS-1:0]                held_epoch;
+  logic [PORTS-1:0]                           release_valid;
+  logic [PORTS-1:0]                           release_epoch;
+
+  assign xlate[0].req_valid     = req_valid_in[0];
+  assign xlate[0].req_cluster   = '0;
+  assign xlate[0].req_bt_base   = '0;
+  assign xlate[0].req_lpage     = LPAGE_W'(req_lpage_in[0]);
+  assign xlate[0].req_bt_length = 32'd32;
+  assign xlate[0].req_tenant    = 8'd0;
+  assign xlate[0].req_tag       = 8'(req_lpage_in[0]);
+  assign xlate[0].rsp_ready     = rsp_ready[0];
+  assign xlate[0].release_valid = release_valid[0];
+  assign xlate[0].release_epoch = release_epoch[0];
+  assign req_ready[0]           = xlate[0].req_ready;
+  assign rsp_valid[0]           = xlate[0].rsp_valid;
+  assign rsp_fault[0]           = xlate[0].rsp_fault;
+  assign rsp_entry[0]           = xlate[0].rsp_entry;
+  assign rsp_epoch[0]           = xlate[0].rsp_epoch;
+  assign rsp_lpage[0]           = 5'(xlate[0].rsp_tag);
+
+  assign append_xlate.req_valid     = req_valid_in[1];
+  assign append_xlate.req_cluster   = '0;
+  assign append_xlate.req_bt_base   = '0;
+  assign append_xlate.req_lpage     = LPAGE_W'(req_lpage_in[1]);
+  assign append_xlate.req_bt_length = 32'd32;
+  assign append_xlate.req_tenant    = 8'd0;
+  assign append_xlate.req_tag       = 8'(req_lpage_in[1]);
+  assign append_xlate.rsp_ready     = rsp_ready[1];
+  assign append_xlate.release_valid = release_valid[1];
+  assign append_xlate.release_epoch = release_epoch[1];
+  assign req_ready[1]               = append_xlate.req_ready;
+  assign rsp_valid[1]               = append_xlate.rsp_valid;
+  assign rsp_fault[1]               = append_xlate.rsp_fault;
+  assign rsp_entry[1]               = append_xlate.rsp_entry;
+  assign rsp_epoch[1]               = append_xlate.rsp_epoch;
+  assign rsp_lpage[1]               = 5'(append_xlate.rsp_tag);
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_client
+    logic free_slot;
+    logic take_slot;
+    logic drop_slot;
+
+    assign free_slot        = !held[p][0] || !held[p][1];
+    assign take_slot        = held[p][0];
+    assign rsp_ready[p]     = rsp_ready_in[p] && free_slot;
+    assign drop_slot        = release_slot_in[p];
+    assign release_valid[p] = release_in[p] && held[p][drop_slot];
+    assign release_epoch[p] = held_epoch[p][drop_slot];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held[p]         <= '0;
+        held_watch[p]   <= '0;
+        held_version[p] <= '0;
+        held_epoch[p]   <= '0;
+      end else begin
+        if (release_valid[p]) begin
+          held[p][drop_slot] <= 1'b0;
+        end
+        if (rsp_valid[p] && rsp_ready[p]) begin
+          held[p][take_slot]         <= 1'b1;
+          held_watch[p][take_slot]   <= !rsp_fault[p] && (rsp_lpage[p] == watch);
+          held_version[p][take_slot] <= VERSION_W'(rsp_entry[p]);
+          held_epoch[p][take_slot]   <= rsp_epoch[p];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Property
+  // ==========================================================================
+
+  // Once an invalidate covering the watched entry has completed, no client
+  // holds, and no port offers, a translation older than the table at its start
+  always @(posedge clk) begin
+    if (reset_released && rst_n) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          assert (!(held[p][s] && held_watch[p][s] && (held_version[p][s] < floor)));
+        end
+        assert (!(rsp_valid[p] && !rsp_fault[p] && (rsp_lpage[p] == watch)
+                  && (VERSION_W'(rsp_entry[p]) < floor)));
+      end
+    end
+  end
+
+  // Reachability
+  always @(posedge clk) begin
+    if (reset_released && rst_n) begin
+      cover (inv_done && (floor != '0));
+      cover (rsp_valid[0] && !rsp_fault[0] && (rsp_lpage[0] == watch) && (floor != '0));
+    end
+  end
+
+endmodule
