@@ -119,13 +119,12 @@ Writeback                       bsk_writeback       shared      Reciprocal, norm
 The command processor is split into register file, queue control, arbiter,
 descriptor fetch, dispatch, fault ring and counter modules, and the fetch
 scheduler into run engine, burst translation, burst split, read arbiter and AR
-issue modules, to keep each file within its size limit.
+issue modules, and the translator into its lookup pipeline (bsk_xlate_lookup)
+and invalidate queue (bsk_xlate_inv), to keep each file within its size limit.
 
-The append unit and the invalidate command are not built in this release.
-The top level ties ``s_axis_tready`` low and the in-flight table empty, and it
-feeds an append count of 0 to the command processor. The translator's
-invalidate inputs are tied off, so its epoch never flips, and the command
-processor sees the invalidate as never busy and never done.
+The append unit is not built in this release. The top level ties
+``s_axis_tready`` low, the in-flight table empty and the translator's append
+lookup port idle, and it feeds an append count of 0 to the command processor.
 
 =====================
 Unit Interfaces
@@ -154,7 +153,7 @@ bsk_surv_if             scoreboard, softmax             Tile start, slot scores 
 bsk_weight_if           softmax, v_unit                 Rescale factors per query, weight mantissa and exponent per lane
 bsk_vrun_if             v_unit, fetch_sched             Value run requests and value beats with staging index
 bsk_acc_if              v_unit, writeback               Accumulator chunks of 32 elements with the row's denominator
-bsk_xlate_if            fetch_sched, bt_xlate           Lookup, translation with epoch, epoch release
+bsk_xlate_if            fetch_sched, append, bt_xlate   Lookup, translation with epoch, epoch release
 bsk_append_table_if     kv_append, fetch_sched          In-flight packets, translated flag and physical sector
 bsk_fault_if            fetch, xlate, append, writeback Fault records to the command processor
 bsk_job_err_if          fetch_sched, bt_xlate           Event: a cluster's job failed, with its status
@@ -336,14 +335,94 @@ outstanding. A lookup takes its epoch and increments that epoch's count at the
 edge where it enters the second stage, so no translation slips between an
 epoch flip and its count. A fill is counted in its own epoch until it returns.
 
-An invalidate drops the matching cache lines, flips the epoch and waits for
-the old epoch's count to reach zero. A fill from the old epoch is not
-installed. A lookup waiting in the second stage when the epoch flips moves its
-count to the current epoch and reads again, so a lookup that missed just
-before the flip is served with the new entry rather than left waiting. Aborts,
-quiesces and fences remove their job's waiting lookups, so a fill error
-reaches only jobs still waiting. One invalidate runs and one more may be
-pending.
+Only entries whose valid bit is set are marked usable when a line is
+installed. A lookup of an invalid entry therefore misses, fills the line again
+and is answered from the returning data, so an entry that the host makes valid
+is seen at the next lookup without an invalidate.
+
+The command processor passes each accepted INV_CMD write as a one-cycle start
+with the range it captured at the write. The invalidate queue (bsk_xlate_inv)
+holds the command for one cycle, in which it forms the first and last line of
+the range, and starts it when no invalidate runs or in the cycle where the
+running one completes. The start drops every cached line that holds an entry
+of the range, marks every fill in flight stale and flips the epoch. A fill
+sent or returning in that cycle counts as old, and the drop wins over its
+install. The running invalidate completes in the first cycle after the flip in
+which the old epoch's count is zero, and ``inv_done`` is a registered pulse
+one cycle later. The command processor counts accepted commands, so it passes
+at most two, and reports the second as pending.
+
+A stale fill installs nothing and answers no lookup, but it stays counted in
+its epoch until it returns. A lookup waiting in the second stage when the
+epoch flips moves its count to the current epoch and reads the cache again in
+the next cycle. Its line was dropped or is cached with the new content, so it
+either hits a line installed after the flip or issues its own fill, because
+only fills that are not stale can be joined. A fill read error faults only the
+lookups waiting in the second stage at its return.
+
+A ``stop`` of a cluster marks the lookups of that cluster in both stages as
+removed, also when the response register is busy. A removed lookup is answered
+at once with the fault bit set and cause NONE, issues no fill and reports
+nothing, so a later fill error cannot reach the next job of the cluster.
+
+The append unit has a lookup pipeline of its own after the scheduler's ports.
+It shares the cache, the fill table and the epoch counts, reads no ahead and
+is never removed by a stop. Its faults go back in the response only, and the
+append unit writes the APPEND_XLATE record. Its ``req_cluster`` is ignored,
+and it does not take part in the per-cluster ``idle``.
+
+Lookup Protocol
+---------------
+
+Every lookup port of bsk_xlate_if works as follows, for the scheduler's read
+ports and for the append unit alike.
+
+1. A lookup is taken in a cycle where ``req_valid`` and ``req_ready`` are both
+   high. The lookups of one port are answered in the order they are taken,
+   and ``rsp_tag`` returns ``req_tag``.
+2. A response is held until ``rsp_ready`` is high. Every response, including
+   a faulted or removed one, carries ``rsp_epoch`` and holds one count of that
+   epoch.
+3. The client gives the count back with a one-cycle ``release_valid`` and
+   ``release_epoch`` equal to ``rsp_epoch``, at most one a cycle per port. A
+   faulted response is released when it is taken. A translation used for a
+   read is released at the read's last beat, and one used for an append write
+   at that write's response.
+4. A translation may be used for reads or writes only until its release. A
+   client that gives back a translation to repeat the lookup releases it
+   first.
+
+The signals of one port are listed in the following table.
+
+=================== ========= ============================================================
+Signal              Direction Meaning
+=================== ========= ============================================================
+req_valid           to xlate  A lookup is offered
+req_ready           to client The lookup is taken in this cycle
+req_cluster         to xlate  Cluster of the job, ignored on the append port
+req_bt_base         to xlate  Block-table base of the sequence
+req_lpage           to xlate  Logical page
+req_bt_length       to xlate  Entries in the table, a page at or past it faults PAGE_BOUND
+req_tenant          to xlate  Tenant compared with the entry when the check is on
+req_tag             to xlate  Returned with the response
+rsp_valid           to client A response is held
+rsp_ready           to xlate  The response is taken in this cycle
+rsp_ppn             to client Physical page number
+rsp_fault           to client The translation must not be used
+rsp_cause           to client Fault cause, NONE for a lookup removed by a stop
+rsp_entry           to client Entry as read, 0 for PAGE_BOUND and FILL_READ
+rsp_epoch           to client Epoch of the translation
+rsp_tag             to client req_tag of the lookup
+release_valid       to xlate  One translation of release_epoch is given back
+release_epoch       to xlate  Epoch of the translation given back
+=================== ========= ============================================================
+
+The translator also gives out two pulses for the performance counters.
+``perf_lookup`` marks one lookup answered from the cache or from a fill, and
+``perf_miss`` one lookup answered from a fill. Removed lookups and those that
+fault PAGE_BOUND or FILL_READ count in neither. Several ports can answer in one
+cycle, so the events are kept in counters of 255 and given out one a cycle.
+The top level names them ``perf_xlate_lookup`` and ``perf_xlate_miss``.
 
 Append Unit
 ===========

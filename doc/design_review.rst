@@ -26,8 +26,9 @@ is not yet in the suite or has not yet been run. The two Murphi models of
 append, translation and invalidate ordering were run with ``make model`` and
 pass, the message model over 3,876,628 states and the pipeline model over
 21,350 states. Each counterexample they found is planned as a directed test.
-Those tests are not yet built, because the append unit and the invalidate
-command are not built.
+The append tests are not yet built, because the append unit is not built, and
+the top-level invalidate cases are not yet written. The translator's own
+bench (``make unit-bt_xlate``) runs the invalidate cases at unit level.
 
 ====== ============================================== ================ ============================================== ========================================
 ID     Failing case                                   Severity         Fix, or reason for none                        Covered by
@@ -66,12 +67,12 @@ DR-5   The same job has 196 surviving sectors in 160  Performance      Value sta
        run per 120 cycles, about 19,200 cycles for
        2,352 value beats.
 
-DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    make model (run, passes). Planned:
-       is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         top_stale_fill, not yet built because
-       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  the invalidate command is not built.
-       and invalidates, which completes at once. Job                   quiesces and fences remove their job's waiting
-       B misses on entry 5 in epoch 1, joins F and                     lookups, so a fill error reaches only jobs
-       gets ppn 100. In a variant F returns SLVERR                     still waiting.
+DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    make model (run, passes). Translator
+       is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         bench cases test_stale_fill, with the
+       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  SLVERR variant, and test_abort (make
+       and invalidates, which completes at once. Job                   quiesces and fences remove their job's waiting unit-bt_xlate, passes). The invalidate
+       B misses on entry 5 in epoch 1, joins F and                     lookups, so a fill error reaches only jobs     proof (make formal, bounded at 14
+       gets ppn 100. In a variant F returns SLVERR                     still waiting.                                 cycles, passes). Planned: top_stale_fill
        and faults another queue's job.
 
 DR-7   A 4-entry fault ring that the host drains      Hang             Fault ring space is counted. A record that     top_fault_ring_full (make test, passes)
@@ -134,11 +135,11 @@ SR-3   Queue 2's job has just entered writeback and   Data corruption  QSTATUS.b
        ring. The old job then writes its rows and
        record into memory the host has given up.
 
-SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    make model (run, passes). Planned:
-       fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     top_epoch_replay, not yet built because
-       flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in    the invalidate command is not built.
-       stale fill is discarded and serves no lookup,                   its own epoch until it returns.
-       so the lookup waits forever, count 0 stays at
+SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    make model (run, passes). Translator
+       fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     bench cases test_epoch_replay and
+       flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in    test_pending_invalidate, with the epoch
+       stale fill is discarded and serves no lookup,                   its own epoch until it returns.                count check (make unit-bt_xlate,
+       so the lookup waits forever, count 0 stays at                                                                  passes). Planned: top_epoch_replay
        1 and the invalidate and the job hang.
 
 SR-5   Small build. Queue 0's head job waits for      Hang             A job waiting for its fence is parked in its   Command processor bench: parked job with

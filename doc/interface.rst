@@ -44,10 +44,9 @@ pages by the block.
 The block has one clock, specified at 384 MHz (2.604 ns), and one synchronous
 active-low reset.
 
-The append unit and the invalidate command are specified in this document but
-are not built in this release. The append stream is never accepted
-(``s_axis_tready`` stays low), and a write of INV_CMD has no effect beyond the
-register. The sections that describe them say what the block does instead.
+The append unit is specified in this document but is not built in this
+release. The append stream is never accepted (``s_axis_tready`` stays low).
+The sections that describe it say what the block does instead.
 
 ========================
 Builds and Parameters
@@ -785,8 +784,8 @@ Offset          Name                    Type    Reset           Content
 =============== ======================= ======= =============== ================================================
 
 Every other offset below 0x400, and offsets 0x30 to 0x3C of each queue block,
-are unmapped. In this release APPEND_COUNT and INV_CMD always read 0, because
-the append unit and the invalidate command are not built.
+are unmapped. In this release APPEND_COUNT always reads 0, because the append
+unit is not built.
 
 BUILD
 -----
@@ -887,15 +886,22 @@ Bit     Field           Access  Meaning
 ======= =============== ======= ===========================================================
 
 One invalidate runs and one more may wait. A start written while one is
-pending is ignored. A write with both start bits set starts one invalidate of
-every entry. The block may drop more cached translations than the range names.
-Completion sets IRQ_CAUSE.invalidate_done, and the guarantees are given in
-section "Invalidate and Lookups".
+pending is ignored. A start written in the cycle where the running invalidate
+completes is taken, because the pending one starts in that cycle. A write with
+both start bits set starts one invalidate of every entry. Every invalidate
+completes once and sets IRQ_CAUSE.invalidate_done, and the guarantees are
+given in section "Invalidate and Lookups".
 
-The invalidate command is not built in this release. INV_BASE_LO, INV_BASE_HI
-and INV_COUNT hold what is written. A write of INV_CMD is answered OKAY and
-has no other effect. INV_CMD reads 0, no cached translation is dropped and
-IRQ_CAUSE.invalidate_done is never set.
+The block drops whole 64-byte lines of 16 entries, so it drops every cached
+translation of a line that holds an entry of the range. A range invalidate
+with INV_COUNT 0 covers no entry. It still flips the epoch and completes by
+the same rule as any other.
+
+INV_CMD.busy is set from the cycle after the write that starts an invalidate
+until the last one completes, and it clears one cycle before
+IRQ_CAUSE.invalidate_done is set. INV_CMD.pending is set while a second
+invalidate waits behind the running one, and it clears in the cycle the
+interrupt cause is set.
 
 Cluster Fence
 -------------
@@ -1160,10 +1166,9 @@ The outcome for the host is as follows:
 The invalidate completes within 1,000 cycles of the last return of an affected
 read or response of an affected append write.
 
-The invalidate command is not built in this release, and the epoch never
-flips. A cached translation leaves the cache only when a fill of another line
-replaces it, so the host must not rewrite any entry of a 64-byte block-table
-line that the block has read since reset.
+A lookup of the append unit follows the same rules. It belongs to no job, so
+no abort, quiesce or fence removes it, and a fault it meets produces no
+translator fault record. The append unit reports it as APPEND_XLATE.
 
 Quiesce and Abort
 =================
@@ -1199,7 +1204,9 @@ Block Tables Rewritten by the Host
 ==================================
 
 The host may rewrite block-table entries while other sequences run. A running
-job that uses a rewritten entry follows the rule of the invalidate above.
+job that uses a rewritten entry follows the rule of the invalidate above. The
+page of the old translation may be freed or reused once an invalidate that
+covers the entry, started after the rewrite, has completed.
 
 Output Rows and Records
 =======================

@@ -17,10 +17,10 @@ The following parts of the specification are not in this release.
   in-flight table is empty, and a job with append_fence above 0 stays parked.
   The directed tests derived from the Murphi models (top_append_race,
   top_fork_append, top_dropped_packet) and top_fence_park wait for it.
-- The invalidate command. INV_CMD writes reach only the register. The
-  translator's epoch counting and stale-fill replay exist but are driven by no
-  command, so top_stale_fill, top_epoch_replay, top_fill_epoch_count and
-  top_xlate_pipe_sweeps are not built.
+- The top-level invalidate cases (top_stale_fill, top_epoch_replay,
+  top_fill_epoch_count and top_xlate_pipe_sweeps) are not yet written. The
+  invalidate command is built and runs in the translator bench
+  (``make unit-bt_xlate``).
 - Cluster fencing is exercised only by the command processor bench, and no
   top-level vector exists for the large build. The large build passes lint
   and elaboration only.
@@ -52,30 +52,32 @@ The following parts of the specification are not in this release.
   need size parameters that the reorder buffer, AR issue and threshold unit
   take from the package today, so that wrap and progress can be reached.
 
+- Invalidate proof (``make formal``, tasks ``invalidate:bmc`` and
+  ``invalidate:cover``): passes, but bounded at 14 cycles. An unbounded run
+  with ABC's pdr stopped with an error while the design was written as an
+  AIG, so no unbounded result exists.
+
 3. Weaknesses
 -------------
 
-- The translator caches the invalid entries of a filled line. A later lookup
-  of such an entry faults without reading the table again. The specification
-  says invalid entries are never cached. This matters once the host can
-  rewrite tables and invalidate them.
 - The append hazard comparison and the read issue are separated by three
   register stages in the scheduler, where the specification asks for one
   step. This matters once the append unit exists.
-- A pending invalidate is started by the command processor at once instead of
-  when the running one completes, and its range registers are live. This
-  matters once the invalidate command exists.
 - KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, so in the large
   build they can read low when two clusters receive beats in the same cycle.
 - A writeback that rounds half up instead of to nearest even passes the
   1-ulp output check, because exact ties are rare in the cases.
 - A fault in the second level of the lane array's lower-bound reduction was
   not caught by the lane array bench.
+- A trial fault that leaves a fill sent in the flip cycle of an invalidate
+  unmarked as stale was not caught by the translator bench. The bench memory
+  reads a line when it accepts the fill, which is after the host's rewrite, so
+  such a fill returns the new entry and the fault may have no visible effect.
+  It breaks rule 9 of section "Invalidate and Lookups" all the same.
 - The cover point for a submission ring wrap (``c_sq_wrap``) is not reached
   by any top-level case. The command processor bench covers ring wrap.
 - ``rtl/fetch/bsk_fetch_sched.sv`` is about 900 lines, past the 600-line split
-  rule, and ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
-  ``bsk_bt_xlate.sv`` are just over it.
+  rule, and ``bsk_tile_ring.sv`` and ``bsk_run_engine.sv`` are just over it.
 - Timing rests on the synthesis tool's layout estimate (``make synth``, 2,372
   ps for the small build). Its static report before placement still shows
   negative slack on high-fanout nets that are buffered only at placement, so
