@@ -51,7 +51,9 @@ module bsk_bt_xlate_chk
 
   assign checking = rst_n && rst_q;
 
-  // Response registers of the lookup pipelines, append port last
+  // Response registers of the lookup pipelines, append port last. The
+  // interface fields are read through the pipeline checker's ports, because
+  // not every tool follows a name through an interface port.
   logic [RD_PORTS:0] rsp_valid;
   logic [RD_PORTS:0] rsp_ready;
   logic [RD_PORTS:0] rsp_epoch;
@@ -63,14 +65,14 @@ module bsk_bt_xlate_chk
       assign wait_valid[p] = g_port[p].g_sched.u_lookup.s2_valid;
       assign wait_epoch[p] = g_port[p].g_sched.u_lookup.s2_epoch;
       assign rsp_valid[p] = g_port[p].g_sched.u_lookup.r_valid;
-      assign rsp_ready[p] = g_port[p].g_sched.u_lookup.port.rsp_ready;
-      assign rsp_epoch[p] = g_port[p].g_sched.u_lookup.port.rsp_epoch;
+      assign rsp_ready[p] = g_port[p].g_sched.u_lookup.u_lookup_chk.rsp_ready;
+      assign rsp_epoch[p] = g_port[p].g_sched.u_lookup.u_lookup_chk.rsp_epoch;
     end else begin : g_append
       assign wait_valid[p] = g_port[p].g_append.u_lookup.s2_valid;
       assign wait_epoch[p] = g_port[p].g_append.u_lookup.s2_epoch;
       assign rsp_valid[p] = g_port[p].g_append.u_lookup.r_valid;
-      assign rsp_ready[p] = g_port[p].g_append.u_lookup.port.rsp_ready;
-      assign rsp_epoch[p] = g_port[p].g_append.u_lookup.port.rsp_epoch;
+      assign rsp_ready[p] = g_port[p].g_append.u_lookup.u_lookup_chk.rsp_ready;
+      assign rsp_epoch[p] = g_port[p].g_append.u_lookup.u_lookup_chk.rsp_epoch;
     end
   end
 
