@@ -15,10 +15,10 @@ module bsk_bt_xlate
     input logic      rst_n,
     input settings_t settings,
 
-    bsk_xlate_if.xlate xlate  [RD_PORTS],
+    bsk_xlate_if.xlate xlate       [RD_PORTS],
     bsk_xlate_if.xlate append_xlate,
     bsk_rd_if.client   fill_rd,
-    bsk_job_if.unit    job    [CLUSTERS],
+    bsk_job_if.unit    job         [CLUSTERS],
     bsk_fault_if.src   fault,
     bsk_job_err_if.src job_err,
 
@@ -104,29 +104,29 @@ module bsk_bt_xlate
 
   // Only entries whose valid bit is set are marked usable, so an invalid
   // entry is read from the table again at every lookup.
-  logic [LINES-1:0]                                line_valid;
-  logic [LINES-1:0][ LINE_ADDR_W-1:0]              line_addr;
-  logic [LINES-1:0][LINE_ENTRIES-1:0]              line_entry_ok;
-  logic [LINES-1:0][LINE_ENTRIES-1:0][       31:0] line_data;
-  logic [LINE_W-1:0]                               line_victim;
+  logic      [       LINES-1:0]                         line_valid;
+  logic      [       LINES-1:0][ LINE_ADDR_W-1:0]       line_addr;
+  logic      [       LINES-1:0][LINE_ENTRIES-1:0]       line_entry_ok;
+  logic      [       LINES-1:0][LINE_ENTRIES-1:0][31:0] line_data;
+  logic      [      LINE_W-1:0]                         line_victim;
 
   // Fills in flight, answered in order. A stale fill is counted until it
   // returns but serves and installs nothing.
-  logic [ FILLS-1:0]                   fill_valid;
-  logic [ FILLS-1:0][LINE_ADDR_W-1:0]  fill_line;
-  logic [ FILLS-1:0]                   fill_epoch;
-  logic [ FILLS-1:0]                   fill_stale;
-  logic [ FILLS-1:0]                   fill_open;
-  logic [FILL_W-1:0]                   fill_wr_ptr;
-  logic [FILL_W-1:0]                   fill_rd_ptr;
-  logic [  FILL_W:0]                   fill_count;
+  logic      [       FILLS-1:0]                         fill_valid;
+  logic      [       FILLS-1:0][ LINE_ADDR_W-1:0]       fill_line;
+  logic      [       FILLS-1:0]                         fill_epoch;
+  logic      [       FILLS-1:0]                         fill_stale;
+  logic      [       FILLS-1:0]                         fill_open;
+  logic      [      FILL_W-1:0]                         fill_wr_ptr;
+  logic      [      FILL_W-1:0]                         fill_rd_ptr;
+  logic      [        FILL_W:0]                         fill_count;
 
-  logic                                ret_valid;
-  logic [LINE_ADDR_W-1:0]              ret_line;
-  logic                                ret_current;
-  logic                                ret_err;
-  logic [LINE_ENTRIES-1:0][31:0]       ret_data;
-  bt_entry_t [LINE_ENTRIES-1:0]        ret_fields;
+  logic                                                 ret_valid;
+  logic      [ LINE_ADDR_W-1:0]                         ret_line;
+  logic                                                 ret_current;
+  logic                                                 ret_err;
+  logic      [LINE_ENTRIES-1:0][            31:0]       ret_data;
+  bt_entry_t [LINE_ENTRIES-1:0]                         ret_fields;
 
   // A fill returning in the flip cycle counts as old
   assign ret_valid   = fill_rd.rsp_valid;
@@ -313,9 +313,11 @@ module bsk_bt_xlate
     if (!fill_req_valid && fill_space) begin
       if (demand_any) begin
         fill_issue = 1'b1;
-      end else if (prefetch_pending
-                   && !line_cached(prefetch_pending_line, line_valid, line_addr)
-                   && !line_filling(prefetch_pending_line, fill_open, fill_line)) begin
+      end else if (prefetch_pending && !line_cached(
+              prefetch_pending_line, line_valid, line_addr
+          ) && !line_filling(
+              prefetch_pending_line, fill_open, fill_line
+          )) begin
         fill_issue = 1'b1;
       end
     end
@@ -388,7 +390,7 @@ module bsk_bt_xlate
 
   logic              install;
   logic [LINE_W-1:0] install_line;
-  logic [LINES-1:0]  line_dropped;
+  logic [ LINES-1:0] line_dropped;
 
   always_comb begin
     install      = ret_valid && ret_current && !ret_err;

@@ -20,9 +20,8 @@ module bsk_xlate_events #(
   localparam int unsigned OWED_W = 8;
   localparam int unsigned SUM_W = OWED_W + 2;
 
-  function automatic logic [OWED_W-1:0] owed_next(input logic [OWED_W-1:0] owed,
-                                                  input logic [OWED_W-1:0] events,
-                                                  input logic given);
+  function automatic logic [OWED_W-1:0] owed_next(
+      input logic [OWED_W-1:0] owed, input logic [OWED_W-1:0] events, input logic given);
     logic [SUM_W-1:0] sum;
     sum = SUM_W'(owed) + SUM_W'(events) - SUM_W'(given);
     return (sum > SUM_W'({OWED_W{1'b1}})) ? {OWED_W{1'b1}} : OWED_W'(sum);

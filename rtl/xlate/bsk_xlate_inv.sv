@@ -20,11 +20,11 @@ module bsk_xlate_inv
     input logic             epoch,
 
     // Start: flip the epoch and drop the covered lines
-    output logic                 flip,
-    output logic                 drop_all,
-    output logic                 drop_none,
+    output logic                   flip,
+    output logic                   drop_all,
+    output logic                   drop_none,
     output logic [LINE_ADDR_W-1:0] drop_first,
-    output logic [LINE_ADDR_W:0]   drop_last,
+    output logic [  LINE_ADDR_W:0] drop_last,
 
     output logic busy,
     output logic done
@@ -45,7 +45,7 @@ module bsk_xlate_inv
   // Last byte of the range, one bit wider so a range that runs past the top
   // of the address space still covers the lines up to it
   // verilator lint_off UNUSEDSIGNAL
-  logic [ADDR_W:0] cmd_end;
+  logic [       ADDR_W:0] cmd_end;
   // verilator lint_on UNUSEDSIGNAL
 
   assign cmd_end = (ADDR_W + 1)'(cmd_base) + (ADDR_W + 1)'({cmd_count, 2'b00}) - (ADDR_W + 1)'(1);
@@ -53,12 +53,12 @@ module bsk_xlate_inv
   // The old epoch is drained once its count is zero. The count is complete
   // only from the cycle after the flip, and run_valid rises at that edge.
   assign run_drained = run_valid && (epoch_count[!epoch] == '0);
-  assign flip        = pend_valid && (!run_valid || run_drained);
-  assign drop_all    = pend_all;
-  assign drop_none   = pend_none;
-  assign drop_first  = pend_first;
-  assign drop_last   = pend_last;
-  assign busy        = run_valid || pend_valid || cmd_valid;
+  assign flip = pend_valid && (!run_valid || run_drained);
+  assign drop_all = pend_all;
+  assign drop_none = pend_none;
+  assign drop_first = pend_first;
+  assign drop_last = pend_last;
+  assign busy = run_valid || pend_valid || cmd_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

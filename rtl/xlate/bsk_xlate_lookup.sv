@@ -26,19 +26,19 @@ module bsk_xlate_lookup
     input logic                epoch,
 
     // Cache and fill table
-    input logic [LINES-1:0]                                line_valid,
-    input logic [LINES-1:0][ LINE_ADDR_W-1:0]              line_addr,
-    input logic [LINES-1:0][LINE_ENTRIES-1:0]              line_entry_ok,
-    input logic [LINES-1:0][LINE_ENTRIES-1:0][       31:0] line_data,
-    input logic [FILLS-1:0]                                fill_open,
-    input logic [FILLS-1:0][ LINE_ADDR_W-1:0]              fill_line,
+    input logic [LINES-1:0]                         line_valid,
+    input logic [LINES-1:0][ LINE_ADDR_W-1:0]       line_addr,
+    input logic [LINES-1:0][LINE_ENTRIES-1:0]       line_entry_ok,
+    input logic [LINES-1:0][LINE_ENTRIES-1:0][31:0] line_data,
+    input logic [FILLS-1:0]                         fill_open,
+    input logic [FILLS-1:0][ LINE_ADDR_W-1:0]       fill_line,
 
     // Fill returning in this cycle
-    input logic                                ret_valid,
-    input logic                                ret_current,
-    input logic [     LINE_ADDR_W-1:0]         ret_line,
-    input logic                                ret_err,
-    input logic [LINE_ENTRIES-1:0][31:0]       ret_data,
+    input logic                          ret_valid,
+    input logic                          ret_current,
+    input logic [ LINE_ADDR_W-1:0]       ret_line,
+    input logic                          ret_err,
+    input logic [LINE_ENTRIES-1:0][31:0] ret_data,
 
     // Fill and read-ahead wishes
     output logic                   demand_want,
@@ -51,12 +51,12 @@ module bsk_xlate_lookup
     output logic count_move,
 
     // Fault report of a job lookup
-    output logic                 report_valid,
-    output logic [CLUSTER_W-1:0] report_cluster,
-    output fault_cause_e         report_cause,
-    output logic [   ADDR_W-1:0] report_addr,
-    output logic [  LPAGE_W-1:0] report_lpage,
-    output logic [         31:0] report_entry,
+    output logic                         report_valid,
+    output logic         [CLUSTER_W-1:0] report_cluster,
+    output fault_cause_e                 report_cause,
+    output logic         [   ADDR_W-1:0] report_addr,
+    output logic         [  LPAGE_W-1:0] report_lpage,
+    output logic         [         31:0] report_entry,
 
     output logic [CLUSTERS-1:0] busy,
     output logic                served,
@@ -114,47 +114,47 @@ module bsk_xlate_lookup
   // ==========================================================================
 
   // Accept stage: entry address and page bound
-  logic                   s1_valid;
-  logic [CLUSTER_W-1:0]   s1_cluster;
-  logic [   ADDR_W-1:0]   s1_entry_addr;
-  logic [   ADDR_W-1:0]   s1_bt_base;
-  logic [  LPAGE_W-1:0]   s1_lpage;
-  logic [         31:0]   s1_bt_length;
-  logic [          7:0]   s1_tenant;
-  logic [port.TAG_W-1:0]  s1_tag;
-  logic                   s1_bound;
-  logic                   s1_removed;
+  logic                           s1_valid;
+  logic         [  CLUSTER_W-1:0] s1_cluster;
+  logic         [     ADDR_W-1:0] s1_entry_addr;
+  logic         [     ADDR_W-1:0] s1_bt_base;
+  logic         [    LPAGE_W-1:0] s1_lpage;
+  logic         [           31:0] s1_bt_length;
+  logic         [            7:0] s1_tenant;
+  logic         [ port.TAG_W-1:0] s1_tag;
+  logic                           s1_bound;
+  logic                           s1_removed;
 
   // Cache stage: hit, or wait for the fill of the line
-  logic                   s2_valid;
-  logic                   s2_epoch;
-  logic [CLUSTER_W-1:0]   s2_cluster;
-  logic [   ADDR_W-1:0]   s2_entry_addr;
-  logic [   ADDR_W-1:0]   s2_bt_base;
-  logic [  LPAGE_W-1:0]   s2_lpage;
-  logic [         31:0]   s2_bt_length;
-  logic [          7:0]   s2_tenant;
-  logic [port.TAG_W-1:0]  s2_tag;
-  logic                   s2_bound;
-  logic                   s2_removed;
+  logic                           s2_valid;
+  logic                           s2_epoch;
+  logic         [  CLUSTER_W-1:0] s2_cluster;
+  logic         [     ADDR_W-1:0] s2_entry_addr;
+  logic         [     ADDR_W-1:0] s2_bt_base;
+  logic         [    LPAGE_W-1:0] s2_lpage;
+  logic         [           31:0] s2_bt_length;
+  logic         [            7:0] s2_tenant;
+  logic         [ port.TAG_W-1:0] s2_tag;
+  logic                           s2_bound;
+  logic                           s2_removed;
 
-  logic [LINE_ADDR_W-1:0] s2_line;
-  logic [    ENTRY_W-1:0] s2_index;
-  logic                   s2_hit;
-  logic                   s2_from_fill;
-  logic [           31:0] s2_entry;
-  logic                   s2_fill_err;
-  logic                   s2_gone;
-  logic                   s2_resolve;
-  logic                   s2_advance;
-  logic                   s1_advance;
-  fault_cause_e           s2_cause;
-  logic                   s2_fault;
-  bt_entry_t              s2_fields;
+  logic         [LINE_ADDR_W-1:0] s2_line;
+  logic         [    ENTRY_W-1:0] s2_index;
+  logic                           s2_hit;
+  logic                           s2_from_fill;
+  logic         [           31:0] s2_entry;
+  logic                           s2_fill_err;
+  logic                           s2_gone;
+  logic                           s2_resolve;
+  logic                           s2_advance;
+  logic                           s1_advance;
+  fault_cause_e                   s2_cause;
+  logic                           s2_fault;
+  bt_entry_t                      s2_fields;
 
-  logic                   r_valid;
-  logic                   rsp_free;
-  logic                   req_take;
+  logic                           r_valid;
+  logic                           rsp_free;
+  logic                           req_take;
 
   assign req_take = port.req_valid && port.req_ready;
   assign rsp_free = !r_valid || port.rsp_ready;
@@ -214,24 +214,26 @@ module bsk_xlate_lookup
   // A lookup counts in the epoch of its cache read. One left from an older
   // epoch moves its count to the current one and reads again.
   assign count_enter = s1_advance;
-  assign count_move  = s2_valid && (s2_epoch != epoch);
+  assign count_move = s2_valid && (s2_epoch != epoch);
 
   // ==========================================================================
   // Fill for a miss, and read-ahead of the next tile's entries
   // ==========================================================================
 
   assign demand_want = s2_valid && (s2_epoch == epoch) && !s2_gone && !s2_bound
-                    && !s2_hit && !s2_fill_err && !line_filling(s2_line, fill_open, fill_line);
+                    && !s2_hit && !s2_fill_err && !line_filling(
+      s2_line, fill_open, fill_line
+  );
   assign demand_line = s2_line;
 
   always_comb begin
     logic [LPAGE_W:0] next_page;
-    next_page     = (LPAGE_W + 1)'({s2_lpage[LPAGE_W-1:2], 2'b11}) + (LPAGE_W + 1)'(1);
+    next_page = (LPAGE_W + 1)'({s2_lpage[LPAGE_W-1:2], 2'b11}) + (LPAGE_W + 1)'(1);
     prefetch_line = LINE_ADDR_W'((s2_bt_base + (ADDR_W'(next_page) << 2)) >> 6);
     prefetch_want = (JOB_PORT != 0) && s2_advance && !s2_fault
                  && (32'(next_page) < s2_bt_length) && (prefetch_line != s2_line)
-                 && !line_cached(prefetch_line, line_valid, line_addr)
-                 && !line_filling(prefetch_line, fill_open, fill_line);
+                 && !line_cached(prefetch_line, line_valid, line_addr) &&
+        !line_filling(prefetch_line, fill_open, fill_line);
   end
 
   // ==========================================================================
@@ -240,28 +242,28 @@ module bsk_xlate_lookup
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid      <= 1'b0;
-      s1_cluster    <= '0;
-      s1_entry_addr <= '0;
-      s1_bt_base    <= '0;
-      s1_lpage      <= '0;
-      s1_bt_length  <= '0;
-      s1_tenant     <= '0;
-      s1_tag        <= '0;
-      s1_bound      <= 1'b0;
-      s1_removed    <= 1'b0;
-      s2_valid      <= 1'b0;
-      s2_epoch      <= 1'b0;
-      s2_cluster    <= '0;
-      s2_entry_addr <= '0;
-      s2_bt_base    <= '0;
-      s2_lpage      <= '0;
-      s2_bt_length  <= '0;
-      s2_tenant     <= '0;
-      s2_tag        <= '0;
-      s2_bound      <= 1'b0;
-      s2_removed    <= 1'b0;
-      r_valid       <= 1'b0;
+      s1_valid       <= 1'b0;
+      s1_cluster     <= '0;
+      s1_entry_addr  <= '0;
+      s1_bt_base     <= '0;
+      s1_lpage       <= '0;
+      s1_bt_length   <= '0;
+      s1_tenant      <= '0;
+      s1_tag         <= '0;
+      s1_bound       <= 1'b0;
+      s1_removed     <= 1'b0;
+      s2_valid       <= 1'b0;
+      s2_epoch       <= 1'b0;
+      s2_cluster     <= '0;
+      s2_entry_addr  <= '0;
+      s2_bt_base     <= '0;
+      s2_lpage       <= '0;
+      s2_bt_length   <= '0;
+      s2_tenant      <= '0;
+      s2_tag         <= '0;
+      s2_bound       <= 1'b0;
+      s2_removed     <= 1'b0;
+      r_valid        <= 1'b0;
       port.rsp_ppn   <= '0;
       port.rsp_fault <= 1'b0;
       port.rsp_cause <= FC_NONE;
