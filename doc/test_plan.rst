@@ -491,8 +491,8 @@ Planned Directed Tests
 ======================
 
 The cases below are specified but not yet in ``dv/tests/tests.txt``, because
-the append unit, the invalidate command and top-level fence traffic are not
-built in this release. The first five come from the counterexamples of the
+the append unit and top-level fence traffic are not built in this release and
+the invalidate cases are not yet written. The first five come from the counterexamples of the
 Murphi models (``make model``, described in ``formal/murphi/README.rst``).
 
 =========================  =========================================================
