@@ -34,7 +34,8 @@ sections 2, 3 and 5.
 - Two builds: small (group 8, one cluster of 32 lanes, one read port) and
   large (group 16, four clusters, two read ports), selected by `BUILD`.
 - Head dimension 64 or 128, contexts of 1 to 131,072 tokens, 64-token pages
-  through a 64-entry block-table cache with bounds and tenant checks.
+  through a 64-entry block-table cache with bounds and tenant checks, and an
+  invalidate command for block tables that the host rewrites.
 - Bit-serial key pruning with query-sign margins and a tile-ordered adaptive
   threshold, so the survivor set does not depend on memory timing.
 - Softmax weights as a 16-bit mantissa and exponent, integer accumulators,
@@ -89,7 +90,8 @@ targets are listed unchanged; misses and unbuilt features are in
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.2% branch, 67 of 71 cover points |
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | passes, bounded at depth 14 |
 | Pruning soundness proof, same sizes | proved | `make formal` | undecided, so failed (see known issues) |
-| Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 30 of 30 killed |
+| Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14 |
+| Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 30 of 30 killed in the last full run; the 6 translator rows, 4 of them added since, killed in a run of that unit |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool 2,372 ps; the static report before placement still shows high-fanout nets that are buffered only at placement. Not signed off: `make pnr` has not been run |
 | Small build size | | `make synth` | 1.22 million cells, 211,329 registers, 122 register-file macros, 191,493 um2 |
 
