@@ -161,6 +161,7 @@ FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
                 soundness:loader soundness:threshold soundness:lanes soundness:lanes_narrow \
                 soundness:loader_cover soundness:threshold_cover soundness:lanes_cover \
                 append:prove append:cover
+                invalidate:bmc invalidate:cover
 
 .PHONY: formal
 

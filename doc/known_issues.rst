@@ -13,13 +13,13 @@ the suite. No test is listed that way at present.
 
 The following parts of the specification are not in this release.
 
+- The top-level invalidate cases (top_stale_fill, top_epoch_replay,
+  top_fill_epoch_count and top_xlate_pipe_sweeps) are not yet written. The
+  invalidate command is built and runs in the translator bench
+  (``make unit-bt_xlate``).
 - The top-level append tests derived from the Murphi models
   (top_append_race, top_fork_append, top_dropped_packet) and top_fence_park
   are not written yet. The append unit is built and has its own bench.
-- The invalidate command. INV_CMD writes reach only the register. The
-  translator's epoch counting and stale-fill replay exist but are driven by no
-  command, so top_stale_fill, top_epoch_replay, top_fill_epoch_count and
-  top_xlate_pipe_sweeps are not built.
 - Cluster fencing is exercised only by the command processor bench, and no
   top-level vector exists for the large build. The large build passes lint
   and elaboration only.
@@ -40,6 +40,11 @@ The following parts of the specification are not in this release.
   round trip, cannot keep the port busy, and the twelve-plane chain of the
   last tiles leaves the port idle about half of the last 2,000 cycles. The
   ``make perf`` cases of the two profiles fail on this miss.
+
+- Invalidate proof (``make formal``, tasks ``invalidate:bmc`` and
+  ``invalidate:cover``): passes, but bounded at 14 cycles. An unbounded run
+  with ABC's pdr stopped with an error while the design was written as an
+  AIG, so no unbounded result exists.
 
 - Pruning soundness proof (``make formal``, tasks ``lanes``, ``lanes_narrow``
   and ``threshold``): undecided, so failed. The lane array task found no
@@ -74,8 +79,15 @@ The following parts of the specification are not in this release.
   1-ulp output check, because exact ties are rare in the cases.
 - A fault in the second level of the lane array's lower-bound reduction was
   not caught by the lane array bench.
+- A trial fault that leaves a fill sent in the flip cycle of an invalidate
+  unmarked as stale was not caught by the translator bench. The bench memory
+  reads a line when it accepts the fill, which is after the host's rewrite, so
+  such a fill returns the new entry and the fault may have no visible effect.
+  It breaks rule 9 of section "Invalidate and Lookups" all the same.
 - The cover point for a submission ring wrap (``c_sq_wrap``) is not reached
   by any top-level case. The command processor bench covers ring wrap.
+- ``rtl/fetch/bsk_fetch_sched.sv`` is about 900 lines, past the 600-line split
+  rule, and ``bsk_tile_ring.sv`` and ``bsk_run_engine.sv`` are just over it.
 - ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and ``bsk_bt_xlate.sv`` are
   just over the 600-line split rule.
 - Timing rests on the synthesis tool's layout estimate (``make synth``, 2,372

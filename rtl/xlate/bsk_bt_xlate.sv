@@ -6,16 +6,19 @@ module bsk_bt_xlate
   import bsk_pkg::*;
 #(
     parameter int unsigned CLUSTERS = 1,
-    parameter int unsigned RD_PORTS = 1
+    parameter int unsigned RD_PORTS = 1,
+    // Cache lines and fills in flight, smaller only in proofs
+    parameter int unsigned LINES    = 4,
+    parameter int unsigned FILLS    = 4
 ) (
     input logic      clk,
     input logic      rst_n,
     input settings_t settings,
 
-    bsk_xlate_if.xlate xlate  [RD_PORTS],
+    bsk_xlate_if.xlate xlate       [RD_PORTS],
     bsk_xlate_if.xlate append_xlate,
     bsk_rd_if.client   fill_rd,
-    bsk_job_if.unit    job    [CLUSTERS],
+    bsk_job_if.unit    job         [CLUSTERS],
     bsk_fault_if.src   fault,
     bsk_job_err_if.src job_err,
 
@@ -34,11 +37,9 @@ module bsk_bt_xlate
     output logic                      perf_miss
 );
 
-  localparam int unsigned LINES = 4;
   localparam int unsigned LINE_W = $clog2(LINES);
   localparam int unsigned LINE_ENTRIES = 16;
   localparam int unsigned LINE_ADDR_W = ADDR_W - 6;
-  localparam int unsigned FILLS = 4;
   localparam int unsigned FILL_W = $clog2(FILLS);
   localparam int unsigned CIDX_W = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1;
 
@@ -103,29 +104,29 @@ module bsk_bt_xlate
 
   // Only entries whose valid bit is set are marked usable, so an invalid
   // entry is read from the table again at every lookup.
-  logic [LINES-1:0]                                line_valid;
-  logic [LINES-1:0][ LINE_ADDR_W-1:0]              line_addr;
-  logic [LINES-1:0][LINE_ENTRIES-1:0]              line_entry_ok;
-  logic [LINES-1:0][LINE_ENTRIES-1:0][       31:0] line_data;
-  logic [LINE_W-1:0]                               line_victim;
+  logic      [       LINES-1:0]                         line_valid;
+  logic      [       LINES-1:0][ LINE_ADDR_W-1:0]       line_addr;
+  logic      [       LINES-1:0][LINE_ENTRIES-1:0]       line_entry_ok;
+  logic      [       LINES-1:0][LINE_ENTRIES-1:0][31:0] line_data;
+  logic      [      LINE_W-1:0]                         line_victim;
 
   // Fills in flight, answered in order. A stale fill is counted until it
   // returns but serves and installs nothing.
-  logic [ FILLS-1:0]                   fill_valid;
-  logic [ FILLS-1:0][LINE_ADDR_W-1:0]  fill_line;
-  logic [ FILLS-1:0]                   fill_epoch;
-  logic [ FILLS-1:0]                   fill_stale;
-  logic [ FILLS-1:0]                   fill_open;
-  logic [FILL_W-1:0]                   fill_wr_ptr;
-  logic [FILL_W-1:0]                   fill_rd_ptr;
-  logic [  FILL_W:0]                   fill_count;
+  logic      [       FILLS-1:0]                         fill_valid;
+  logic      [       FILLS-1:0][ LINE_ADDR_W-1:0]       fill_line;
+  logic      [       FILLS-1:0]                         fill_epoch;
+  logic      [       FILLS-1:0]                         fill_stale;
+  logic      [       FILLS-1:0]                         fill_open;
+  logic      [      FILL_W-1:0]                         fill_wr_ptr;
+  logic      [      FILL_W-1:0]                         fill_rd_ptr;
+  logic      [        FILL_W:0]                         fill_count;
 
-  logic                                ret_valid;
-  logic [LINE_ADDR_W-1:0]              ret_line;
-  logic                                ret_current;
-  logic                                ret_err;
-  logic [LINE_ENTRIES-1:0][31:0]       ret_data;
-  bt_entry_t [LINE_ENTRIES-1:0]        ret_fields;
+  logic                                                 ret_valid;
+  logic      [ LINE_ADDR_W-1:0]                         ret_line;
+  logic                                                 ret_current;
+  logic                                                 ret_err;
+  logic      [LINE_ENTRIES-1:0][            31:0]       ret_data;
+  bt_entry_t [LINE_ENTRIES-1:0]                         ret_fields;
 
   // A fill returning in the flip cycle counts as old
   assign ret_valid   = fill_rd.rsp_valid;
@@ -312,9 +313,11 @@ module bsk_bt_xlate
     if (!fill_req_valid && fill_space) begin
       if (demand_any) begin
         fill_issue = 1'b1;
-      end else if (prefetch_pending
-                   && !line_cached(prefetch_pending_line, line_valid, line_addr)
-                   && !line_filling(prefetch_pending_line, fill_open, fill_line)) begin
+      end else if (prefetch_pending && !line_cached(
+              prefetch_pending_line, line_valid, line_addr
+          ) && !line_filling(
+              prefetch_pending_line, fill_open, fill_line
+          )) begin
         fill_issue = 1'b1;
       end
     end
@@ -387,7 +390,7 @@ module bsk_bt_xlate
 
   logic              install;
   logic [LINE_W-1:0] install_line;
-  logic [LINES-1:0]  line_dropped;
+  logic [ LINES-1:0] line_dropped;
 
   always_comb begin
     install      = ret_valid && ret_current && !ret_err;
@@ -479,47 +482,16 @@ module bsk_bt_xlate
   // Lookup events for the performance counters
   // ==========================================================================
 
-  // Several ports can answer in one cycle. The events are owed and given out
-  // one a cycle, so a counter of the pulses misses none. The owed count
-  // saturates at 255, which a burst of hits on every port reaches only after
-  // hundreds of cycles without a miss.
-  localparam int unsigned OWED_W = 8;
-  localparam int unsigned SUM_W = OWED_W + 2;
-
-  function automatic logic [OWED_W-1:0] owed_next(input logic [OWED_W-1:0] owed,
-                                                  input logic [OWED_W-1:0] events,
-                                                  input logic given);
-    logic [SUM_W-1:0] sum;
-    sum = SUM_W'(owed) + SUM_W'(events) - SUM_W'(given);
-    return (sum > SUM_W'({OWED_W{1'b1}})) ? {OWED_W{1'b1}} : OWED_W'(sum);
-  endfunction
-
-  logic [OWED_W-1:0] lookup_owed;
-  logic [OWED_W-1:0] miss_owed;
-  logic [OWED_W-1:0] lookup_events;
-  logic [OWED_W-1:0] miss_events;
-
-  always_comb begin
-    lookup_events = '0;
-    miss_events   = '0;
-    for (int p = 0; p < PORTS; p++) begin
-      lookup_events = lookup_events + OWED_W'(served[p]);
-      miss_events   = miss_events + OWED_W'(served_by_fill[p]);
-    end
-  end
-
-  assign perf_lookup = (lookup_owed != '0);
-  assign perf_miss   = (miss_owed != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lookup_owed <= '0;
-      miss_owed   <= '0;
-    end else begin
-      lookup_owed <= owed_next(lookup_owed, lookup_events, perf_lookup);
-      miss_owed   <= owed_next(miss_owed, miss_events, perf_miss);
-    end
-  end
+  bsk_xlate_events #(
+      .PORTS(PORTS)
+  ) u_events (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .served        (served),
+      .served_by_fill(served_by_fill),
+      .perf_lookup   (perf_lookup),
+      .perf_miss     (perf_miss)
+  );
 
   // ==========================================================================
   // Fault records and job errors
