@@ -17,7 +17,7 @@ TOP_FILES    := rtl/bsk_small.f -f dv/chk/chk.f -f dv/tb/tb_top.f
 CASE_DIR     := dv/tests/cases
 CASE_SOURCES := $(wildcard dv/model/*.py)
 
-.PHONY: all lint test elab synth model model-check perf mutants unit top cases $(addprefix model-,bsk_xlate_msgs bsk_xlate_pipe) \
+.PHONY: all lint test elab synth model model-check sched-model perf mutants unit top cases $(addprefix model-,bsk_xlate_msgs bsk_xlate_pipe) \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
         $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
@@ -53,6 +53,10 @@ test:
 
 model-check:
 	python3 dv/model/bsk_model.py
+
+# Closed-loop schedule model of the bandwidth job (outside CI)
+sched-model:
+	python3 dv/model/sched_model.py
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
