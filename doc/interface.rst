@@ -500,8 +500,11 @@ A job runs through the following steps.
 
 A job reads its descriptor, its query rows, the block-table lines of the pages
 it uses, the key sectors that still hold a live pair at each plane, and the
-value sectors that hold a survivor. With lookahead on it may also read the
-next plane of a key sector whose pairs the previous plane pruned. After a
+value sectors that hold a survivor. With lookahead on it may also read later
+planes of a key sector whose pairs an earlier plane pruned. Until every tile
+of the job has been opened this is at most the next plane. After that a
+lookahead run can be followed by a lookahead run of its own, so such a sector
+can be read up to plane 11. After a
 translation the block may also read ahead the block-table line that holds the
 entry of the next tile's first page, when that page is below bt_length. It
 reads nothing else. Every logical page below ceil(V / 64), where V is the
@@ -852,7 +855,7 @@ Register        Bits    Field           Meaning
 =============== ======= =============== ===============================================================
 SET_RDLIMIT     6:0     rd_id_limit     Reads outstanding per port. 0 acts as 1, values above 64 act as 64
 SET_BURSTCAP    4:0     burst_cap       Longest key burst in beats. 0 acts as 1, values above 16 act as 16
-SET_FLAGS       0       lookahead       Request plane k + 1 of a run while plane k is in flight
+SET_FLAGS       0       lookahead       Request later planes of a run while plane k is in flight
 SET_FLAGS       1       tenant_check    Compare the entry tenant with the job or header tenant
 SET_POOL        23:0    pool_limit      A ppn must be below this value
 SET_WEIGHTS     4q+3:4q weight[q]       Jobs queue q may start per arbitration round. 0 acts as 1

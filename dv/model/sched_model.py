@@ -58,8 +58,10 @@ class Config:
     long_run: int = 3             # a run of more beats than this is long
     early_open: bool = False      # open the next tile while the last one generates
     tail_ahead: int = 1           # planes requested ahead once no tile is left to open
+    tail_renew: bool = False      # in the tail, a lookahead run whose parent is scored may have one
     ahead_by_age: bool = False    # lookahead for the oldest tile first
     ahead_always: bool = False    # the tail lookahead depth for the whole job
+    oldest_ahead: int = 0         # lookahead of the oldest tile from this plane on, before younger runs
     seed: int = 1
 
 
@@ -228,6 +230,8 @@ class PortModel:
         self.issue_state = []
         self.xlate_lookups = 0
         self.xlate_misses = 0
+        self.opened_at = []
+        self.retired_at = []
 
     # ------------------------------------------------------------------------
     # Tiles
@@ -251,6 +255,7 @@ class PortModel:
                 self.tile_unsettled[tile] = len(self.tile_sectors(tile))
                 self.tile_runs[tile] = 0
                 self.opening = [tile, 0, 0, False]
+                self.opened_at.append(self.cycle)
             return
         tile, page, allocated, reserved = self.opening
         lo = tile * TILE_SECTORS + page * PAGE_SECTORS
@@ -287,6 +292,7 @@ class PortModel:
         if self.tile_unsettled[tile] == 0 and self.tile_runs[tile] == 0 \
                 and (self.opening is None or self.opening[0] != tile):
             self.open.popleft()
+            self.retired_at.append(self.cycle)
             kept = self.prune.retire(tile)
             finished = sum(1 for s in self.tile_sectors(tile) if self.prune.alive[s].any())
             self.retired_slots = finished
@@ -375,15 +381,20 @@ class PortModel:
                 best, best_key = run, key
         return best
 
-    def lookahead_pick(self):
+    def lookahead_pick(self, oldest=False):
         """An issued run with results still to come, in run-table or tile order."""
-        tail = self.cfg.ahead_always or self.next_tile >= self.prune.tiles
+        tail = self.cfg.ahead_always or self.next_tile >= self.prune.tiles or oldest
         limit = self.cfg.tail_ahead if tail else 1
         best = None
         for run in self.run_slots:
             if run is None or not run.issued or run.child is not None or run.plane >= PLANES - 1:
                 continue
-            if run.depth < limit and run.pending > 0:
+            if oldest and (self.age(run.tile) != 0 or run.plane < self.cfg.oldest_ahead):
+                continue
+            depth = run.depth
+            if tail and self.cfg.tail_renew and run.lookahead and run.parent.pending == 0:
+                depth = 0
+            if depth < limit and run.pending > 0:
                 if not self.cfg.ahead_by_age:
                     return run
                 if best is None or (self.age(run.tile), run.plane) < (self.age(best.tile), best.plane):
@@ -398,7 +409,16 @@ class PortModel:
         if not free:
             return
         run = self.pick()
-        if run is not None:
+        early = None
+        if cfg.oldest_ahead and (run is None or self.age(run.tile) > 0) \
+                and self.ids_used < cfg.read_ids - 8 and self.rob_free >= 16:
+            early = self.lookahead_pick(oldest=True)
+        if early is not None:
+            parent = early
+            run = Run(-1, parent.tile, parent.page, parent.first, parent.count, parent.plane + 1,
+                      lookahead=True, depth=parent.depth + 1, parent=parent)
+            parent.child = run
+        elif run is not None:
             (self.ready if cfg.late_all_tiles else self.pool).remove(run)
         elif (cfg.lookahead and not self.pool and not self.ready and not self.gen_queue
               and not self.completed and not self.split_queue
@@ -641,6 +661,7 @@ class PortModel:
 RULES = {
     "build": {},
     "tail": {"tail_ahead": PLANES},
+    "tail_renew": {"tail_renew": True},
     "tail_age": {"tail_ahead": PLANES, "ahead_by_age": True},
     "tail_late": {"tail_ahead": PLANES, "late_all_tiles": True},
     "tail_cap": {"tail_ahead": PLANES, "long_cap": 190},

@@ -439,6 +439,9 @@ module bsk_fetch_sched
       logic                   rsp_err;
       logic [   RD_TAG_W-1:0] rsp_tag;
       logic [SLOT_WORD_W-1:0] key_slots;
+      logic [            2:0] key_slot_count;
+      logic                   router_key_valid;
+      logic                   router_key_ready;
       logic [    STAGE_W-1:0] value_stage;
 
       assign slot_rd_en[C]          = stream_slot_rd_en[s];
@@ -461,13 +464,13 @@ module bsk_fetch_sched
           .rsp_last      (rsp_last),
           .rsp_err       (rsp_err),
           .rsp_tag       (rsp_tag),
-          .key_valid     (key_beat[C].valid),
-          .key_ready     (key_beat[C].ready),
+          .key_valid     (router_key_valid),
+          .key_ready     (router_key_ready),
           .key_plane     (key_beat[C].plane),
           .key_tile      (key_beat[C].tile),
           .key_token_base(key_beat[C].token_base),
           .key_slots     (key_slots),
-          .key_slot_count(key_beat[C].slot_count),
+          .key_slot_count(key_slot_count),
           .key_run       (key_beat[C].run),
           .key_run_sector(key_beat[C].run_sector),
           .key_lookahead (key_beat[C].lookahead),
@@ -482,7 +485,21 @@ module bsk_fetch_sched
       );
 
       assign key_beat[C].data = out_data[s];
+      bsk_slot_gate u_gate (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .flush        (job_stop[C]),
+          .in_valid     (router_key_valid),
+          .in_ready     (router_key_ready),
+          .in_slots     (key_slots),
+          .in_slot_count(key_slot_count),
+          .out_valid    (key_beat[C].valid),
+          .out_ready    (key_beat[C].ready),
+          .result_valid (beat_result[C].valid)
+      );
+
       assign key_beat[C].slots = key_slots;
+      assign key_beat[C].slot_count = key_slot_count;
       assign vrun[C].beat_data = out_data[s];
       assign vrun[C].beat_stage = value_stage;
       assign query_rd[C].rsp_valid = query_rsp;

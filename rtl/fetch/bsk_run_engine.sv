@@ -106,6 +106,7 @@ module bsk_run_engine
   logic                                         gen_push;
   logic                                         split_push;
   logic                                         release_room;
+  logic                                         all_opened;
 
   assign flush     = job_stop;
   assign burst_cap = burst_cap_beats(burst_cap_setting);
@@ -171,7 +172,8 @@ module bsk_run_engine
       .job_active        (job_active),
       .tile_head         (tile_head),
       .tile_number       (tile_number),
-      .walks_busy        (walks_busy)
+      .walks_busy        (walks_busy),
+      .all_opened        (all_opened)
   );
 
   // ==========================================================================
@@ -344,7 +346,10 @@ module bsk_run_engine
     end
   end
 
-  // Lookahead candidate, found one cycle ahead and checked again at load
+  // Lookahead candidate, found one cycle ahead and checked again at load.
+  // Once every tile of the job is open, a lookahead run may have a lookahead
+  // of its own, because only the chains of the last tiles remain to fill the
+  // port.
   logic [ RUNS-1:0] la_eligible;
   logic             la_found;
   logic [RUN_W-1:0] la_index;
@@ -355,7 +360,7 @@ module bsk_run_engine
   always_comb begin
     for (int i = 0; i < RUNS; i++) begin
       la_eligible[i] = run_valid[i] && run_issued[i] && !run_has_child[i]
-                    && !run_lookahead[i] && (run_pending[i] != '0)
+                    && (!run_lookahead[i] || all_opened) && (run_pending[i] != '0)
                     && (run_info[i].plane != PLANE_W'(PLANES - 1));
     end
     la_found = 1'b0;

@@ -68,7 +68,8 @@ module bsk_tile_ring
     output logic                                   job_active,
     output logic [OPEN_TILE_W-1:0]                 tile_head,
     output logic [ OPEN_TILES-1:0][TILE_NUM_W-1:0] tile_number,
-    output logic                                   walks_busy
+    output logic                                   walks_busy,
+    output logic                                   all_opened
 );
 
   localparam int unsigned TPS = LANES / GROUP;
@@ -625,6 +626,8 @@ module bsk_tile_ring
       end
     end
   end
+
+  assign all_opened = job_active && (next_tile == tile_total);
 
   // Dead-sector releases may still be walking after the last tile retires
   assign walks_busy = (rel_count != '0) || (rel_mask != '0) || rel_word_load

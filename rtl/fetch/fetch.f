@@ -10,6 +10,7 @@ rtl/fetch/bsk_rob.sv
 rtl/fetch/bsk_read_port.sv
 rtl/fetch/bsk_key_window.sv
 rtl/fetch/bsk_beat_router.sv
+rtl/fetch/bsk_slot_gate.sv
 rtl/fetch/bsk_tile_ring.sv
 rtl/fetch/bsk_run_engine.sv
 rtl/fetch/bsk_fetch_status.sv

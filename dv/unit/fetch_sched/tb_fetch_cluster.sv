@@ -192,6 +192,8 @@ module tb_fetch_cluster
   int sector_slots  [int] [$];
   int last_fetched  [int];
   int last_scored   [int];
+  int root_plane    [int];
+  bit tail_ahead    [int];
 
   task automatic pool_reset();
     int order[256];
@@ -556,17 +558,27 @@ module tb_fetch_cluster
         sector_slots[tb].push_back(s);
       end
       last_scored[tb] = -1;
+      root_plane[tb]  = 0;
     end else begin
       if (!last_fetched.exists(tb) || last_fetched[tb] != plane - 1) begin
         $error("cluster %0d: plane %0d of token %0d fetched out of order", CLUSTER, plane, tb);
       end
       if (key_beat.lookahead) begin
         if (!settings.lookahead) $error("cluster %0d: lookahead beat with lookahead off", CLUSTER);
-        if (plane >= 2 && !live_after(tb, plane - 2)) begin
+        // Once every tile of the job is open a lookahead may run several
+        // planes ahead of the last run requested after a scored plane
+        if (tiles_opened * 256 >= cfg_visible) begin
+          tail_ahead[tb] = 1'b1;
+        end else if (plane - root_plane[tb] >= 2) begin
+          $error("cluster %0d: plane %0d of token %0d requested %0d planes ahead before the tail",
+                 CLUSTER, plane, tb, plane - root_plane[tb]);
+        end
+        if (!tail_ahead.exists(tb) && plane >= 2 && !live_after(tb, plane - 2)) begin
           $error("cluster %0d: lookahead plane %0d of token %0d dead after plane %0d", CLUSTER,
                  plane, tb, plane - 2);
         end
       end else begin
+        root_plane[tb] = plane;
         if (last_scored[tb] != plane - 1) begin
           $error("cluster %0d: plane %0d of token %0d fetched before plane %0d was scored",
                  CLUSTER, plane, tb, plane - 1);
@@ -748,6 +760,8 @@ module tb_fetch_cluster
     die_plane.delete();
     last_fetched.delete();
     last_scored.delete();
+    root_plane.delete();
+    tail_ahead.delete();
     sector_slots.delete();
     for (int tb = 0; tb < int'(cfg_visible); tb += cfg_tokens_per_sector) begin
       int plane;
@@ -888,8 +902,8 @@ module tb_fetch_cluster
       expected = (die_plane[tb] > 11) ? 11 : int'(die_plane[tb]);
       if (!last_fetched.exists(tb)) begin
         $error("cluster %0d: sector %0d never fetched", CLUSTER, tb);
-      end else if (last_fetched[tb] < expected || last_fetched[tb]
-                   > ((settings.lookahead && expected < 11) ? expected + 1 : expected)) begin
+      end else if (last_fetched[tb] < expected || (!tail_ahead.exists(tb) && last_fetched[tb]
+                   > ((settings.lookahead && expected < 11) ? expected + 1 : expected))) begin
         $error("cluster %0d: sector %0d fetched to plane %0d, pruned after plane %0d", CLUSTER, tb,
                last_fetched[tb], die_plane[tb]);
       end

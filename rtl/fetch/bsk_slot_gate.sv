@@ -1,0 +1,93 @@
+// ============================================================================
+// bsk_slot_gate.sv : at most two key beats per slot in the lanes
+// ============================================================================
+
+module bsk_slot_gate
+  import bsk_pkg::*;
+  import bsk_fetch_pkg::*;
+#(
+    parameter int unsigned DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // Key beats from the router
+    input  logic                   in_valid,
+    output logic                   in_ready,
+    input  logic [SLOT_WORD_W-1:0] in_slots,
+    input  logic [            2:0] in_slot_count,
+
+    // Key beats towards the lanes
+    output logic out_valid,
+    input  logic out_ready,
+
+    // One result per scored slot, in beat order
+    input logic result_valid
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  logic [SB_SLOTS-1:0][          1:0] inflight;
+  logic [     PTR_W:0]                pending;
+  logic [   DEPTH-1:0][SB_SLOT_W-1:0] slot_fifo;
+  logic [   PTR_W-1:0]                wr_ptr;
+  logic [   PTR_W-1:0]                rd_ptr;
+  logic                               blocked;
+  logic                               take;
+  logic                               result_take;
+
+  // A deep tail lookahead can bring a third plane of a sector while two are
+  // still being scored, which the lanes do not forward. Such a beat waits.
+  always_comb begin
+    blocked = 1'b0;
+    for (int n = 0; n < SLOTS_PER_BEAT_MAX; n++) begin
+      if ((n < int'(in_slot_count)) && (inflight[in_slots[n*SB_SLOT_W+:SB_SLOT_W]] == 2'd2)) begin
+        blocked = 1'b1;
+      end
+    end
+  end
+
+  assign out_valid   = in_valid && !blocked
+                    && ((pending + (PTR_W + 1)'(SLOTS_PER_BEAT_MAX)) <= (PTR_W + 1)'(DEPTH));
+  assign in_ready = out_valid && out_ready;
+  assign take = out_valid && out_ready;
+  assign result_take = result_valid && (pending != '0);
+
+  always_ff @(posedge clk) begin
+    logic [SB_SLOTS-1:0][1:0] next;
+    if (!rst_n || flush) begin
+      inflight <= '0;
+      wr_ptr   <= '0;
+      rd_ptr   <= '0;
+      pending  <= '0;
+    end else begin
+      next = inflight;
+      if (result_take) begin
+        next[slot_fifo[rd_ptr]] = next[slot_fifo[rd_ptr]] - 2'd1;
+        rd_ptr <= rd_ptr + 1'b1;
+      end
+      if (take) begin
+        for (int n = 0; n < SLOTS_PER_BEAT_MAX; n++) begin
+          if (n < int'(in_slot_count)) begin
+            next[in_slots[n*SB_SLOT_W+:SB_SLOT_W]] = next[in_slots[n*SB_SLOT_W+:SB_SLOT_W]] + 2'd1;
+          end
+        end
+        wr_ptr <= wr_ptr + PTR_W'(in_slot_count);
+      end
+      inflight <= next;
+      pending  <= pending + (take ? (PTR_W + 1)'(in_slot_count) : '0) - (PTR_W + 1)'(result_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      for (int n = 0; n < SLOTS_PER_BEAT_MAX; n++) begin
+        if (n < int'(in_slot_count)) begin
+          slot_fifo[wr_ptr+PTR_W'(n)] <= in_slots[n*SB_SLOT_W+:SB_SLOT_W];
+        end
+      end
+    end
+  end
+
+endmodule
