@@ -783,7 +783,7 @@ Offset          Name                    Type    Reset           Content
 0x0A0 + 4w      FAULT_LAST0..7          RO      0               Latest fault record, word w is bytes 4w to 4w + 3
 0x0C0           APPEND_COUNT            RO      0               Append headers accepted since reset
 0x0FC           PERF_CTRL               WO      0               Bit 0 clears every performance counter
-0x100 + 4n      PERF0..9                RO      0               Performance counters, section "Performance Counters"
+0x100 + 4n      PERF0..12               RO      0               Performance counters, section "Performance Counters"
 0x400 + 0x40q   queue q registers                               Queues 0 to 7, below
 =============== ======================= ======= =============== ================================================
 
@@ -1307,14 +1307,18 @@ n   Name                Counts
 1   KEY_BEATS_P0        Read beats of any client accepted on port 0 in the cycles KEY_CYCLES_P0 counts
 2   KEY_CYCLES_P1       As KEY_CYCLES_P0 for port 1, 0 in the small build
 3   KEY_BEATS_P1        As KEY_BEATS_P0 for port 1, 0 in the small build
-4   KEY_DATA_BEATS      Cycles in which some cluster took a key beat, see the limitation below
-5   VALUE_BEATS         Cycles in which some cluster took a value beat, see the limitation below
+4   KEY_DATA_BEATS      Key beats taken by the lanes of all clusters
+5   VALUE_BEATS         Value beats taken by the V units of all clusters
 6   JOBS                Completion records written, counted at their write response
 7   UNDERFLOW           weight_underflow summed over jobs
 8   DRAIN_CYCLES        For the latest quiesce, abort, fence or invalidate to complete, the cycles
                         from the last affected read's return to its done. For an invalidate it
                         counts from the command
 9   VALUE_STALLS        Cycles in which the V unit held a ready weight tile and no value beat
+10  DISCARD_BEATS       Lookahead key beats fetched for a sector whose pairs an earlier plane
+                        had all pruned
+11  XLATE_LOOKUPS       Lookups in the translation cache
+12  XLATE_MISSES        Lookups counted by XLATE_LOOKUPS that missed in the cache
 === =================== =============================================================================
 
 The key window of a job runs from the cycle in which the port accepts the
@@ -1324,13 +1328,15 @@ one port overlap, their union is counted. The counters advance at each key
 beat by the cycles and beats since the previous one, so their values are exact
 once a job's last key beat has been accepted, and the cycles that follow it
 are never counted. Port use during the key phase is KEY_BEATS_P0 /
-KEY_CYCLES_P0. DRAIN_CYCLES is overwritten by each completing
-operation and counts from the request when the operation affected no read.
+KEY_CYCLES_P0. Port use without the discarded lookahead beats is
+(KEY_BEATS_P0 − DISCARD_BEATS) / KEY_CYCLES_P0 for a single job in the small
+build.
 
-KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, however many
-clusters take a beat in that cycle. In the small build they equal the beats
-taken. In the large build they can undercount, and the key_beats and
-value_beats fields of the completion records give the exact figures.
+An affected read of DRAIN_CYCLES is a read beat of a query, key or value
+burst that returns on the bus to a job that has been stopped, or to a job on a
+cluster that a settings fence waits for. The counter is overwritten by each
+completing operation and counts from the request when no affected read
+returned after it.
 
 ==========
 Targets

@@ -157,7 +157,10 @@
 #define BSK_PERF_UNDERFLOW           7u
 #define BSK_PERF_DRAIN_CYCLES        8u
 #define BSK_PERF_VALUE_STALLS        9u
-#define BSK_PERF_COUNTERS            10u
+#define BSK_PERF_DISCARD_BEATS       10u
+#define BSK_PERF_XLATE_LOOKUPS       11u
+#define BSK_PERF_XLATE_MISSES        12u
+#define BSK_PERF_COUNTERS            13u
 
 // Queue control and status
 #define BSK_QCTRL_ENABLE             (1u << 0)

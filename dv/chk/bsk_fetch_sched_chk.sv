@@ -207,6 +207,29 @@ module bsk_fetch_sched_chk
     assert property (@(posedge clk) disable iff (!checking)
       burst_count[c] < 10'(COUNT_LIMIT) && request_count[c] < 10'(COUNT_LIMIT));
 
+    // Tail lookahead and the slot gate
+    int unsigned gate_holds;
+    int unsigned tail_lookaheads;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        gate_holds      = 0;
+        tail_lookaheads = 0;
+      end else begin
+        if (g_port[P].g_stream[S].u_gate.in_valid && g_port[P].g_stream[S].u_gate.blocked) begin
+          gate_holds++;
+        end
+        if (g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
+            && g_engine[c].u_engine.run_lookahead[g_engine[c].u_engine.la_cand]) begin
+          tail_lookaheads++;
+        end
+      end
+    end
+
+    final begin
+      $display("%m: covers tail_lookaheads %0d gate_holds %0d", tail_lookaheads, gate_holds);
+    end
+
     a_idle_quiet :
     assert property (@(posedge clk) disable iff (!checking)
       idle[c] |-> !g_port[P].g_stream[S].u_router.key_valid);

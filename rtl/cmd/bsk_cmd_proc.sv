@@ -51,8 +51,13 @@ module bsk_cmd_proc
     output logic                      perf_clear,
     input  logic [RD_PORTS-1:0][31:0] perf_key_cycles,
     input  logic [RD_PORTS-1:0][31:0] perf_key_beats,
-    input  logic                      perf_key_beat,
-    input  logic                      perf_value_beat,
+    input  logic [ CLUSTER_W:0]       perf_key_beat,
+    input  logic [ CLUSTER_W:0]       perf_value_beat,
+    input  logic [         6:0]       perf_discard_beats,
+    input  logic [CLUSTERS-1:0]       perf_read_beats,
+    input  logic [CLUSTERS-1:0]       perf_stopping,
+    input  logic                      perf_xlate_lookup,
+    input  logic                      perf_xlate_miss,
     input  logic                      perf_value_stall,
     input  logic [        31:0]       perf_underflow_add,
 
@@ -154,8 +159,8 @@ module bsk_cmd_proc
   logic                         irq_fault;
   logic                         irq_overflow;
   logic                         drain_request;
-  logic                         drain_start;
   logic                         drain_end;
+  logic                         drain_read;
   logic       [     QUEUES-1:0] quiesce_prev;
   logic       [     QUEUES-1:0] abort_prev;
   logic       [            3:0] fence_prev;
@@ -246,6 +251,16 @@ module bsk_cmd_proc
   assign drain_request = |(quiesce_pend & ~quiesce_prev) || |(abort_pend & ~abort_prev) ||
                          |(fence & ~fence_prev) || inv_start;
   assign drain_end = irq_quiesce || irq_abort || |(fence_done & ~fence_done_prev) || inv_done;
+
+  // A read returning to a stopped job, or to a job that a fence waits for
+  always_comb begin
+    drain_read = 1'b0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (perf_read_beats[c] && (perf_stopping[c] || fence[c])) begin
+        drain_read = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Queues, arbitration and descriptor fetch
@@ -393,8 +408,7 @@ module bsk_cmd_proc
       .requeue_index    (requeue_index),
       .crec_valid       (crec_valid),
       .crec             (crec),
-      .crec_accept      (crec_accept),
-      .drain_start      (drain_start)
+      .crec_accept      (crec_accept)
   );
 
   // ==========================================================================
@@ -589,11 +603,14 @@ module bsk_cmd_proc
       .key_beats    (perf_key_beats),
       .key_beat     (perf_key_beat),
       .value_beat   (perf_value_beat),
+      .discard_beats(perf_discard_beats),
+      .xlate_lookup (perf_xlate_lookup),
+      .xlate_miss   (perf_xlate_miss),
       .value_stall  (perf_value_stall),
       .job_record   (job_written),
       .underflow_add(underflow_step),
       .drain_request(drain_request),
-      .drain_start  (drain_start),
+      .drain_read   (drain_read),
       .drain_end    (drain_end)
   );
 

@@ -45,9 +45,7 @@ module bsk_dispatch
     // Completion records
     output logic     [CLUSTERS-1:0] crec_valid,
     output cpl_rec_t                crec       [CLUSTERS],
-    input  logic     [CLUSTERS-1:0] crec_accept,
-
-    output logic drain_start
+    input  logic     [CLUSTERS-1:0] crec_accept
 );
 
   typedef enum logic [2:0] {
@@ -205,7 +203,6 @@ module bsk_dispatch
   logic [CLUSTERS-1:0] done_hit;
   logic [CLUSTERS-1:0] stop_now;
   logic [CLUSTERS-1:0] stop_end;
-  logic [CLUSTERS-1:0] drain_hit;
 
   logic accepting;
 
@@ -235,7 +232,6 @@ module bsk_dispatch
     assign requeue_valid[c] = stop_end[c] && (reason[c] == R_QUIESCE || reason[c] == R_FENCE);
     assign requeue_queue[c] = queue;
     assign requeue_index[c] = job_reg[c].sq_index;
-    assign drain_hit[c] = stop_end[c] && reason[c] != R_ERROR;
 
     assign job[c].start = start_reg[c];
     assign job[c].stop = stop_reg[c];
@@ -335,7 +331,6 @@ module bsk_dispatch
     end
   end
 
-  assign drain_start = |drain_hit;
 
   always_comb begin
     fence_done = '0;

@@ -24,14 +24,17 @@ module bsk_perf
     input logic [RD_PORTS-1:0][31:0] key_beats,
 
     // Events
-    input logic        key_beat,
-    input logic        value_beat,
-    input logic        value_stall,
-    input logic        job_record,
-    input logic [31:0] underflow_add,
-    input logic        drain_request,
-    input logic        drain_start,
-    input logic        drain_end
+    input logic [CLUSTER_W:0] key_beat,
+    input logic [CLUSTER_W:0] value_beat,
+    input logic [        6:0] discard_beats,
+    input logic               xlate_lookup,
+    input logic               xlate_miss,
+    input logic               value_stall,
+    input logic               job_record,
+    input logic [       31:0] underflow_add,
+    input logic               drain_request,
+    input logic               drain_read,
+    input logic               drain_end
 );
 
   logic [PERF_COUNTERS-1:0][31:0] counter;
@@ -45,24 +48,27 @@ module bsk_perf
     increment                      = '0;
     increment[PERF_KEY_DATA_BEATS] = 32'(key_beat);
     increment[PERF_VALUE_BEATS]    = 32'(value_beat);
+    increment[PERF_DISCARD_BEATS]  = 32'(discard_beats);
+    increment[PERF_XLATE_LOOKUPS]  = 32'(xlate_lookup);
+    increment[PERF_XLATE_MISSES]   = 32'(xlate_miss);
     increment[PERF_JOBS]           = 32'(job_record);
     increment[PERF_UNDERFLOW]      = job_record ? underflow_add : '0;
     increment[PERF_VALUE_STALLS]   = 32'(value_stall);
   end
 
-  // Drain time restarts at each request and again when a stopped job's last
-  // read has returned, and the latest operation to finish overwrites it.
+  // Drain time restarts at each request and at every read beat that returns
+  // to an affected job, and the latest operation to finish overwrites it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       counter     <= '0;
       drain_count <= '0;
     end else begin
-      drain_count <= (drain_request || drain_start) ? 32'd1 : drain_count + 32'd1;
+      drain_count <= (drain_request || drain_read) ? 32'd1 : drain_count + 32'd1;
       for (int n = 0; n < PERF_COUNTERS; n++) begin
         counter[n] <= clear ? '0 : counter[n] + increment[n];
       end
       if (drain_end && !clear) begin
-        counter[PERF_DRAIN_CYCLES] <= (drain_request || drain_start) ? '0 : drain_count;
+        counter[PERF_DRAIN_CYCLES] <= (drain_request || drain_read) ? '0 : drain_count;
       end
     end
   end

@@ -72,8 +72,11 @@ module bsk_fetch_sched
     input  logic                      perf_clear,
     output logic [RD_PORTS-1:0][31:0] perf_key_cycles,
     output logic [RD_PORTS-1:0][31:0] perf_key_beats,
-    output logic                      perf_key_beat,
-    output logic                      perf_value_beat
+    output logic [ CLUSTER_W:0]       perf_key_beat,
+    output logic [ CLUSTER_W:0]       perf_value_beat,
+    output logic [         6:0]       perf_discard_beats,
+    output logic [CLUSTERS-1:0]       perf_read_beats,
+    output logic [CLUSTERS-1:0]       perf_stopping
 );
 
   localparam int unsigned STREAMS = CLUSTERS / RD_PORTS;
@@ -148,6 +151,8 @@ module bsk_fetch_sched
   logic       [CLUSTERS-1:0][      RUN_W-1:0] key_issued_run;
   logic       [CLUSTERS-1:0]                  port_room;
   logic       [CLUSTERS-1:0]                  ids_scarce;
+  logic       [CLUSTERS-1:0]                  discard_valid;
+  logic       [CLUSTERS-1:0][            4:0] discard_count;
   logic       [CLUSTERS-1:0]                  slot_rd_en;
   logic       [CLUSTERS-1:0][SECTOR_ID_W-1:0] slot_rd_addr;
   logic       [CLUSTERS-1:0][SLOT_WORD_W-1:0] slot_rd_data;
@@ -203,6 +208,8 @@ module bsk_fetch_sched
         .beat_slot_rd_en   (slot_rd_en[c]),
         .beat_slot_rd_addr (slot_rd_addr[c]),
         .beat_slot_rd_data (slot_rd_data[c]),
+        .discard_valid     (discard_valid[c]),
+        .discard_count     (discard_count[c]),
         .active            (engine_active[c])
     );
 
@@ -286,6 +293,8 @@ module bsk_fetch_sched
   logic         [CLUSTERS-1:0]                              burst_done;
 
   logic         [RD_PORTS-1:0]                              port_key_issued_valid;
+  logic         [RD_PORTS-1:0]                              job_beat_valid;
+  logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              job_beat_cluster;
   logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              port_key_issued_cluster;
   logic         [RD_PORTS-1:0][     RUN_W-1:0]              port_key_issued_run;
   logic         [RD_PORTS-1:0][ID_COUNT_W-1:0]              port_ids_free;
@@ -421,7 +430,9 @@ module bsk_fetch_sched
         .slot_rd_addr      (stream_slot_rd_addr),
         .slot_rd_data      (stream_slot_rd_data),
         .perf_key_cycles   (perf_key_cycles[p]),
-        .perf_key_beats    (perf_key_beats[p])
+        .perf_key_beats    (perf_key_beats[p]),
+        .job_beat_valid    (job_beat_valid[p]),
+        .job_beat_cluster  (job_beat_cluster[p])
     );
 
     // ------------------------------------------------------------------------
@@ -599,7 +610,24 @@ module bsk_fetch_sched
       .value_beats       (value_beats)
   );
 
-  assign perf_key_beat   = |key_delivered;
-  assign perf_value_beat = |value_delivered;
+  // Beats of every cluster, several in one cycle in the large build
+  always_comb begin
+    perf_key_beat      = '0;
+    perf_value_beat    = '0;
+    perf_discard_beats = '0;
+    perf_read_beats    = '0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      perf_key_beat      = perf_key_beat + (CLUSTER_W + 1)'(key_delivered[c]);
+      perf_value_beat    = perf_value_beat + (CLUSTER_W + 1)'(value_delivered[c]);
+      perf_discard_beats = perf_discard_beats + (discard_valid[c] ? 7'(discard_count[c]) : 7'd0);
+    end
+    for (int p = 0; p < RD_PORTS; p++) begin
+      if (job_beat_valid[p]) begin
+        perf_read_beats[cluster_index(job_beat_cluster[p])] = 1'b1;
+      end
+    end
+  end
+
+  assign perf_stopping = stopping | job_stop;
 
 endmodule

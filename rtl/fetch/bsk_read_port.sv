@@ -87,7 +87,11 @@ module bsk_read_port
     input  logic       [STREAMS-1:0][SLOT_WORD_W-1:0] slot_rd_data,
 
     output logic [31:0] perf_key_cycles,
-    output logic [31:0] perf_key_beats
+    output logic [31:0] perf_key_beats,
+
+    // Read beats of jobs, for the drain time
+    output logic                 job_beat_valid,
+    output logic [CLUSTER_W-1:0] job_beat_cluster
 );
 
   // ==========================================================================
@@ -317,8 +321,12 @@ module bsk_read_port
   logic key_ar;
   logic key_beat_bus;
 
-  assign key_ar       = m_axi_arvalid && m_axi_arready && (id_req[m_axi_arid].kind == CL_KEY);
+  assign key_ar = m_axi_arvalid && m_axi_arready && (id_req[m_axi_arid].kind == CL_KEY);
   assign key_beat_bus = beat_accepted && (id_req[m_axi_rid].kind == CL_KEY);
+
+  assign job_beat_valid = beat_accepted && ((id_req[m_axi_rid].kind == CL_QUERY)
+                       || (id_req[m_axi_rid].kind == CL_KEY) || (id_req[m_axi_rid].kind == CL_VALUE));
+  assign job_beat_cluster = id_req[m_axi_rid].cluster;
 
   bsk_key_window #(
       .STREAMS (STREAMS),

@@ -71,6 +71,10 @@ module bsk_run_engine
     input  logic [SECTOR_ID_W-1:0] beat_slot_rd_addr,
     output logic [SLOT_WORD_W-1:0] beat_slot_rd_data,
 
+    // Lookahead beats fetched for sectors their parent run found dead
+    output logic       discard_valid,
+    output logic [4:0] discard_count,
+
     output logic active
 );
 
@@ -563,6 +567,16 @@ module bsk_run_engine
   end
 
   assign done_pop = (done_count != '0) && !split_busy && release_room;
+
+  // Every dead sector of a run with a lookahead child costs the child one beat
+  always_comb begin
+    discard_count = '0;
+    for (int i = 0; i < SECTORS_PER_PLANE_MAX; i++) begin
+      discard_count = discard_count + 5'(done_dead[i]);
+    end
+  end
+
+  assign discard_valid = done_pop && run_has_child[done_run] && job_active;
   assign rel_push = done_pop && !run_has_child[done_run] && (done_dead != '0);
 
   assign run_retire_valid = done_pop;

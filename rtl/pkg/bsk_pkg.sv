@@ -353,7 +353,10 @@ package bsk_pkg;
   localparam int unsigned PERF_UNDERFLOW      = 7;
   localparam int unsigned PERF_DRAIN_CYCLES   = 8;
   localparam int unsigned PERF_VALUE_STALLS   = 9;
-  localparam int unsigned PERF_COUNTERS       = 10;
+  localparam int unsigned PERF_DISCARD_BEATS  = 10;
+  localparam int unsigned PERF_XLATE_LOOKUPS  = 11;
+  localparam int unsigned PERF_XLATE_MISSES   = 12;
+  localparam int unsigned PERF_COUNTERS       = 13;
 
   localparam logic [31:0] ID_VALUE            = 32'h4253_4B41;
   localparam logic [7:0]  VERSION             = 8'h01;

@@ -147,8 +147,13 @@ module bsk_attn_top
   logic                      perf_clear;
   logic [RD_PORTS-1:0][31:0] perf_key_cycles;
   logic [RD_PORTS-1:0][31:0] perf_key_beats;
-  logic                      perf_key_beat;
-  logic                      perf_value_beat;
+  logic [   CLUSTER_W:0]    perf_key_beat;
+  logic [   CLUSTER_W:0]    perf_value_beat;
+  logic [            6:0]    perf_discard_beats;
+  logic [CLUSTERS-1:0]       perf_read_beats;
+  logic [CLUSTERS-1:0]       perf_stopping;
+  logic                      perf_xlate_lookup;
+  logic                      perf_xlate_miss;
 
   logic [1:0][15:0]    epoch_count;
   logic                epoch;
@@ -204,6 +209,11 @@ module bsk_attn_top
     .perf_key_beats    (perf_key_beats),
     .perf_key_beat     (perf_key_beat),
     .perf_value_beat   (perf_value_beat),
+    .perf_discard_beats(perf_discard_beats),
+    .perf_read_beats   (perf_read_beats),
+    .perf_stopping     (perf_stopping),
+    .perf_xlate_lookup (perf_xlate_lookup),
+    .perf_xlate_miss   (perf_xlate_miss),
     .perf_value_stall  (|value_stall),
     .perf_underflow_add(32'd0),
     .inv_start         (inv_start),
@@ -283,8 +293,15 @@ module bsk_attn_top
     .perf_key_cycles(perf_key_cycles),
     .perf_key_beats (perf_key_beats),
     .perf_key_beat  (perf_key_beat),
-    .perf_value_beat(perf_value_beat)
+    .perf_value_beat(perf_value_beat),
+    .perf_discard_beats(perf_discard_beats),
+    .perf_read_beats   (perf_read_beats),
+    .perf_stopping     (perf_stopping)
   );
+
+  // Translation events, tied off until the translator drives them
+  assign perf_xlate_lookup = 1'b0;
+  assign perf_xlate_miss   = 1'b0;
 
   bsk_bt_xlate #(
     .CLUSTERS(CLUSTERS),

@@ -57,8 +57,13 @@ module tb_cmd_proc_bench
   logic                            perf_clear;
   logic       [RD_PORTS-1:0][31:0] perf_key_cycles;
   logic       [RD_PORTS-1:0][31:0] perf_key_beats;
-  logic                            perf_key_beat;
-  logic                            perf_value_beat;
+  logic       [   CLUSTER_W:0]   perf_key_beat;
+  logic       [   CLUSTER_W:0]   perf_value_beat;
+  logic       [             6:0]   perf_discard_beats;
+  logic       [  CLUSTERS-1:0]     perf_read_beats;
+  logic       [  CLUSTERS-1:0]     perf_stopping;
+  logic                            perf_xlate_lookup;
+  logic                            perf_xlate_miss;
   logic                            perf_value_stall;
   logic       [        31:0]       perf_underflow_add;
   logic                            inv_start;
@@ -118,6 +123,11 @@ module tb_cmd_proc_bench
       .perf_key_beats    (perf_key_beats),
       .perf_key_beat     (perf_key_beat),
       .perf_value_beat   (perf_value_beat),
+      .perf_discard_beats(perf_discard_beats),
+      .perf_read_beats   (perf_read_beats),
+      .perf_stopping     (perf_stopping),
+      .perf_xlate_lookup (perf_xlate_lookup),
+      .perf_xlate_miss   (perf_xlate_miss),
       .perf_value_stall  (perf_value_stall),
       .perf_underflow_add(perf_underflow_add),
       .inv_start         (inv_start),
@@ -1086,7 +1096,7 @@ module tb_cmd_proc_bench
         12'h09C,
         12'h0C4,
         12'h0F8,
-        12'h128,
+        12'h134,
         12'h200,
         12'h3FC,
         12'h430,
@@ -2145,7 +2155,7 @@ module tb_cmd_proc_bench
   // ==========================================================================
 
   bit                 perf_drive;
-  int unsigned        perf_expect    [10];
+  int unsigned        perf_expect    [13];
   int unsigned        inv_starts;
   logic               inv_last_all;
   logic        [63:0] inv_last_base;
@@ -2168,16 +2178,22 @@ module tb_cmd_proc_bench
     if (perf_drive) begin
       automatic logic [RD_PORTS-1:0] phase = RD_PORTS'($urandom());
       automatic logic [RD_PORTS-1:0] beat = RD_PORTS'($urandom());
-      automatic logic key_beat = 1'($urandom());
-      automatic logic value_beat = 1'($urandom());
+      automatic int key_beat = $urandom_range(CLUSTERS, 0);
+      automatic int value_beat = $urandom_range(CLUSTERS, 0);
+      automatic int discard = ($urandom_range(3, 0) == 0) ? $urandom_range(16 * CLUSTERS, 1) : 0;
+      automatic logic lookup = 1'($urandom());
+      automatic logic miss = lookup && ($urandom_range(3, 0) == 0);
       automatic logic value_stall = 1'($urandom());
       for (int p = 0; p < RD_PORTS; p++) begin
         perf_key_cycles[p] <= perf_key_cycles[p] + 32'(phase[p]);
         perf_key_beats[p]  <= perf_key_beats[p] + 32'(phase[p] && beat[p]);
       end
-      perf_key_beat    <= key_beat;
-      perf_value_beat  <= value_beat;
-      perf_value_stall <= value_stall;
+      perf_key_beat      <= (CLUSTER_W + 1)'(key_beat);
+      perf_value_beat    <= (CLUSTER_W + 1)'(value_beat);
+      perf_discard_beats <= 7'(discard);
+      perf_xlate_lookup  <= lookup;
+      perf_xlate_miss    <= miss;
+      perf_value_stall   <= value_stall;
       perf_expect[0] += phase[0];
       perf_expect[1] += phase[0] && beat[0];
       perf_expect[2] += phase[RD_PORTS-1] && RD_PORTS > 1;
@@ -2185,10 +2201,45 @@ module tb_cmd_proc_bench
       perf_expect[4] += key_beat;
       perf_expect[5] += value_beat;
       perf_expect[9] += value_stall;
+      perf_expect[10] += discard;
+      perf_expect[11] += lookup;
+      perf_expect[12] += miss;
     end else begin
-      perf_key_beat    <= 1'b0;
-      perf_value_beat  <= 1'b0;
-      perf_value_stall <= 1'b0;
+      perf_key_beat      <= '0;
+      perf_value_beat    <= '0;
+      perf_discard_beats <= '0;
+      perf_xlate_lookup  <= 1'b0;
+      perf_xlate_miss    <= 1'b0;
+      perf_value_stall   <= 1'b0;
+    end
+  end
+
+  // A stopped cluster keeps returning read beats until it is idle. The drain
+  // time runs from the request or from the last such beat to the done.
+  bit          [CLUSTERS-1:0] stop_drain;
+  int unsigned                drain_mark;
+  int unsigned                drain_expect;
+  int unsigned                drain_beats;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_drain      = '0;
+      perf_read_beats <= '0;
+      perf_stopping   <= '0;
+      drain_beats     = 0;
+    end else begin
+      if (u_dut.drain_request || |(perf_read_beats & (perf_stopping | CLUSTERS'(fence)))) begin
+        drain_mark = now;
+        if (|(perf_read_beats & perf_stopping)) drain_beats++;
+      end
+      if (u_dut.drain_end) drain_expect = now - drain_mark;
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (job_stop[c]) stop_drain[c] = 1'b1;
+        else if (cluster_idle[c]) stop_drain[c] = 1'b0;
+        perf_read_beats[c] <= stop_drain[c] && !cluster_idle[c]
+                           && (job_stop[c] || ($urandom_range(3, 0) == 0));
+        perf_stopping[c]   <= stop_drain[c];
+      end
     end
   end
 
@@ -2207,7 +2258,7 @@ module tb_cmd_proc_bench
     perf_drive = 1'b0;
     repeat (3) @(posedge clk);
     foreach (perf_expect[n]) begin
-      if (n < 6 || n == 9)
+      if (n < 6 || n >= 9)
         check_reg(12'h100 + 12'(4 * n), perf_expect[n], $sformatf("PERF[%0d]", n));
     end
 
@@ -2229,6 +2280,10 @@ module tb_cmd_proc_bench
     wait_status_bit(0, 2, 1'b1, "perf quiesce");
     read_reg(12'h120, data);
     if (data == 0 || data > 1000) fail($sformatf("DRAIN_CYCLES %0d after a quiesce", data));
+    if (data != drain_expect) begin
+      fail($sformatf("DRAIN_CYCLES %0d after a quiesce, %0d from the last read beat", data,
+                     drain_expect));
+    end
 
     // A quiesce that stops no job overwrites it with zero
     write_reg(qreg(0, 6'h28), 32'h0);
@@ -2239,7 +2294,8 @@ module tb_cmd_proc_bench
 
     // Clear
     write_reg(12'h0FC, 32'h1);
-    for (int n = 0; n < 10; n++) check_reg(12'h100 + 12'(4 * n), 0, "PERF after clear");
+    for (int n = 0; n < 13; n++) check_reg(12'h100 + 12'(4 * n), 0, "PERF after clear");
+    if (drain_beats == 0) fail("no read beat returned to a stopped job in the drain test");
     perf_underflow_add <= '0;
     jobs.delete();
   endtask
@@ -2333,8 +2389,11 @@ module tb_cmd_proc_bench
     append_count       = '0;
     perf_key_cycles    = '0;
     perf_key_beats     = '0;
-    perf_key_beat      = 1'b0;
-    perf_value_beat    = 1'b0;
+    perf_key_beat      = '0;
+    perf_value_beat    = '0;
+    perf_discard_beats = '0;
+    perf_xlate_lookup  = 1'b0;
+    perf_xlate_miss    = 1'b0;
     perf_value_stall   = 1'b0;
     perf_underflow_add = '0;
     inv_busy           = 1'b0;
