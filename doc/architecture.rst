@@ -525,10 +525,20 @@ each live sector has at most one beat in flight and about 220 live sectors must
 be held in the scoreboard. That sets the 256 slots. A token that survives every
 plane needs 12 round trips, about 2,600 cycles, and tiles retire in order, so
 up to 16 tiles are open at once and sectors that die early free their slots for
-younger tiles. Near the end of a job too few runs remain to fill the port, and
-the lookahead setting, on by default, then lets the scheduler request plane
-k + 1 of a run whose plane k is still in flight. The lane array discards that
-beat for pairs that plane k prunes.
+younger tiles. When no ready run is left, the lookahead setting, on by default,
+lets the scheduler request plane k + 1 of a run whose plane k is still in
+flight. The lane array discards that beat for pairs that plane k prunes.
+
+Once every tile of the job has been opened, only the plane chains of the last
+tiles remain, and a read ID that is not used then is lost to the key phase.
+From that point a lookahead run can have a lookahead run of its own, so a
+sector can be requested several planes ahead. The lanes forward a slot's score
+between two beats only, so a slot gate in front of each cluster's lanes holds
+a key beat while two beats of one of its slots are still being scored. A slot
+therefore never has more than two beats in the lane pipeline, whatever the
+lookahead depth. Slots and runs are released only when the last run of a chain
+completes, so a beat of a chain never reaches a slot that has been given to
+another sector.
 
 Values are stored sector-major, so one burst fetches all 12 planes of a run of
 surviving sectors rather than 12 single-beat reads per sector. With the offset
@@ -536,6 +546,82 @@ at its maximum every pair survives. A tile then needs 2,048 MAC cycles against
 1,536 port cycles of keys and values, and the required 128 MACs cap port use
 near 75%. The bandwidth target is therefore measured with the adaptive
 threshold pruning, and the figure at the maximum offset is reported beside it.
+
+Schedule Model
+==============
+
+The schedule model (``dv/model/sched_model.py``, ``make sched-model``) is a
+closed-loop cycle model of one small-build port during a bandwidth job. Each
+key beat is judged by the bit-exact pruning of the reference model with the
+threshold as it stands when the beat is scored, so the plane at which a sector
+dies follows the issue order. It models 64 read IDs, the 256-beat reorder
+buffer, a 200-cycle memory that interleaves the beats of ready bursts at
+random, 14 cycles from run selection to the AR handshake, 12 cycles from a
+beat to its result at the run engine, tile opening by page as slots free up,
+the ready-run pool, completion splits, dead-sector releases, retirement, the
+translation cache with its next-tile read-ahead, and the V unit's value reads,
+20 staging sectors and MAC pace of one kept pair a cycle. Each figure below is
+the mean over three memory seeds.
+
+The model was calibrated against the first build before it was used. The
+comparison is given in the following table.
+
+=============== ====================== ===========================
+Profile         First build, make perf Model, same rules
+=============== ====================== ===========================
+gqa             73.5%                  73.1%
+scattered       84.2%                  82.0%
+=============== ====================== ===========================
+
+The rules weighed with the model and their figures are given in the following
+table, as port use with discarded lookahead beats and, after the slash,
+without them. Each rule is added to oldest tile first with 256 slots and 16
+open tiles unless the row says otherwise.
+
+=============================================== ============== ============== ========
+Rule                                            gqa            scattered      Adopted
+=============================================== ============== ============== ========
+First build                                     73.1 / 69.5%   82.0 / 76.1%   
+Tail lookahead once every tile is open          79.5 / 71.9%   89.3 / 79.9%   yes
+Tail lookahead, 384 slots                       72.0%          80.0%          no
+Tail lookahead, 192 slots                       78.0%          81.2%          no
+Tail lookahead, 8 open tiles                    76.8%          87.9%          no
+Tail lookahead, long runs and values capped at  67.1%          71.8%          no
+190 reorder beats
+Tail lookahead, late runs of every open tile    78.3%          89.9%          no
+in age order over all ready runs
+Tail lookahead, tiles open without the settle   76.7%          91.1%          no
+Tail lookahead in tile age order                76.9%          85.4%          no
+Deep lookahead for the whole job                84.0 / 69.1%   92.2 / 72.4%   no
+=============================================== ============== ============== ========
+
+More slots open more tiles early, so their late planes all fall into the tail,
+and the first tile retires later. The reorder-beat cap holds back plane-0 and
+plane-1 runs while no short run is ready, which costs more than it gives,
+because read IDs are rarely the limit in these profiles. Deep lookahead for the
+whole job raises the bus figure only by discarded beats and makes the
+scattered job longer. Without translation misses the tail lookahead would give
+79.6% and 92.3%, so the misses cost the scattered job about three points and
+the gqa job almost none.
+The remaining idle cycles of the gqa job are mostly cycles with no ready run,
+about 700 of 7,000, while the last tiles' chains run, then about 350 with a
+full reorder buffer and 250 waiting for a translation.
+
+Measured Figures
+================
+
+The figures measured with the adopted rule are given in the following table.
+The ratio counts every read beat in the key window, as KEY_BEATS_P0 does. The
+figure without discarded beats takes away the discarded lookahead beats that
+the scheduler checker counts over the job.
+
+=============== ========== ================== ========== ============== ================
+Profile         make perf  Without discarded  Target     Model          First build
+=============== ========== ================== ========== ============== ================
+gqa             78.9%      75.0% (268 beats)  90%        79.5%          73.5%
+scattered       91.9%      82.1% (700 beats)  90%        89.3%          84.2%
+offset_max      73.7%      73.7% (0 beats)    reported   not modelled   72.8%
+=============== ========== ================== ========== ============== ================
 
 =========
 Timing

@@ -18,7 +18,8 @@ The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show, each with its failing case. These are findings
 DR-1 to DR-11. The revised plan was reviewed again in the same way, which gave
-findings SR-1 to SR-6. Every fix below is part of the interface specification
+findings SR-1 to SR-6. The fetch window revised after the first bandwidth
+measurement was reviewed once more, which gave findings WR-1 to WR-5. Every fix below is part of the interface specification
 and the microarchitecture.
 
 The findings are listed in the following table. A test or run marked planned
@@ -155,5 +156,36 @@ SR-6   An append header for a page whose entry is     Hang             A dropped
        later job reading that sector is held forever,
        and every such fault loses a table entry until
        the stream stalls for good.
+
+WR-1   gqa profile with 512 slots and issue by plane: Target missed    Oldest tile first stays the main order. The    make sched-model (run): cap 67.1% and
+       plane 0 to 2 runs go first, 16 reads of 16                      schedule model weighed a cap of about 190      71.8%, late runs 78.3% and 89.9%,
+       beats fill the reorder buffer with 16 to 40                     reorder beats for long key and value runs and  against 79.5% and 89.3% without them.
+       IDs busy, then about 900 short reads remain at                  late runs of every open tile in age order.
+       under 0.37 beats a cycle, about 77%.                            Both lost in the model, so neither is built.
+
+WR-2   After the last long key run only short runs    Target missed    Once every tile of the job is open, a          make perf (run): 78.9% gqa, missed and
+       and value reads remain, about four round trips                  lookahead run may have a lookahead run of its  listed in the known issues, and 91.9%
+       with lookahead 1. IDs allow about 520 beats in                  own. A slot gate keeps at most two beats of    scattered. make sched-model (run)
+       960 cycles, so gqa is capped near 88% at any                    one slot in the lanes. Discarded beats are     reports the idle cycles by cause and the
+       slot count.                                                     counted in DISCARD_BEATS.                      ratio without discarded beats.
+
+WR-3   Death planes depend on the issue order,        Method           The schedule model runs the bit-exact pruning  make sched-model (run): 73.1% and 82.0%
+       because tiles are pruned against other tiles'                   with the threshold as it stands when each beat against the first build's 73.5% and
+       partial bounds until older tiles retire.                        is scored, and reports fetched and discarded   84.2% with the same rules.
+       Replaying fixed death planes undercounts slots                  beats per job.
+       and beats.
+
+WR-4   16 open tiles are 64 pages, plus value pages,  Performance,     For the scheduler, none yet. XLATE_LOOKUPS and make sched-model (run, small build):
+       and in the large build four clusters share the large build      XLATE_MISSES count the cache's lookups and     translation waits cost about 250 idle
+       64-entry translation cache. Lookups thrash and                  misses once the translator drives its events.  cycles of the gqa key phase. Planned:
+       every miss is a 220-cycle fill on the critical                                                                 hit rate in the perf runs of both
+       run.                                                                                                           builds.
+
+WR-5   With lookahead a slot freed by death or        Correctness      A run that has a lookahead child neither       Fetch scheduler bench with lookahead and
+       retirement can still receive a beat for its                     releases its dead sectors nor settles its      slot reuse checks every key beat's slots
+       old sector after reallocation.                                  tile, so slots are freed only when the last    against its sector's owner (make
+                                                                       run of a chain completes and no beat of the    unit-fetch_sched, passes). No directed
+                                                                       chain is in flight. Plane 0 takes no score or  case was added, because no beat can
+                                                                       live bit from the scoreboard.                  reach a freed slot.
 ====== ============================================== ================ ============================================== ========================================
 

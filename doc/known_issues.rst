@@ -31,16 +31,19 @@ The following parts of the specification are not in this release.
 -----------------
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
-  4,096 tokens, group 8, H = 128, 200-cycle memory). Two attempts were made.
-  The first gave 71.9% with the grouped decode profile and 76.9% with the
-  scattered-survivor profile. The second reserved scoreboard slots per page
-  and widened the ready-run pool, and gave 73.5% and 84.2%, the best figures.
-  The offset-maximum figure is 72.8%. The bus and the block's KEY_CYCLES and
-  KEY_BEATS counters agree exactly. With pruning, key runs from plane 6 on
-  average about 1.2 beats, so the 64 read IDs, each held for a 200-cycle
-  round trip, cannot keep the port busy, and the twelve-plane chain of the
-  last tiles leaves the port idle about half of the last 2,000 cycles. The
-  ``make perf`` cases of the two profiles fail on this miss.
+  4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
+  decode profile. The scattered-survivor profile meets it at 91.9%. The gqa
+  profile gave 71.9% and 73.5% in the first build and 78.9%, its best figure,
+  with the tail lookahead of the revised fetch window. The other rules of the
+  revised window (a reorder-beat cap for long runs, late runs of every open
+  tile by age, earlier tile opening, 192 to 512 slots, 8 open tiles) lost in
+  the schedule model (``make sched-model``), so no second RTL attempt was
+  made. In the model's gqa job, with the tail lookahead, the idle cycles of
+  the key phase are about 700 with no ready run while the last tiles' chains
+  run, 350 with a full reorder buffer, 250 waiting for a translation fill and
+  140 with every read ID in use, against a window of about 7,000 cycles. The
+  offset-maximum figure is 73.7%. The bus and the block's KEY_CYCLES and
+  KEY_BEATS counters agree exactly. ``top-top_perf_gqa`` fails on this miss.
 
 - Pruning soundness proof (``make formal``, tasks ``lanes``, ``lanes_narrow``
   and ``threshold``): undecided, so failed. The lane array task found no
@@ -63,8 +66,15 @@ The following parts of the specification are not in this release.
 - A pending invalidate is started by the command processor at once instead of
   when the running one completes, and its range registers are live. This
   matters once the invalidate command exists.
-- KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, so in the large
-  build they can read low when two clusters receive beats in the same cycle.
+- The read-ID request table of AR issue (8,384 bits a port) is kept in
+  flip-flops. It is read at three points (reorder-buffer release and the key
+  window's AR and R lookups of the kind), so a one-read RAM needs the kind and
+  stream split into a separate flip-flop table first. This was not done.
+- The slot gate that holds a third beat of one slot is reached only in the
+  tail of a job with lookahead on. The scheduler checker prints its hold count
+  as ``gate_holds``. In ``make unit-fetch_sched`` it held beats twice with seed
+  1 and never with seeds 2 and 3, and no test forces a hold. Without the gate
+  the same bench reported a slot with three beats in flight.
 - A writeback that rounds half up instead of to nearest even passes the
   1-ulp output check, because exact ties are rare in the cases.
 - A fault in the second level of the lane array's lower-bound reduction was

@@ -210,12 +210,17 @@ module bsk_fetch_sched_chk
     // Tail lookahead and the slot gate
     int unsigned gate_holds;
     int unsigned tail_lookaheads;
+    int unsigned discards;
 
     always @(posedge clk) begin
       if (!rst_n) begin
         gate_holds      = 0;
         tail_lookaheads = 0;
+        discards        = 0;
       end else begin
+        if (g_engine[c].u_engine.discard_valid) begin
+          discards += g_engine[c].u_engine.discard_count;
+        end
         if (g_port[P].g_stream[S].u_gate.in_valid && g_port[P].g_stream[S].u_gate.blocked) begin
           gate_holds++;
         end
@@ -227,7 +232,8 @@ module bsk_fetch_sched_chk
     end
 
     final begin
-      $display("%m: covers tail_lookaheads %0d gate_holds %0d", tail_lookaheads, gate_holds);
+      $display("%m: covers tail_lookaheads %0d gate_holds %0d discarded_beats %0d",
+               tail_lookaheads, gate_holds, discards);
     end
 
     a_idle_quiet :

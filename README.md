@@ -79,9 +79,11 @@ targets are listed unchanged; misses and unbuilt features are in
 
 | Figure | Target | Measured by | Result |
 |---|---|---|---|
-| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 73.5%, missed |
-| The same, scattered-survivor profile | at least 90% | `make perf` | 84.2%, missed |
-| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 72.8% |
+| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 78.9%, missed |
+| The same, scattered-survivor profile | at least 90% | `make perf` | 91.9% |
+| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.7% |
+| The two profiles without discarded lookahead beats | reported beside | `make perf` | 75.0% (grouped), 82.1% (scattered) |
+| The same two profiles in the schedule model, with and without discarded lookahead beats | reported beside | `make sched-model` | 79.5% and 71.9% (grouped), 89.3% and 79.9% (scattered) |
 | Block counters KEY_CYCLES and KEY_BEATS against the bus | equal | `make perf` | equal on all three cases |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 153,120 elements, all within 1 ulp |
