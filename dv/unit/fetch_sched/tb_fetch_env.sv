@@ -46,8 +46,11 @@ module tb_fetch_env
   logic                            perf_clear;
   logic      [RD_PORTS-1:0][ 31:0] perf_key_cycles;
   logic      [RD_PORTS-1:0][ 31:0] perf_key_beats;
-  logic                            perf_key_beat;
-  logic                            perf_value_beat;
+  logic      [    CLUSTER_W:0]     perf_key_beat;
+  logic      [    CLUSTER_W:0]     perf_value_beat;
+  logic      [              6:0]   perf_discard_beats;
+  logic      [CLUSTERS-1:0]        perf_read_beats;
+  logic      [CLUSTERS-1:0]        perf_stopping;
   logic      [         1:0][ 15:0] epoch_count;
   logic                            epoch;
 
@@ -114,7 +117,10 @@ module tb_fetch_env
       .perf_key_cycles(perf_key_cycles),
       .perf_key_beats (perf_key_beats),
       .perf_key_beat  (perf_key_beat),
-      .perf_value_beat(perf_value_beat)
+      .perf_value_beat(perf_value_beat),
+      .perf_discard_beats(perf_discard_beats),
+      .perf_read_beats   (perf_read_beats),
+      .perf_stopping     (perf_stopping)
   );
 
   // No append lookups in this bench
@@ -854,6 +860,34 @@ module tb_fetch_env
     inv_enable    = 1'b0;
   endtask
 
+  // Beat events count every cluster, also when several take a beat at once
+  longint unsigned perf_key_total;
+  longint unsigned perf_value_total;
+  longint unsigned lane_key_total;
+  longint unsigned lane_value_total;
+
+  logic [CLUSTERS-1:0] lane_key_take;
+  logic [CLUSTERS-1:0] lane_value_take;
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_beat_events
+    assign lane_key_take[c]   = key_beat[c].valid && key_beat[c].ready;
+    assign lane_value_take[c] = vrun[c].beat_valid;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      perf_key_total   = 0;
+      perf_value_total = 0;
+      lane_key_total   = 0;
+      lane_value_total = 0;
+    end else begin
+      perf_key_total   += perf_key_beat;
+      perf_value_total += perf_value_beat;
+      lane_key_total   += $countones(lane_key_take);
+      lane_value_total += $countones(lane_value_take);
+    end
+  end
+
   initial begin
     int seed;
     seed = $urandom;
@@ -899,6 +933,10 @@ module tb_fetch_env
       if (ids_held[p] != 0) begin
         $error("port %0d: %0d read IDs still held", p, ids_held[p]);
       end
+    end
+    if (perf_key_total != lane_key_total || perf_value_total != lane_value_total) begin
+      $error("beat events %0d key and %0d value, the clusters took %0d and %0d", perf_key_total,
+             perf_value_total, lane_key_total, lane_value_total);
     end
     if (epoch_count[0] != 0 || epoch_count[1] != 0) begin
       $error("epoch counts %0d and %0d after the last job", epoch_count[0], epoch_count[1]);
