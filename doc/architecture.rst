@@ -578,29 +578,34 @@ table, as port use with discarded lookahead beats and, after the slash,
 without them. Each rule is added to oldest tile first with 256 slots and 16
 open tiles unless the row says otherwise.
 
-=============================================== ============== ============== ========
-Rule                                            gqa            scattered      Adopted
-=============================================== ============== ============== ========
-First build                                     73.1 / 69.5%   82.0 / 76.1%   
-Tail lookahead once every tile is open          79.5 / 71.9%   89.3 / 79.9%   yes
-Tail lookahead, 384 slots                       72.0%          80.0%          no
-Tail lookahead, 192 slots                       78.0%          81.2%          no
-Tail lookahead, 8 open tiles                    76.8%          87.9%          no
-Tail lookahead, long runs and values capped at  67.1%          71.8%          no
-190 reorder beats
-Tail lookahead, late runs of every open tile    78.3%          89.9%          no
-in age order over all ready runs
-Tail lookahead, tiles open without the settle   76.7%          91.1%          no
-Tail lookahead in tile age order                76.9%          85.4%          no
-Deep lookahead for the whole job                84.0 / 69.1%   92.2 / 72.4%   no
-=============================================== ============== ============== ========
+======================================================== ============== ============== ========
+Rule                                                     gqa            scattered      Adopted
+======================================================== ============== ============== ========
+First build                                              73.1 / 69.5%   82.0 / 76.1%
+Tail lookahead once every tile is open                   79.5 / 71.9%   89.3 / 79.9%   yes
+Tail lookahead, 384 slots                                72.0%          80.0%          no
+Tail lookahead, 192 slots                                78.0%          81.2%          no
+Tail lookahead, 8 open tiles                             76.8%          87.9%          no
+Tail lookahead, long runs and values held to 190 beats   67.1%          71.8%          no
+Tail lookahead, late runs of all tiles by age            78.3%          89.9%          no
+Tail lookahead, tiles open without the settle            76.7%          91.1%          no
+Tail lookahead in tile age order                         76.9%          85.4%          no
+Tail lookahead from two tiles before the last            79.4 / 71.3%   91.0 / 79.3%   no
+Tail lookahead, ready pool of 8 runs                     81.5 / 71.3%   89.6 / 79.0%   no
+Tail lookahead, oldest tile ahead from plane 4           79.9 / 71.8%   90.6 / 76.7%   no
+One lookahead at a time, renewed in the tail             82.4 / 67.8%   86.5 / 74.6%   no
+Deep lookahead for the whole job                         84.0 / 69.1%   92.2 / 72.4%   no
+======================================================== ============== ============== ========
 
 More slots open more tiles early, so their late planes all fall into the tail,
 and the first tile retires later. The reorder-beat cap holds back plane-0 and
 plane-1 runs while no short run is ready, which costs more than it gives,
 because read IDs are rarely the limit in these profiles. Deep lookahead for the
 whole job raises the bus figure only by discarded beats and makes the
-scattered job longer. Without translation misses the tail lookahead would give
+scattered job longer. An earlier tail and a smaller ready pool do the same on
+a smaller scale, because the key phase does not get shorter. Renewing a single
+lookahead in the tail would keep two beats per slot without a gate, but it
+adds discarded beats and lengthens both jobs. Without translation misses the tail lookahead would give
 79.6% and 92.3%, so the misses cost the scattered job about three points and
 the gqa job almost none.
 The remaining idle cycles of the gqa job are mostly cycles with no ready run,

@@ -58,6 +58,7 @@ class Config:
     long_run: int = 3             # a run of more beats than this is long
     early_open: bool = False      # open the next tile while the last one generates
     tail_ahead: int = 1           # planes requested ahead once no tile is left to open
+    tail_tiles: int = 0           # the tail starts this many tiles before the last one opens
     tail_renew: bool = False      # in the tail, a lookahead run whose parent is scored may have one
     ahead_by_age: bool = False    # lookahead for the oldest tile first
     ahead_always: bool = False    # the tail lookahead depth for the whole job
@@ -383,7 +384,8 @@ class PortModel:
 
     def lookahead_pick(self, oldest=False):
         """An issued run with results still to come, in run-table or tile order."""
-        tail = self.cfg.ahead_always or self.next_tile >= self.prune.tiles or oldest
+        tail = (self.cfg.ahead_always or oldest
+                or self.next_tile >= self.prune.tiles - self.cfg.tail_tiles)
         limit = self.cfg.tail_ahead if tail else 1
         best = None
         for run in self.run_slots:
@@ -662,10 +664,13 @@ RULES = {
     "build": {},
     "tail": {"tail_ahead": PLANES},
     "tail_renew": {"tail_renew": True},
+    "tail_oldest": {"tail_ahead": PLANES, "oldest_ahead": 4},
     "tail_age": {"tail_ahead": PLANES, "ahead_by_age": True},
     "tail_late": {"tail_ahead": PLANES, "late_all_tiles": True},
     "tail_cap": {"tail_ahead": PLANES, "long_cap": 190},
     "tail_open": {"tail_ahead": PLANES, "early_open": True},
+    "tail_early": {"tail_ahead": PLANES, "tail_tiles": 2},
+    "tail_pool8": {"tail_ahead": PLANES, "pool": 8},
     "ahead_always": {"tail_ahead": PLANES, "ahead_always": True},
     "late_cap": {"late_all_tiles": True, "long_cap": 190},
 }
