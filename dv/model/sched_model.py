@@ -25,7 +25,6 @@ PLANES = 12
 TILE_SECTORS = 64
 PAGE_SECTORS = 16
 TPS = 4
-OPEN_LIMIT_HW = 16
 
 
 # ============================================================================
@@ -91,13 +90,11 @@ class Burst:
     beats: int
     run: Run = None
     sectors: list = None
-    first_beat: int = 0
     issued: int = 0
     due: int = 0
     returned: int = 0
     released: int = 0
     arrivals: list = field(default_factory=list)
-    value_tile: int = -1
 
 
 # ============================================================================
@@ -227,7 +224,6 @@ class PortModel:
         self.key_beats = 0
         self.value_beats = 0
         self.discarded = 0
-        self.idle = {}
         self.issue_state = []
         self.xlate_lookups = 0
         self.xlate_misses = 0
@@ -468,20 +464,15 @@ class PortModel:
     def value_issue(self):
         cfg = self.cfg
         if self.value_tiles and self.value_tiles[0][0] <= self.cycle:
-            _, tile, kept = self.value_tiles.popleft()
-            runs = []
-            for s in sorted(kept):
-                if runs and runs[-1][-1] == s - 1 and (s % PAGE_SECTORS) != 0:
-                    runs[-1].append(s)
-                else:
-                    runs.append([s])
-            for sectors in runs:
-                for s in sectors:
-                    self.value_requests.append((tile, s, kept[s]))
+            _, _, kept = self.value_tiles.popleft()
+            for sector in sorted(kept):
+                self.value_requests.append((sector, kept[sector]))
         if not self.value_requests or len(self.pipe) >= cfg.pipe_depth:
             return
-        # a run of adjacent sectors that fit in staging, split at 16 beats and 4 KiB
-        tile, sector, pairs = self.value_requests[0]
+
+        # One sector a request, split at 4 KiB. Survivors are sparse in these
+        # profiles, so runs of adjacent value sectors are left out.
+        sector, pairs = self.value_requests[0]
         if self.stage_free < 1 or (cfg.long_cap and self.rob_long + PLANES > cfg.long_cap):
             return
         self.value_requests.popleft()
@@ -492,7 +483,7 @@ class PortModel:
             start = offset + 64 * beat
             room = (4096 - start % 4096) // 64
             beats = min(16, PLANES - beat, room)
-            burst = Burst("value", beats, sectors=[sector], first_beat=beat, value_tile=tile)
+            burst = Burst("value", beats, sectors=[sector])
             self.pipe.append((self.cycle + cfg.issue_latency, burst))
             beat += beats
         self.value_beats_left[sector] = (PLANES, pairs)
@@ -640,14 +631,12 @@ class PortModel:
             state = self.issue_state[at] if 0 <= at < len(self.issue_state) else "start"
             cause = {"empty": "no runs", "pipeline": "no runs", "issue": "round trip"}.get(state, state)
             idle[cause] = idle.get(cause, 0) + 1
-        key_beats = sum(1 for b in window if b == "key")
         return {
             "cycles": cycles,
             "beats": beats,
             "ratio": beats / cycles,
             "ratio_useful": (beats - self.discarded) / cycles,
             "key_beats": self.key_beats,
-            "key_beats_window": key_beats,
             "value_beats": self.value_beats,
             "discarded": self.discarded,
             "idle": idle,
