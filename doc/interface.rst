@@ -507,8 +507,11 @@ A job runs through the following steps.
 
 A job reads its descriptor, its query rows, the block-table lines of the pages
 it uses, the key sectors that still hold a live pair at each plane, and the
-value sectors that hold a survivor. With lookahead on it may also read the
-next plane of a key sector whose pairs the previous plane pruned. After a
+value sectors that hold a survivor. With lookahead on it may also read later
+planes of a key sector whose pairs an earlier plane pruned. Until every tile
+of the job has been opened this is at most the next plane. After that a
+lookahead run can be followed by a lookahead run of its own, so such a sector
+can be read up to plane 11. After a
 translation the block may also read ahead the block-table line that holds the
 entry of the next tile's first page, when that page is below bt_length. It
 reads nothing else. Every logical page below ceil(V / 64), where V is the
@@ -787,7 +790,7 @@ Offset          Name                    Type    Reset           Content
 0x0A0 + 4w      FAULT_LAST0..7          RO      0               Latest fault record, word w is bytes 4w to 4w + 3
 0x0C0           APPEND_COUNT            RO      0               Append headers accepted since reset
 0x0FC           PERF_CTRL               WO      0               Bit 0 clears every performance counter
-0x100 + 4n      PERF0..9                RO      0               Performance counters, section "Performance Counters"
+0x100 + 4n      PERF0..12               RO      0               Performance counters, section "Performance Counters"
 0x400 + 0x40q   queue q registers                               Queues 0 to 7, below
 =============== ======================= ======= =============== ================================================
 
@@ -858,7 +861,7 @@ Register        Bits    Field           Meaning
 =============== ======= =============== ===============================================================
 SET_RDLIMIT     6:0     rd_id_limit     Reads outstanding per port. 0 acts as 1, values above 64 act as 64
 SET_BURSTCAP    4:0     burst_cap       Longest key burst in beats. 0 acts as 1, values above 16 act as 16
-SET_FLAGS       0       lookahead       Request plane k + 1 of a run while plane k is in flight
+SET_FLAGS       0       lookahead       Request later planes of a run while plane k is in flight
 SET_FLAGS       1       tenant_check    Compare the entry tenant with the job or header tenant
 SET_POOL        23:0    pool_limit      A ppn must be below this value
 SET_WEIGHTS     4q+3:4q weight[q]       Jobs queue q may start per arbitration round. 0 acts as 1
@@ -1323,14 +1326,18 @@ n   Name                Counts
 1   KEY_BEATS_P0        Read beats of any client accepted on port 0 in the cycles KEY_CYCLES_P0 counts
 2   KEY_CYCLES_P1       As KEY_CYCLES_P0 for port 1, 0 in the small build
 3   KEY_BEATS_P1        As KEY_BEATS_P0 for port 1, 0 in the small build
-4   KEY_DATA_BEATS      Cycles in which some cluster took a key beat, see the limitation below
-5   VALUE_BEATS         Cycles in which some cluster took a value beat, see the limitation below
+4   KEY_DATA_BEATS      Key beats taken by the lanes of all clusters
+5   VALUE_BEATS         Value beats taken by the V units of all clusters
 6   JOBS                Completion records written, counted at their write response
 7   UNDERFLOW           weight_underflow summed over jobs
 8   DRAIN_CYCLES        For the latest quiesce, abort, fence or invalidate to complete, the cycles
                         from the last affected read's return to its done. For an invalidate it
                         counts from the command
 9   VALUE_STALLS        Cycles in which the V unit held a ready weight tile and no value beat
+10  DISCARD_BEATS       Lookahead key beats fetched for a sector whose pairs an earlier plane
+                        had all pruned
+11  XLATE_LOOKUPS       Lookups in the translation cache
+12  XLATE_MISSES        Lookups counted by XLATE_LOOKUPS that missed in the cache
 === =================== =============================================================================
 
 The key window of a job runs from the cycle in which the port accepts the
@@ -1340,13 +1347,15 @@ one port overlap, their union is counted. The counters advance at each key
 beat by the cycles and beats since the previous one, so their values are exact
 once a job's last key beat has been accepted, and the cycles that follow it
 are never counted. Port use during the key phase is KEY_BEATS_P0 /
-KEY_CYCLES_P0. DRAIN_CYCLES is overwritten by each completing
-operation and counts from the request when the operation affected no read.
+KEY_CYCLES_P0. Port use without the discarded lookahead beats is
+(KEY_BEATS_P0 − DISCARD_BEATS) / KEY_CYCLES_P0 for a single job in the small
+build.
 
-KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, however many
-clusters take a beat in that cycle. In the small build they equal the beats
-taken. In the large build they can undercount, and the key_beats and
-value_beats fields of the completion records give the exact figures.
+An affected read of DRAIN_CYCLES is a read beat of a query, key or value
+burst that returns on the bus to a job that has been stopped, or to a job on a
+cluster that a settings fence waits for. The counter is overwritten by each
+completing operation and counts from the request when no affected read
+returned after it.
 
 ==========
 Targets
