@@ -6,7 +6,7 @@ Known Issues
 Every item below is a missed target, a feature not yet built, a test that
 fails, or a weakness found by a probe or by reasoning. ``make test`` reads
 this list: a test named here in double back-quotes may fail without failing
-the suite. No test is listed that way at present.
+the suite. Such tests are listed in section 4.
 
 1. Features Not Built
 ---------------------
@@ -67,8 +67,15 @@ The following parts of the specification are not in this release.
   matters once the invalidate command exists.
 - KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, so in the large
   build they can read low when two clusters receive beats in the same cycle.
-- A writeback that rounds half up instead of to nearest even passes the
-  1-ulp output check, because exact ties are rare in the cases.
+- The writeback rounds every exact tie of acc / den toward zero, also for den =
+  1, because the product with the table reciprocal lies just below the tie.
+  The datasheet allows either neighbour, so the unit bench checks its directed
+  ties (even, odd, carrying and at 2^57) at 1 ulp only. For the same reason a
+  writeback that rounds half up instead of to nearest even cannot be seen at
+  the ports. Mutant 34 is that fault and is waived, because its outputs were
+  identical to the design's on every quotient of the unit bench (seed 1) and
+  on 49,344 probe quotients whose accumulators were 1 to 31 times a power of
+  two.
 - A fault in the second level of the lane array's lower-bound reduction was
   not caught by the lane array bench.
 - The cover point for a submission ring wrap (``c_sq_wrap``) is not reached
@@ -80,3 +87,13 @@ The following parts of the specification are not in this release.
   ps for the small build). Its static report before placement still shows
   negative slack on high-fanout nets that are buffered only at placement, so
   the clock is not signed off until ``make pnr`` runs.
+
+4. Failing Tests
+----------------
+
+- ``unit-writeback``, seed 2, large build. The writeback changes its job-done
+  report while it waits for ready (assertion ``done_hold``). At 31,265 ns the
+  done for cluster 2 is offered and not taken, and in the next cycle the done
+  for cluster 1 is offered in its place and taken, before cluster 2 is offered
+  again. A valid report must hold its cluster and write_error until it is
+  taken. Seeds 1 and 3 to 6 pass.

@@ -120,6 +120,32 @@ module tb_writeback_env
     return {sign, 8'(exponent + 127), mant[6:0]};
   endfunction
 
+  // Exact ties, by the way round to nearest even resolves them
+  typedef enum int {
+    TIE_NONE,
+    TIE_EVEN,
+    TIE_ODD,
+    TIE_CARRY
+  } tie_t;
+
+  function automatic tie_t tie_class(input wide_t numerator, input wide_t denominator);
+    wide_t magnitude;
+    wide_t scaled_num;
+    wide_t scaled_den;
+    wide_t mant;
+    if (numerator == 0) return TIE_NONE;
+    magnitude = numerator < 0 ? -numerator : numerator;
+    for (int shift = -70; shift < 120; shift++) begin
+      scaled_num = (shift >= 0) ? (magnitude <<< shift) : magnitude;
+      scaled_den = (shift >= 0) ? denominator : (denominator <<< (-shift));
+      mant       = scaled_num / scaled_den;
+      if (mant >= 128 && mant < 256) break;
+    end
+    if (2 * (scaled_num - mant * scaled_den) != scaled_den) return TIE_NONE;
+    if (!mant[0]) return TIE_EVEN;
+    return (mant == 255) ? TIE_CARRY : TIE_ODD;
+  endfunction
+
   // ==========================================================================
   // Jobs per cluster
   // ==========================================================================
@@ -143,6 +169,9 @@ module tb_writeback_env
   int                 exact_count;
   int                 ulp_count;
   int                 split_count;
+  int                 tie_count      [4];
+  int                 tie_neighbour;
+  int                 top_count;
 
   function automatic wide_t pick_acc(input wide_t den);
     wide_t value;
@@ -164,7 +193,46 @@ module tb_writeback_env
     return value;
   endfunction
 
-  task automatic make_job(input int c);
+  // Accumulator at an exact tie: a 9-bit odd significand times den, shifted
+  function automatic wide_t pick_tie(input wide_t den);
+    wide_t significand;
+    wide_t value;
+    int    room;
+    case ($urandom_range(0, 3))
+      0:       significand = 2 * wide_t'(2 * $urandom_range(64, 127) + 1) + 1;
+      1:       significand = 2 * wide_t'(2 * $urandom_range(64, 127)) + 1;
+      2:       significand = 511;
+      default: significand = 257;
+    endcase
+    value = den * significand;
+    room  = 0;
+    while (room < 56 && (value <<< (room + 1)) < (wide_t'(1) <<< 57)) room++;
+    value = value <<< $urandom_range(0, room);
+    return $urandom_range(0, 1) ? -value : value;
+  endfunction
+
+  // Powers of two, the equal-weight sums of a top-level row, and odd values
+  function automatic wide_t pick_tie_den();
+    case ($urandom_range(0, 3))
+      0:       return wide_t'(1) <<< $urandom_range(0, 45);
+      1:       return (wide_t'(65535) <<< 12) * $urandom_range(1, 64);
+      2:       return 1;
+      default: return (wide_t'($urandom) <<< $urandom_range(0, 13)) | 1;
+    endcase
+  endfunction
+
+  // Largest accumulators over den = 1: ties at the top binade, the extremes
+  function automatic wide_t top_value(input int element);
+    case (element)
+      0:       return (wide_t'(1) <<< 57) - (wide_t'(1) <<< 48);
+      1:       return -((wide_t'(1) <<< 57) - (wide_t'(1) <<< 48));
+      2:       return (wide_t'(1) <<< 57) - 3 * (wide_t'(1) <<< 48);
+      3:       return (wide_t'(1) <<< 57) - 1;
+      default: return -(wide_t'(1) <<< 57);
+    endcase
+  endfunction
+
+  task automatic make_job(input int c, input bit ties);
     int head_dim;
     int group_size;
     int page_offset;
@@ -186,11 +254,13 @@ module tb_writeback_env
         1:       den = (wide_t'(1) <<< 45) - wide_t'($urandom_range(0, 1 << 20));
         default: den = (wide_t'($urandom) <<< $urandom_range(0, 13)) + 1;
       endcase
+      if (ties) den = pick_tie_den();
       for (int chunk = 0; chunk < head_dim / ELEMENTS; chunk++) begin
         beat_t beat;
         beat.den = DEN_W'(den);
         for (int e = 0; e < ELEMENTS; e++) begin
-          beat.values[e] = ACC_W'(pick_acc(den));
+          beat.values[e] = ACC_W'(ties ? pick_tie(den) : pick_acc(den));
+          if (ties && den == 1 && chunk == 0 && e < 5) beat.values[e] = ACC_W'(top_value(e));
         end
         job_data[c].push_back(beat);
       end
@@ -419,10 +489,15 @@ module tb_writeback_env
         logic [15:0] expected;
         logic [15:0] got;
         int          distance;
+        tie_t        tie;
         expected = bf16_quotient(widen(job_data[c][n].values[e]), wide_t'(job_data[c][n].den));
         got = memory[address][e*16+:16];
         distance = (got[15] == expected[15]) ? int'(got[14:0]) - int'(expected[14:0]) : 99;
         if (expected == 0 && got == 0) distance = 0;
+        tie = tie_class(widen(job_data[c][n].values[e]), wide_t'(job_data[c][n].den));
+        tie_count[int'(tie)]++;
+        if (tie != TIE_NONE && distance != 0) tie_neighbour++;
+        if (job_data[c][n].den == 1 && expected[14:7] == 8'(127 + 57)) top_count++;
         if (distance == 0) begin
           exact_count++;
         end else if (distance == 1 || distance == -1) begin
@@ -567,6 +642,9 @@ module tb_writeback_env
     done          = 1'b0;
     checked       = 0;
     exact_count   = 0;
+    tie_neighbour = 0;
+    top_count     = 0;
+    tie_count     = '{default: 0};
     ulp_count     = 0;
     split_count   = 0;
     records_sent  = 0;
@@ -600,7 +678,7 @@ module tb_writeback_env
       aw_percent    = $urandom_range(20, 100);
       w_percent     = $urandom_range(20, 100);
       for (int c = 0; c < CLUSTERS; c++) begin
-        if (!job_running[c]) make_job(c);
+        if (!job_running[c]) make_job(c, round % 3 == 1);
       end
 
       // Reset once in mid-traffic: every job and record in flight is abandoned
@@ -637,6 +715,14 @@ module tb_writeback_env
     if (exact_count == 0 || split_count == 0) begin
       $error("C%0d build: %0d exact results, %0d split bursts", CLUSTERS, exact_count, split_count);
     end
+    if (tie_count[int'(TIE_EVEN)] == 0 || tie_count[int'(TIE_ODD)] == 0 || tie_count[int'(TIE_CARRY)] == 0 ||
+        top_count == 0) begin
+      $error("C%0d build: ties %0d even, %0d odd, %0d carry, %0d at 2^57", CLUSTERS,
+             tie_count[int'(TIE_EVEN)], tie_count[int'(TIE_ODD)], tie_count[int'(TIE_CARRY)], top_count);
+    end
+    $display("CLUSTERS=%0d: ties %0d even, %0d odd, %0d carry, %0d at 2^57, %0d on a neighbour",
+             CLUSTERS, tie_count[int'(TIE_EVEN)], tie_count[int'(TIE_ODD)], tie_count[int'(TIE_CARRY)], top_count,
+             tie_neighbour);
     $display(
         "CLUSTERS=%0d: %0d exact, %0d within one ulp, %0d page splits, %0d records, %0d faults",
         CLUSTERS, exact_count, ulp_count, split_count, records_done, faults_seen);
