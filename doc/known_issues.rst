@@ -78,8 +78,6 @@ The following parts of the specification are not in this release.
   two.
 - A fault in the second level of the lane array's lower-bound reduction was
   not caught by the lane array bench.
-- The cover point for a submission ring wrap (``c_sq_wrap``) is not reached
-  by any top-level case. The command processor bench covers ring wrap.
 - ``rtl/fetch/bsk_fetch_sched.sv`` is about 900 lines, past the 600-line split
   rule, and ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
   ``bsk_bt_xlate.sv`` are just over it.

@@ -210,12 +210,14 @@ run in ``make test`` with the seeds given in ``dv/tests/tests.txt``.
 ============================  ===============================================
 Case                          What it shows
 ============================  ===============================================
-top_registers                 reset values, ID and BUILD, strobed writes,
-                              read-only writes ignored, SLVERR on unmapped
-                              addresses, shadow and active settings, commit
-                              interrupt under IRQ_ENABLE, the registers of
-                              the features not built in this release, register
-                              reset
+top_registers                 every offset of the global space and of the
+                              eight queue blocks at its reset value or with
+                              SLVERR, BUILD fields, strobed writes, read-only
+                              writes ignored, unused RW bits read as 0, shadow
+                              and active settings, commit interrupt under
+                              IRQ_ENABLE, the registers of the features not
+                              built in this release, the whole sweep again in
+                              the first cycle after a reset
 top_main_offset_max           one queue, H = 128, group 8, 700 tokens,
                               offset at its maximum and lookahead off, so
                               every counter including key_beats is exact;
@@ -268,7 +270,10 @@ top_long_context_weights      3,000 tokens, one maximum, the rest at a
 top_max_in_tile0              16 tiles with the maximum in tile 0
 top_reset_mid_traffic         reset at a random point of a two-job run, a
                               register read in the first cycle after reset,
-                              a one-cycle reset, the run repeated
+                              a one-cycle reset with a write in the first
+                              cycle after it, a doorbell in the first cycle
+                              after a reset (ignored, since the ring size is
+                              0 again), the run repeated
 top_backpressure              40% backpressure on every port and a read
                               error in the middle of the run
 top_random_mix                twelve jobs of random shape, positions, offset
@@ -287,6 +292,20 @@ top_quiesce_abort             quiesce of a 3,000-token job at a random point,
 top_settings_commit           commit requested while a job runs: the job keeps
                               its tenant check and faults, the next job runs
                               with the check off and at most 4 read IDs open
+top_rounding_ties             equal weights, so each output is the mean of
+                              its row's visible values, chosen so that all
+                              2,560 outputs are exact BF16 ties: odd and even
+                              mantissas, ties that carry into the exponent
+                              and ties at 2,036 and 2,044 next to the largest
+                              output
+top_ring_wrap                 all eight queues with submission rings of 2 to 5
+                              and completion rings of 2 to 5 entries, 47 jobs,
+                              every ring wrapping while jobs are posted and
+                              running. The host keeps SQ_SIZE - 1 descriptors
+                              posted and consumes records only when the
+                              completion ring is full, so each poll ends on an
+                              exact CQ_TAIL. A reused slot runs its
+                              descriptor again
 ============================  ===============================================
 
 Bandwidth runs
@@ -458,8 +477,7 @@ each completion status 0 to 4                   top_desc_checks,
 fault causes 1 to 5, 7 to 9 and 13              error cases above
 fault ring overflow                             top_fault_ring_full
 completion ring full                            top_cq_full
-ring wrap of SQ and CQ                          top_back_to_back,
-                                                top_cq_full
+ring wrap of SQ and CQ (c_sq_wrap, c_cq_wrap)   top_ring_wrap, top_cq_full
 several queues eligible at once                 top_multi_queue
 burst crossing 4 KiB avoided (rows)             top_4k_boundary
 read beats interleaved across IDs               every case
@@ -467,7 +485,10 @@ quiesce and abort of a running job              top_quiesce_abort
 settings commit while a job runs                top_settings_commit
 read-ID limit respected                         top_settings_commit
 reset with reads in flight                      top_reset_mid_traffic
-register access in the first cycle after reset  top_reset_mid_traffic
+register access in the first cycle after reset  top_reset_mid_traffic,
+                                                top_registers
+doorbell in the first cycle after reset         top_reset_mid_traffic
+exact BF16 ties on the full path                top_rounding_ties
 backpressure on every port                      top_backpressure
 ==============================================  =============================
 
