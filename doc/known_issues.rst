@@ -76,8 +76,6 @@ The following parts of the specification are not in this release.
   identical to the design's on every quotient of the unit bench (seed 1) and
   on 49,344 probe quotients whose accumulators were 1 to 31 times a power of
   two.
-- A fault in the second level of the lane array's lower-bound reduction was
-  not caught by the lane array bench.
 - ``rtl/fetch/bsk_fetch_sched.sv`` is about 900 lines, past the 600-line split
   rule, and ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
   ``bsk_bt_xlate.sv`` are just over it.
@@ -95,3 +93,10 @@ The following parts of the specification are not in this release.
   for cluster 1 is offered in its place and taken, before cluster 2 is offered
   again. A valid report must hold its cluster and write_error until it is
   taken. Seeds 1 and 3 to 6 pass.
+- ``top-top_reset_stream``. An append header is presented in the first cycle
+  after a reset in mid-traffic, together with a register read. The case
+  expects the packet to be accepted (APPEND_COUNT 1, one header seen) and the
+  token's 24 sector lines to be written with only the token's bytes changed.
+  It fails until the append unit and the testbench's stream commands (BEAT,
+  RESET_LAUNCH, STREAM_IDLE, HEADERS) are on the same branch, because
+  ``s_axis_tready`` is held low in this release.

@@ -298,6 +298,11 @@ top_rounding_ties             equal weights, so each output is the mean of
                               mantissas, ties that carry into the exponent
                               and ties at 2,036 and 2,044 next to the largest
                               output
+top_reset_stream              reset in mid-traffic with an append header
+                              presented in the first cycle after it, beside a
+                              register read. The packet must be accepted and
+                              write only its token's bytes (fails until the
+                              append unit is built)
 top_ring_wrap                 all eight queues with submission rings of 2 to 5
                               and completion rings of 2 to 5 entries, 47 jobs,
                               every ring wrapping while jobs are posted and
@@ -307,6 +312,29 @@ top_ring_wrap                 all eight queues with submission rings of 2 to 5
                               exact CQ_TAIL. A reused slot runs its
                               descriptor again
 ============================  ===============================================
+
+Unit bench stimulus
+-------------------
+
+Most unit stimulus is random. The following table lists the directed
+stimulus that targets fault classes which random values rarely expose.
+
+===================  ==========================================================
+Bench                Directed stimulus
+===================  ==========================================================
+``unit-writeback``   every third round, accumulators on exact ties of acc /
+                     den (even, odd and carrying mantissas) over denominators
+                     of 1, powers of two, equal-weight sums and odd values,
+                     and the largest accumulators over den = 1. Each class
+                     must occur, and every result is checked at 1 ulp
+``unit-lane_array``  CASE_TREE_MAX gives every slot of a row its two largest
+                     lower bounds one apart, on each pair of token positions,
+                     so each level of the maximum tree decides alone, with
+                     invisible tokens holding the highest key.
+                     CASE_TREE_SUM puts the extreme weights of both signs in
+                     blocks of 1 to 64 elements, so one level of the adder
+                     tree sees its largest sums and the next cancels them
+===================  ==========================================================
 
 Bandwidth runs
 --------------
@@ -488,6 +516,7 @@ reset with reads in flight                      top_reset_mid_traffic
 register access in the first cycle after reset  top_reset_mid_traffic,
                                                 top_registers
 doorbell in the first cycle after reset         top_reset_mid_traffic
+stream beat in the first cycle after reset      top_reset_stream
 exact BF16 ties on the full path                top_rounding_ties
 backpressure on every port                      top_backpressure
 ==============================================  =============================

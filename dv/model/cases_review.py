@@ -174,6 +174,89 @@ def case_ring_wrap(case):
     gc.finish(case)
 
 # ============================================================================
+# Stream beat in the first cycle after reset
+# ============================================================================
+
+
+def row_bytes(case, row):
+    data = bytearray()
+    for value in row:
+        data += ((int(value) & 0xFFF) | (int(case.rng.integers(0, 16)) << 12)).to_bytes(2, "little")
+    return data
+
+
+def append_packet(case, header, key_row, value_row):
+    """Beats of one packet: the header, then the K and V rows."""
+    beats = [header] + [key_row[n:n + 64] for n in range(0, len(key_row), 64)]
+    beats += [value_row[n:n + 64] for n in range(0, len(value_row), 64)]
+    for number, beat in enumerate(beats):
+        value = int.from_bytes(bytes(beat).ljust(64, b"\0"), "little")
+        case.cmd(f"BEAT {value:0128x} {int(number == len(beats) - 1)}")
+
+
+def case_reset_stream(case):
+    gc.start(case, latency=40)
+    queue = case.add_queue(0)
+    case.program_queue(queue)
+    job = gc.random_job(case, 128, 8, 700, bits=10)
+    case.place(queue, job, partial=True, record=False, outputs=False)
+    case.doorbell(queue)
+    case.cmd("WAIT 1500 4000")
+
+    # Target page of the appended token, laid out with old rows
+    head_dim = 64
+    tenant = 0x11
+    token = 130
+    page = token // 64
+    position = token % 64
+    tps = bm.tokens_per_sector(head_dim)
+    kv_base = case.region(64 * 192 * head_dim)
+    bt_base = case.small(64, 64)
+    ppns = [int(p) for p in case.rng.choice(64, size=page + 1, replace=False)]
+    for logical, ppn in enumerate(ppns):
+        case.mem.write(bt_base + 4 * logical, gc.u32((1 << 31) | (tenant << 23) | ppn))
+    old_keys = case.rng.integers(-2048, 2048, size=(64, head_dim))
+    old_values = case.rng.integers(-2048, 2048, size=(64, head_dim))
+    case.write_page(kv_base, ppns[page], head_dim, old_keys, old_values)
+    key = case.rng.integers(-2048, 2048, size=head_dim)
+    value = case.rng.integers(-2048, 2048, size=head_dim)
+
+    # Every sector line of the token: old bytes with the token's bytes replaced
+    new_keys = old_keys.copy()
+    new_values = old_values.copy()
+    new_keys[position] = key
+    new_values[position] = value
+    scratch = gc.Case(case.name, 0, case.title)
+    scratch.write_page(kv_base, ppns[page], head_dim, new_keys, new_values)
+    after = scratch.mem
+    sector = position // tps
+    page_base = kv_base + ppns[page] * 192 * head_dim
+    for plane in range(bm.PLANES):
+        for line in (page_base + plane * 8 * head_dim + sector * 64,
+                     page_base + 96 * head_dim + sector * 768 + plane * 64):
+            case.expect_bytes(line, after.read(line, 64))
+
+    header = bytearray(64)
+    header[0x00:0x08] = gc.u64(bt_base)
+    header[0x08:0x10] = gc.u64(kv_base)
+    header[0x10:0x14] = gc.u32(token)
+    header[0x14:0x18] = gc.u32(page + 1)
+    header[0x18:0x1C] = gc.u32(0x7B000001)
+    header[0x1C] = head_dim
+    header[0x1D] = tenant
+    append_packet(case, header, row_bytes(case, key), row_bytes(case, value))
+
+    # Reset in mid-traffic, the header presented in the first cycle after it
+    # together with a register read
+    case.cmd("RESET_LAUNCH 3")
+    case.read(gc.REG_ID, gc.REGS["ID_VALUE"])
+    case.cmd("STREAM_IDLE 5000")
+    case.cmd("HEADERS 1")
+    case.poll(gc.REGS["REG_APPEND_COUNT"], 0xFFFFFFFF, 1, 5000)
+    case.cmd("WAIT 2000")
+    gc.finish(case)
+
+# ============================================================================
 # Registration
 # ============================================================================
 
@@ -181,3 +264,5 @@ gc.register("top_rounding_ties", case_rounding_ties,
             "outputs on exact BF16 ties, carrying ties and ties at the largest output")
 gc.register("top_ring_wrap", case_ring_wrap,
             "every submission and completion ring wraps with jobs in flight")
+gc.register("top_reset_stream", case_reset_stream,
+            "append header in the first cycle after a reset in mid-traffic")

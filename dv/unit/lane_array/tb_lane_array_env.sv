@@ -6,7 +6,7 @@ module tb_lane_array_env
   import bsk_pkg::*;
 #(
     parameter int unsigned GROUP = 8,
-    parameter int unsigned JOBS  = 48
+    parameter int unsigned JOBS  = 64
 ) (
     input  logic clk,
     output logic done
@@ -31,6 +31,8 @@ module tb_lane_array_env
     CASE_NO_PRUNE,
     CASE_EQUAL_SCORES,
     CASE_TIGHT,
+    CASE_TREE_MAX,
+    CASE_TREE_SUM,
     CASE_KINDS
   } case_e;
 
@@ -192,6 +194,53 @@ module tb_lane_array_env
     return random_range(-2048, 2047);
   endfunction
 
+  // Reduction levels. In CASE_TREE_MAX row r scores only column tree_column(r)
+  // with weight tree_weight(r), and each slot puts the row's largest bound on
+  // one token and the next largest, one below, on another, so that every
+  // position pair and so every level of the maximum tree decides alone.
+  // Tokens past the row's visible end get the highest key.
+  function automatic int tree_column(int row, int number);
+    return (7 * row + number) % head_dim;
+  endfunction
+
+  function automatic int tree_weight(int row);
+    unique case (row % 4)
+      0:       return 1;
+      1:       return -1;
+      2:       return 2047;
+      default: return -2048;
+    endcase
+  endfunction
+
+  function automatic int tree_key(int row, int token);
+    int pattern;
+    int winner;
+    int runner;
+    int base;
+    int value;
+    pattern = (token / TPS + row) % (TPS * (TPS - 1));
+    winner  = pattern / (TPS - 1);
+    runner  = pattern % (TPS - 1);
+    if (runner >= winner) runner++;
+    unique case ((token / TPS + 3 * row) % 4)
+      0:       base = 0;
+      1:       base = 2047;
+      2:       base = -1990;
+      default: base = random_range(-1990, 2047);
+    endcase
+    if (token % TPS == winner) value = base;
+    else if (token % TPS == runner) value = base - 1;
+    else value = base - 2 - random_range(0, 50);
+    return (tree_weight(row) < 0) ? -value : value;
+  endfunction
+
+  // In CASE_TREE_SUM row r alternates the extreme weights in blocks of
+  // 2^(r mod 7) elements, so one level of the adder tree sees its largest
+  // sums of both signs and the next level cancels them
+  function automatic int tree_sum_weight(int row, int h);
+    return ((h >> (row % 7)) & 1) ? -2048 : 2047;
+  endfunction
+
   task automatic setup_job(int number);
     int pick;
     int slot_pool[SB_SLOTS];
@@ -204,11 +253,12 @@ module tb_lane_array_env
     sectors       = ($urandom % 3 == 0) ? random_range(1, 2) : random_range(2, MAX_SECTORS);
     first_token   = random_range(0, 80) * sector_tokens;
     group_size    = random_range(1, GROUP);
+    if (job_case inside {CASE_TREE_MAX, CASE_TREE_SUM}) group_size = GROUP;
     lookahead_on  = (sectors <= 2) || ($urandom % 2);
     stall_percent = (number % 3 == 0) ? 0 : random_range(5, 40);
     gap_percent   = random_range(0, 50);
     eta_percent   = random_range(10, 100);
-    offset_max    = (job_case == CASE_NO_PRUNE);
+    offset_max    = (job_case inside {CASE_NO_PRUNE, CASE_TREE_MAX});
     unique case (job_case)
       CASE_TIGHT:        offset = 0;
       CASE_EQUAL_SCORES: offset = 0;
@@ -230,6 +280,8 @@ module tb_lane_array_env
         unique case (job_case)
           CASE_ZERO_QUERY: value = 0;
           CASE_MIN_BY_MIN: value = -2048;
+          CASE_TREE_MAX:   value = (h == tree_column(row, number)) ? tree_weight(row) : 0;
+          CASE_TREE_SUM:   value = tree_sum_weight(row, h);
           default:         value = ($urandom % 8 == 0) ? ((h % 2) ? 2047 : -2048) : random_int12();
         endcase
         q_value[row][h] = (row < group_size && h < head_dim) ? value : 0;
@@ -248,6 +300,14 @@ module tb_lane_array_env
         unique case (job_case)
           CASE_MIN_BY_MIN:   key_value[token][h] = -2048;
           CASE_EQUAL_SCORES: key_value[token][h] = key_value[0][h];
+          CASE_TREE_SUM: begin
+            unique case (token % 4)
+              0:       key_value[token][h] = -1;
+              1:       key_value[token][h] = 0;
+              2:       key_value[token][h] = -2048;
+              default: key_value[token][h] = 2047;
+            endcase
+          end
           default:           key_value[token][h] = random_int12();
         endcase
         if (job_case == CASE_EQUAL_SCORES && token == 0) begin
@@ -270,6 +330,15 @@ module tb_lane_array_env
       end
       seen_valid[row] = 1'b0;
       seen_bound[row] = 0;
+    end
+
+    if (job_case == CASE_TREE_MAX) begin
+      for (int row = 0; row < GROUP; row++) begin
+        for (int token = 0; token < MAX_TOKENS; token++) begin
+          key_value[token][tree_column(row, number)] =
+              pair_live[row][token] ? tree_key(row, token) : ((tree_weight(row) < 0) ? -2047 : 2047);
+        end
+      end
     end
 
     // Distinct slots
