@@ -72,7 +72,7 @@ The following parts of the specification are not in this release.
   The datasheet allows either neighbour, so the unit bench checks its directed
   ties (even, odd, carrying and at 2^57) at 1 ulp only. For the same reason a
   writeback that rounds half up instead of to nearest even cannot be seen at
-  the ports. Mutant 34 is that fault and is waived, because its outputs were
+  the ports. Mutant 38 is that fault and is waived, because its outputs were
   identical to the design's on every quotient of the unit bench (seed 1) and
   on 49,344 probe quotients whose accumulators were 1 to 31 times a power of
   two.
