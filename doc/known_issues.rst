@@ -97,6 +97,7 @@ The following parts of the specification are not in this release.
   after a reset in mid-traffic, together with a register read. The case
   expects the packet to be accepted (APPEND_COUNT 1, one header seen) and the
   token's 24 sector lines to be written with only the token's bytes changed.
-  It fails until the append unit and the testbench's stream commands (BEAT,
-  RESET_LAUNCH, STREAM_IDLE, HEADERS) are on the same branch, because
-  ``s_axis_tready`` is held low in this release.
+  It fails until the append unit, the translator's append lookups and the
+  testbench's stream commands (STREAM_PAUSE, BEAT, RESET_LAUNCH, STREAM_IDLE,
+  HEADERS) are all in the release, because ``s_axis_tready`` is held low
+  without them. With all three together it passed on seeds 1 and 2.

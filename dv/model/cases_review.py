@@ -244,6 +244,8 @@ def case_reset_stream(case):
     header[0x18:0x1C] = gc.u32(0x7B000001)
     header[0x1C] = head_dim
     header[0x1D] = tenant
+    # The source holds the packet until the last edge of the reset
+    case.cmd("STREAM_PAUSE 1")
     append_packet(case, header, row_bytes(case, key), row_bytes(case, value))
 
     # Reset in mid-traffic, the header presented in the first cycle after it
