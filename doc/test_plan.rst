@@ -210,9 +210,13 @@ run in ``make test`` with the seeds given in ``dv/tests/tests.txt``.
 ============================  ===============================================
 Case                          What it shows
 ============================  ===============================================
-top_registers                 every offset of the global space and of the
-                              eight queue blocks at its reset value or with
-                              SLVERR, BUILD fields, strobed writes, read-only
+top_registers                 offsets, reset values, fields and record codes
+                              taken from ``sw/bsk_regs.h``, which the
+                              generator first compares with the tables of the
+                              datasheet and refuses on any difference. Every
+                              offset of the global space and of the eight
+                              queue blocks at its reset value or with SLVERR,
+                              BUILD fields, strobed writes, read-only
                               writes ignored, unused RW bits read as 0, shadow
                               and active settings, commit interrupt under
                               IRQ_ENABLE, the registers of the features not

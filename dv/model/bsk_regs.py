@@ -108,7 +108,10 @@ def field_table(heading, path=DATASHEET):
     """{field: mask} of the first bit table after a heading of the datasheet."""
     with open(path) as handle:
         lines = handle.read().split("\n")
-    start = lines.index(heading)
+    starts = [number for number, line in enumerate(lines) if line.startswith(heading)]
+    if not starts:
+        return {}
+    start = starts[0]
     rules = 0
     fields = {}
     for line in lines[start + 1:]:
@@ -205,6 +208,26 @@ def compare(header=None, path=DATASHEET):
             used = sum(mask for field, mask in fields.items() if field != "reserved")
             if header["IRQ_ALL"] != used:
                 differences.append(f"IRQ_ALL: header 0x{header['IRQ_ALL']:X}, datasheet 0x{used:X}")
+
+    # Record codes
+    for heading, prefix in (("The status codes are given in the following table.", "STATUS_"),
+                            ("The causes, their sources and the failing address", "CAUSE_")):
+        codes = field_table(heading, path)
+        if not codes:
+            differences.append(f"datasheet table after '{heading}' not found")
+        for name, mask in codes.items():
+            code = mask.bit_length() - 1
+            if "BSK_" + prefix + name not in header.constants:
+                differences.append(f"code {name}: BSK_{prefix}{name} not in the header")
+            elif header[prefix + name] != code:
+                differences.append(f"code {name}: header {header[prefix + name]}, datasheet {code}")
+    with open(path) as handle:
+        sources = re.findall(r"(\d) (command|fetch|translator|append|writeback)", handle.read())
+    names = {"command": "CMD", "translator": "XLATE"}
+    for code, name in sources:
+        constant = "SOURCE_" + names.get(name, name.upper())
+        if header[constant] != int(code):
+            differences.append(f"source {name}: header {header[constant]}, datasheet {code}")
     return differences
 
 
