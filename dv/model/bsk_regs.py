@@ -148,11 +148,11 @@ def expand(rows):
 # ============================================================================
 
 
-def reset_values(header):
+def reset_values(header, large=False):
     """Reset values that the header names. Every other register resets to 0."""
     values = {
         "ID": header["ID_VALUE"],
-        "BUILD": header["BUILD_VALUE_SMALL"],
+        "BUILD": header["BUILD_VALUE_LARGE" if large else "BUILD_VALUE_SMALL"],
     }
     for name in ("RDLIMIT", "BURSTCAP", "FLAGS", "POOL", "WEIGHTS"):
         values[f"SET_{name}"] = header[f"{name}_RESET"]

@@ -75,6 +75,7 @@ Q_CTRL       = REGS["QREG_QCTRL"]
 Q_STATUS     = REGS["QREG_QSTATUS"]
 
 IRQ_FAULT          = REGS["IRQ_FAULT"]
+IRQ_FENCE          = REGS["IRQ_FENCE_DONE"]
 IRQ_COMMIT         = REGS["IRQ_COMMIT_DONE"]
 IRQ_RECORD_ERROR   = REGS["IRQ_RECORD_ERROR"]
 IRQ_QUEUE_STOP     = REGS["IRQ_QUEUE_STOP"]
@@ -1210,7 +1211,7 @@ def case_reset(case):
 def register_sweep(case, header):
     """Every offset of the global space and of each queue block at its reset
     value, or SLVERR where the header names no register."""
-    resets = bsk_regs.reset_values(header)
+    resets = bsk_regs.reset_values(header, case.group == 16)
     registers = header.registers()
     for offset in range(0, REG_QUEUE_BASE, 4):
         if offset in registers:
@@ -1237,11 +1238,12 @@ def case_registers(case):
     register_sweep(case, header)
     start(case)
 
-    # BUILD fields of the small build
-    build = header["BUILD_VALUE_SMALL"]
-    for field, value in (("GROUP", 8), ("CLUSTERS", 1), ("RD_PORTS", 1), ("VERSION", 1)):
+    # BUILD fields
+    large = case.group == 16
+    sizes = (("GROUP", 16), ("CLUSTERS", 4), ("RD_PORTS", 2)) if large else \
+            (("GROUP", 8), ("CLUSTERS", 1), ("RD_PORTS", 1))
+    for field, value in sizes + (("VERSION", 1),):
         case.read(REG_BUILD, value << header[f"BUILD_{field}_SHIFT"], header[f"BUILD_{field}_MASK"])
-    assert build & header["BUILD_GROUP_MASK"] == 8
 
     # Writes: unmapped, read only, strobed
     case.cmd(f"WS {unmapped:03x} 12345678 f {AXI_SLVERR}")
@@ -1278,8 +1280,8 @@ def case_registers(case):
         case.read(header[f"REG_{name}"], mask)
     case.write(REG_IRQ_ENABLE, 0)
 
-    # Not built in this release: the invalidate command, the append unit and
-    # the fences of the large build
+    # The invalidate command and the append unit, not built in this release,
+    # and the fences, which only the large build has
     case.write(header["REG_INV_BASE_LO"], 0x12345640)
     case.write(header["REG_INV_BASE_HI"], 0x9)
     case.write(header["REG_INV_COUNT"], 77)
@@ -1290,8 +1292,17 @@ def case_registers(case):
     case.read(header["REG_INV_CMD"], 0)
     case.read(header["REG_APPEND_COUNT"], 0)
     case.write(header["REG_FENCE"], header["FENCE_MASK"])
-    case.read(header["REG_FENCE"], 0)
-    case.read(header["REG_FENCE_STATUS"], 0)
+    if large:
+        # idle clusters fence at once
+        case.read(header["REG_FENCE"], header["FENCE_MASK"])
+        case.poll(header["REG_FENCE_STATUS"], header["FENCE_MASK"], header["FENCE_MASK"], 2000)
+        case.read(REG_IRQ_CAUSE, IRQ_FENCE, IRQ_FENCE)
+        case.write(REG_IRQ_CAUSE, IRQ_FENCE)
+        case.write(header["REG_FENCE"], 0)
+        case.read(header["REG_FENCE_STATUS"], 0)
+    else:
+        case.read(header["REG_FENCE"], 0)
+        case.read(header["REG_FENCE_STATUS"], 0)
     case.write(qreg(5, Q_SQ_SIZE), 12)
     case.read(qreg(5, Q_SQ_SIZE), 12)
     case.read(qreg(5, Q_STATUS), 0)
