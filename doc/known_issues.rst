@@ -6,7 +6,7 @@ Known Issues
 Every item below is a missed target, a feature not yet built, a test that
 fails, or a weakness found by a probe or by reasoning. ``make test`` reads
 this list: a test named here in double back-quotes may fail without failing
-the suite. No test is listed that way at present.
+the suite. Such tests are listed in section 4.
 
 1. Features Not Built
 ---------------------
@@ -63,6 +63,15 @@ The following parts of the specification are not in this release.
 3. Weaknesses
 -------------
 
+- The writeback rounds every exact tie of acc / den toward zero, also for den =
+  1, because the product with the table reciprocal lies just below the tie.
+  The datasheet allows either neighbour, so the unit bench checks its directed
+  ties (even, odd, carrying and at 2^57) at 1 ulp only. For the same reason a
+  writeback that rounds half up instead of to nearest even cannot be seen at
+  the ports. Mutant 38 is that fault and is waived, because its outputs were
+  identical to the design's on every quotient of the unit bench (seed 1) and
+  on 49,344 probe quotients whose accumulators were 1 to 31 times a power of
+  two.
 - The read-ID request table of AR issue (8,384 bits a port) is kept in
   flip-flops. It is read at three points (reorder-buffer release and the key
   window's AR and R lookups of the kind), so a one-read RAM needs the kind and
@@ -85,17 +94,11 @@ The following parts of the specification are not in this release.
   Neither ``make synth`` nor the full ``make coverage`` has been run since.
   The macro count of 130 in the microarchitecture is counted from the RAM
   table, not measured.
-- A writeback that rounds half up instead of to nearest even passes the
-  1-ulp output check, because exact ties are rare in the cases.
-- A fault in the second level of the lane array's lower-bound reduction was
-  not caught by the lane array bench.
 - A trial fault that leaves a fill sent in the flip cycle of an invalidate
   unmarked as stale was not caught by the translator bench. The bench memory
   reads a line when it accepts the fill, which is after the host's rewrite, so
   such a fill returns the new entry and the fault may have no visible effect.
   It breaks rule 9 of section "Invalidate and Lookups" all the same.
-- The cover point for a submission ring wrap (``c_sq_wrap``) is not reached
-  by any top-level case. The command processor bench covers ring wrap.
 - ``rtl/fetch/bsk_fetch_sched.sv`` is about 900 lines, past the 600-line split
   rule, and ``bsk_tile_ring.sv`` and ``bsk_run_engine.sv`` are just over it.
 - ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and ``bsk_bt_xlate.sv`` are
@@ -104,3 +107,21 @@ The following parts of the specification are not in this release.
   ps for the small build). Its static report before placement still shows
   negative slack on high-fanout nets that are buffered only at placement, so
   the clock is not signed off until ``make pnr`` runs.
+
+4. Failing Tests
+----------------
+
+- ``unit-writeback``, seed 2, large build. The writeback changes its job-done
+  report while it waits for ready (assertion ``done_hold``). At 31,265 ns the
+  done for cluster 2 is offered and not taken, and in the next cycle the done
+  for cluster 1 is offered in its place and taken, before cluster 2 is offered
+  again. A valid report must hold its cluster and write_error until it is
+  taken. Seeds 1 and 3 to 6 pass.
+- ``top-top_reset_stream``. An append header is presented in the first cycle
+  after a reset in mid-traffic, together with a register read. The case
+  expects the packet to be accepted (APPEND_COUNT 1, one header seen) and the
+  token's 24 sector lines to be written with only the token's bytes changed.
+  It fails until the append unit, the translator's append lookups and the
+  testbench's stream commands (STREAM_PAUSE, BEAT, RESET_LAUNCH, STREAM_IDLE,
+  HEADERS) are all in the release, because ``s_axis_tready`` is held low
+  without them. With all three together it passed on seeds 1 and 2.
