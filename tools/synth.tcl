@@ -3,9 +3,9 @@
 # ============================================================================
 #
 # Arguments: top, file list, constraints, output prefix, cell libraries,
-# macro library.
+# macro libraries, thread count, modules kept as units of the area table.
 
-lassign $argv top file_list constraints prefix cell_libs macro_lib
+lassign $argv top file_list constraints prefix cell_libs macro_libs threads units
 
 # File lists: nested -f, -G parameters and // comments
 proc read_list {path files_var params_var} {
@@ -40,13 +40,28 @@ read_list $file_list files params
 foreach lib $cell_libs {
   read_liberty $lib
 }
-read_liberty $macro_lib
+set macros [list]
+foreach lib $macro_libs {
+  read_liberty $lib
+  lappend macros [file rootname [file tail $lib]]
+}
 
-set options [list -top $top -define BSK_ASAP7_MACROS=1 -blackbox fakeregfile_128x64]
+set options [list -top $top -define BSK_ASAP7_MACROS=1]
+foreach macro $macros {
+  lappend options -blackbox $macro
+  lappend files rtl/common/macros/$macro.sv
+}
 foreach param $params {
   lappend options -parameter $param
 }
-read_rtl {*}$options {*}$files rtl/common/macros/fakeregfile_128x64.sv
+read_rtl {*}$options {*}$files
+set_thread_count $threads
+
+# Unit borders are kept so that cells and registers can be told per unit
+if {[llength $units] > 0} {
+  set_keep_hierarchy {*}$units
+}
+
 set_design_rules -same_polarity
 link_design $top
 read_sdc $constraints
@@ -59,6 +74,7 @@ synthesize -effort medium -goal speed
 
 write_verilog $prefix.v
 report_design_area
+report_cell_usage
 report_estimate -path_count 10
 report_checks -path_count 20 -format end
 report_checks -path_count 1
