@@ -94,12 +94,33 @@ $(addprefix top-,$(TOP_TESTS) $(PERF_TESTS)): top-%: $(CASE_DIR)/%/summary.txt
 perf: $(addprefix top-,$(PERF_TESTS))
 
 # ----------------------------------------------------------------------------
-# Synthesis and timing of the full-size small build
+# Synthesis and timing of the full-size builds, with a table per unit
 # ----------------------------------------------------------------------------
 
-synth:
-	@mkdir -p $(BUILD_DIR)/synth
-	$(call synth_run,$(TOP),rtl/bsk_small.f,syn/bsk_attn.sdc,$(BUILD_DIR)/synth/small)
+SYNTH_DIR     := $(BUILD_DIR)/synth
+SYNTH_THREADS ?= 4
+SYNTH_WRAP    ?= prlimit --as=14000000000
+SYNTH_UNITS   := bsk_cmd_proc bsk_fetch_sched bsk_bt_xlate bsk_writeback \
+                 bsk_query_loader bsk_lane_array bsk_threshold bsk_scoreboard \
+                 bsk_softmax bsk_v_unit
+RTL_SOURCES   := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*/*.sv)
+
+.PHONY: synth-small synth-large synth-units
+
+synth: synth-small
+
+# The whole-design run needs most of the machine's memory, so it runs under a
+# cap and with few threads; start it alone
+synth-small synth-large: synth-%:
+	@mkdir -p $(SYNTH_DIR)
+	$(call synth_run,$(TOP),rtl/bsk_$*.f,syn/bsk_attn.sdc,$(SYNTH_DIR)/$*,$(SYNTH_THREADS),$(SYNTH_UNITS))
+	@cat $(SYNTH_DIR)/$*.units.txt
+
+$(SYNTH_DIR)/small.units.txt: $(RTL_SOURCES) syn/bsk_attn.sdc tools/synth.tcl tools/unit_table.py
+	$(MAKE) synth-small
+
+synth-units: $(SYNTH_DIR)/small.units.txt
+	@cat $<
 
 # ----------------------------------------------------------------------------
 # Coverage: line, branch and cover points in Verilator over make test's runs
