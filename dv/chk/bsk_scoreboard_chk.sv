@@ -19,6 +19,7 @@ module bsk_scoreboard_chk
     input logic job_stop,
 
     input logic sb_stall,
+    input logic sb_stall_copies_agree,
     input logic sb_rd_valid,
     input logic sb_wr_valid,
 
@@ -200,6 +201,10 @@ module bsk_scoreboard_chk
   assert property (sb_stall |-> !sb_rd_valid && !sb_wr_valid)
   else $error("lane access during a stall cycle");
 
+  a_stall_copies :
+  assert property (sb_stall_copies_agree)
+  else $error("a lane copy of the stall differs from the stall");
+
   a_stall_spacing :
   assert property (sb_stall |=> !sb_stall [* RETIRE_WAIT])
   else $error("stall raised again within %0d cycles", RETIRE_WAIT);
@@ -356,6 +361,8 @@ bind bsk_scoreboard bsk_scoreboard_chk #(
     .job_start        (job.start),
     .job_stop         (job.stop),
     .sb_stall         (sb.stall),
+    .sb_stall_copies_agree(sb.stall_lanes == {$bits(sb.stall_lanes){sb.stall}}
+                           && sb.stall_shared == sb.stall),
     .sb_rd_valid      (sb.rd_valid),
     .sb_wr_valid      (sb.wr_valid),
     .free_count       (slot.free_count),

@@ -443,6 +443,8 @@ module bsk_soundness_fv
   end
 
   assign sb.stall = rst_n && stall_in && !stall_last;
+  assign sb.stall_lanes = {($bits(sb.stall_lanes)) {sb.stall}};
+  assign sb.stall_shared = sb.stall;
 
   always @(posedge clk) begin
     if (rst_n && sb.rd_valid) begin

@@ -19,19 +19,23 @@ interface bsk_sb_port_if
   logic signed [NLANES-1:0][SCORE_W-1:0]    wr_scores;
   logic [NLANES-1:0]                        wr_live;
 
-  // Retirement takes a bank for one cycle
+  // Retirement takes a bank for one cycle. The stall register is repeated
+  // for every four lanes and once for the per-query registers, so that no
+  // single net enables the whole lane datapath.
   logic                                     stall;
+  logic [NLANES/SB_STALL_LANES-1:0]         stall_lanes;
+  logic                                     stall_shared;
 
   modport lanes(
     output rd_valid, output rd_slot, input rd_scores, input rd_live,
     output wr_valid, output wr_slot, output wr_scores, output wr_live,
-    input stall
+    input stall, input stall_lanes, input stall_shared
   );
 
   modport sb(
     input rd_valid, input rd_slot, output rd_scores, output rd_live,
     input wr_valid, input wr_slot, input wr_scores, input wr_live,
-    output stall
+    output stall, output stall_lanes, output stall_shared
   );
 
 endinterface

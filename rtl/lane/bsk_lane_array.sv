@@ -11,6 +11,7 @@ module bsk_lane_array
   import bsk_pkg::PLANE_W;
   import bsk_pkg::Q_W;
   import bsk_pkg::SB_SLOT_W;
+  import bsk_pkg::SB_STALL_LANES;
   import bsk_pkg::SCORE_W;
   import bsk_pkg::SLOTS_PER_BEAT_MAX;
   import bsk_pkg::THR_W;
@@ -48,6 +49,7 @@ module bsk_lane_array
   localparam int unsigned LAST_PLANE = KBITS - 1;
   localparam int unsigned FIRST_STAGE = 1;
   localparam int unsigned LAST_STAGE = 8;
+  localparam int unsigned STALL_COPIES = LANES / SB_STALL_LANES;
 
   if (TPS != 1 && TPS != 2 && TPS != 4) begin : g_bad_group
     $error("bsk_lane_array: GROUP must give 1, 2 or 4 tokens per slot");
@@ -86,10 +88,17 @@ module bsk_lane_array
   logic [    INDEX_W-1:0]                beat_index;
 
   logic                                  advance;
+  logic [   STALL_COPIES-1:0]            lane_advance;
+  logic                                  shared_advance;
   logic                                  beat_last;
   logic                                  beat_take;
 
+  // Control and stage registers follow sb.stall. The lane datapath follows
+  // the scoreboard's copies of it, one per group of lanes, and the per-query
+  // registers follow their own copy.
   assign advance = !sb.stall;
+  assign lane_advance = ~sb.stall_lanes;
+  assign shared_advance = !sb.stall_shared;
   assign beat_last = ({1'b0, beat_index} + 3'd1 >= beat_count);
   assign beat_take = key_beat.valid && key_beat.ready;
 
@@ -206,7 +215,7 @@ module bsk_lane_array
         .H_MAX(H_MAX)
     ) u_tree (
         .clk     (clk),
-        .advance (advance),
+        .advance (lane_advance[lane/SB_STALL_LANES]),
         .key_bits(key_bits[lane]),
         .q       (query.q[lane%GROUP]),
         .dot     (dot[lane])
@@ -218,10 +227,12 @@ module bsk_lane_array
   logic [LANES-1:0] visible_3;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      visible_1 <= visible;
-      visible_2 <= visible_1;
-      visible_3 <= visible_2;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_advance[lane/SB_STALL_LANES]) begin
+        visible_1[lane] <= visible[lane];
+        visible_2[lane] <= visible_1[lane];
+        visible_3[lane] <= visible_2[lane];
+      end
     end
   end
 
@@ -249,20 +260,20 @@ module bsk_lane_array
   end
 
   always_ff @(posedge clk) begin
-    if (read_return && !advance) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (read_return && !lane_advance[lane/SB_STALL_LANES]) begin
         old_score_2[lane] <= $signed(sb.rd_scores[lane]);
+        old_live_2[lane]  <= sb.rd_live[lane];
       end
-      old_live_2 <= sb.rd_live;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_advance[lane/SB_STALL_LANES]) begin
         old_score_3[lane] <= read_return ? $signed(sb.rd_scores[lane]) : old_score_2[lane];
+        old_live_3[lane]  <= read_return ? sb.rd_live[lane] : old_live_2[lane];
       end
-      old_live_3 <= read_return ? sb.rd_live : old_live_2;
     end
   end
 
@@ -329,14 +340,16 @@ module bsk_lane_array
   assign shift_3 = PLANE_W'(LAST_PLANE) - stage_item[3].plane;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_advance[lane/SB_STALL_LANES]) begin
         logic signed [SCORE_W-1:0] weighted;
         weighted = SCORE_W'(dot[lane]) <<< shift_3;
         score_4[lane] <= plane_zero_3 ? -weighted : prior_score[lane] + weighted;
+        live_4[lane]  <= prior_live[lane];
       end
-      live_4 <= prior_live;
-      fix_4  <= prior_fix;
+    end
+    if (shared_advance) begin
+      fix_4 <= prior_fix;
     end
   end
 
@@ -345,7 +358,7 @@ module bsk_lane_array
   logic signed [BOUND_W-1:0] lb_margin_4[GROUP];
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (shared_advance) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         ub_margin_4[query_index] <= '0;
         lb_margin_4[query_index] <= '0;
@@ -369,18 +382,20 @@ module bsk_lane_array
   logic        [  GROUP-1:0] eta_valid_5;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_advance[lane/SB_STALL_LANES]) begin
         upper_5[lane] <= BOUND_W'(score_4[lane]) + ub_margin_4[lane%GROUP];
         lower_5[lane] <= BOUND_W'(score_4[lane]) + lb_margin_4[lane%GROUP];
         score_5[lane] <= score_4[lane];
+        live_5[lane]  <= live_4[lane];
       end
+    end
+    if (shared_advance) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         eta_5[query_index]       <= $signed(lb.eta[stage_item[4].tile][query_index]);
         eta_valid_5[query_index] <= lb.eta_valid[stage_item[4].tile][query_index];
       end
-      live_5 <= live_4;
-      fix_5  <= fix_4;
+      fix_5 <= fix_4;
     end
   end
 
@@ -408,11 +423,13 @@ module bsk_lane_array
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      live_in_6  <= live_in_5;
-      live_out_6 <= live_in_5 & ~pruned_5;
-      score_6    <= score_5;
-      lower_6    <= lower_5;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_advance[lane/SB_STALL_LANES]) begin
+        live_in_6[lane]  <= live_in_5[lane];
+        live_out_6[lane] <= live_in_5[lane] && !pruned_5[lane];
+        score_6[lane]    <= score_5[lane];
+        lower_6[lane]    <= lower_5[lane];
+      end
     end
   end
 
@@ -438,7 +455,7 @@ module bsk_lane_array
   logic                      slot_live_8;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (shared_advance) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         for (int pair = 0; pair < HALF_TPS; pair++) begin
           logic signed [BOUND_W-1:0] first_bound;
@@ -458,14 +475,18 @@ module bsk_lane_array
           pair_present_7[pair][query_index] <= first_live || second_live;
         end
       end
-      score_7     <= score_6;
-      live_out_7  <= live_out_6;
       slot_live_7 <= (live_out_6 != '0);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_advance[lane/SB_STALL_LANES]) begin
+        score_7[lane]    <= score_6[lane];
+        live_out_7[lane] <= live_out_6[lane];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (shared_advance) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         logic signed [BOUND_W-1:0] best;
         logic                      found;
@@ -481,9 +502,13 @@ module bsk_lane_array
         bound_8[query_index]   <= best;
         present_8[query_index] <= found;
       end
-      score_8     <= score_7;
-      live_out_8  <= live_out_7;
       slot_live_8 <= slot_live_7;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_advance[lane/SB_STALL_LANES]) begin
+        score_8[lane]    <= score_7[lane];
+        live_out_8[lane] <= live_out_7[lane];
+      end
     end
   end
 

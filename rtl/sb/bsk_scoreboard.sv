@@ -326,6 +326,27 @@ module bsk_scoreboard
 
   assign sb.stall = stall_q;
 
+  // Lane datapath copies of stall_q. They load exactly as stall_q does, and
+  // dont_touch keeps synthesis from merging them back into one register.
+  (* dont_touch = "true" *) logic [LANES/SB_STALL_LANES-1:0] stall_lanes_q;
+  (* dont_touch = "true" *) logic                            stall_shared_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.stop) begin
+      stall_lanes_q  <= '0;
+      stall_shared_q <= 1'b0;
+    end else if (retire_issue || !read_ready) begin
+      stall_lanes_q  <= '0;
+      stall_shared_q <= 1'b0;
+    end else begin
+      stall_lanes_q  <= {(LANES / SB_STALL_LANES) {wait_q == WAIT_W'(RETIRE_WAIT - 1)}};
+      stall_shared_q <= wait_q == WAIT_W'(RETIRE_WAIT - 1);
+    end
+  end
+
+  assign sb.stall_lanes  = stall_lanes_q;
+  assign sb.stall_shared = stall_shared_q;
+
   // ==========================================================================
   // Final filter stage
   // ==========================================================================

@@ -64,6 +64,10 @@ module tb_lane_array_env
   bsk_beat_result_if beat_result ();
   logic idle;
 
+  // The scoreboard's stall copies all follow its stall register
+  assign sb.stall_lanes  = {($bits(sb.stall_lanes)) {sb.stall}};
+  assign sb.stall_shared = sb.stall;
+
   bsk_lane_array #(
       .GROUP(GROUP),
       .H_MAX(H_FULL)
