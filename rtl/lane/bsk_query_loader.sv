@@ -112,10 +112,23 @@ module bsk_query_loader
     end
   end
 
+  // Rows are cleared in the cycle after the start, from a copy of the start
+  // per row, so that job.start does not reach every query register. No beat
+  // can arrive before the request has been issued.
+  (* dont_touch = "true" *) logic [GROUP-1:0] clear_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_row <= '0;
+    end else begin
+      clear_row <= {GROUP{job.start}};
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int row = 0; row < GROUP; row++) begin
       for (int h = 0; h < H_MAX; h++) begin
-        if (job.start) begin
+        if (clear_row[row]) begin
           query.q[row][h] <= '0;
         end else if (beat_take) begin
           if (h128) begin
