@@ -25,15 +25,24 @@ module bsk_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // Shallow arrays take fakeregfile_32x46 tiles where that costs less macro
+  // area than fakeregfile_128x64 tiles. Areas are the Liberty figures in
+  // thousandths of a square micron.
+  localparam int unsigned WIDE_AREA = 275188;
+  localparam int unsigned SHALLOW_AREA = 82413;
+  localparam int unsigned WIDE_TILES = ((DEPTH + 127) / 128) * ((WIDTH + 63) / 64);
+  localparam int unsigned SHALLOW_TILES = ((DEPTH + 31) / 32) * ((WIDTH + 45) / 46);
+  localparam bit SHALLOW = (SHALLOW_TILES * SHALLOW_AREA) < (WIDE_TILES * WIDE_AREA);
+
   if (USE_MACRO) begin : g_macro
 
     // ========================================================================
-    // ASAP7 fakeregfile_128x64 tiles
+    // ASAP7 register-file tiles
     // ========================================================================
 
-    localparam int unsigned MACRO_DEPTH  = 128;
-    localparam int unsigned MACRO_WIDTH  = 64;
-    localparam int unsigned MACRO_ADDR_W = 7;
+    localparam int unsigned MACRO_DEPTH  = SHALLOW ? 32 : 128;
+    localparam int unsigned MACRO_WIDTH  = SHALLOW ? 46 : 64;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS         = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLUMNS      = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROW_W        = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -65,21 +74,39 @@ module bsk_ram_1r1w #(
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         logic [MACRO_ADDR_W-1:0] macro_write_addr;
         logic [MACRO_ADDR_W-1:0] macro_read_addr;
+        logic                    macro_read;
+        logic                    macro_write;
 
         assign macro_write_addr = MACRO_ADDR_W'(wr_addr);
         assign macro_read_addr  = MACRO_ADDR_W'(rd_addr);
+        assign macro_read       = rd_en && (read_row == ROW_W'(row));
+        assign macro_write      = wr_en && (write_row == ROW_W'(row));
 
-        fakeregfile_128x64 u_macro (
-          .rclk     (clk),
-          .wclk     (clk),
-          .ren_in   (rd_en && (read_row == ROW_W'(row))),
-          .raddr_in (macro_read_addr),
-          .rdata_out(read_words[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wen_in   (wr_en && (write_row == ROW_W'(row))),
-          .waddr_in (macro_write_addr),
-          .wdata_in (write_word[column*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in ({MACRO_WIDTH{1'b1}})
-        );
+        if (SHALLOW) begin : g_shallow
+          fakeregfile_32x46 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (macro_read),
+            .raddr_in (macro_read_addr),
+            .rdata_out(read_words[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wen_in   (macro_write),
+            .waddr_in (macro_write_addr),
+            .wdata_in (write_word[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}})
+          );
+        end else begin : g_wide
+          fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (macro_read),
+            .raddr_in (macro_read_addr),
+            .rdata_out(read_words[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wen_in   (macro_write),
+            .waddr_in (macro_write_addr),
+            .wdata_in (write_word[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}})
+          );
+        end
       end
     end
 

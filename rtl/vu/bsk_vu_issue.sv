@@ -95,6 +95,7 @@ module bsk_vu_issue
   logic [     LANE_W-1:0] lane_a;
   logic [     LANE_W-1:0] lane_b;
   logic [      LANES-1:0] mask_after_a;
+  logic [      LANES-1:0] partners;
   logic                   second;
   logic [      LANES-1:0] mask_next;
   logic                   issue;
@@ -103,8 +104,15 @@ module bsk_vu_issue
   assign mask = mask_loaded ? pending : head.flag;
   assign lane_a = first_lane(mask);
   assign mask_after_a = mask & ~(LANES'(1) << lane_a);
-  assign lane_b = first_lane(mask_after_a);
-  assign second = !head128 && (mask_after_a != '0) && (lane_a[QUERY_W-1:0] != lane_b[QUERY_W-1:0]);
+
+  // The second query of a pair has the other parity, because the MACs keep
+  // the accumulators of even and odd queries in separate banks at H = 64
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_partner
+    assign partners[lane] = mask_after_a[lane] && (1'(lane) != lane_a[0]);
+  end
+
+  assign lane_b = first_lane(partners);
+  assign second = !head128 && (partners != '0) && (lane_a[QUERY_W-1:0] != lane_b[QUERY_W-1:0]);
   assign mask_next = second ? (mask_after_a & ~(LANES'(1) << lane_b)) : mask_after_a;
   assign issue = is_slot && have_buf && !rescale_busy;
   assign token_offset = head128 ? {1'b0, head.token_base[1:0]} : head.token_base[2:0];

@@ -56,18 +56,66 @@ module bsk_vu_mac
   // ==========================================================================
 
   localparam int unsigned HALF = MACS / 2;
-  localparam int unsigned CHUNK_SHIFT = $clog2(CHUNK_ELEMS);
   localparam int unsigned CHUNKS = MACS / CHUNK_ELEMS;
   localparam int unsigned PRODUCT_W = W_MANT_W + KEY_BITS;
   localparam int unsigned RS_LATENCY = 4;
   localparam int unsigned RS_LANES = CHUNK_ELEMS + 1;
+  localparam int unsigned BANKS = CHUNKS;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned WORD_W = CHUNK_ELEMS * ACC_W;
+
+  typedef logic signed [CHUNK_ELEMS-1:0][ACC_W-1:0] chunk_t;
 
   // ==========================================================================
-  // Accumulators
+  // Accumulator banks
   // ==========================================================================
 
-  logic signed [   ACC_W-1:0]               acc       [GROUP] [MACS];
-  logic        [   DEN_W-1:0]               den       [GROUP];
+  // Bank k holds chunk k of every query at H = 128. At H = 64 a query has two
+  // chunks, and query q keeps them in banks 2 * q[0] and 2 * q[0] + 1, so the
+  // two queries of a pair, which issue gives opposite parity, never share a
+  // bank. A word reads as zero until it is written in the job, which stands
+  // in for clearing the RAM.
+  logic        [  BANKS-1:0]               bank_read;
+  logic        [  BANKS-1:0][QUERY_W-1:0] bank_read_addr;
+  chunk_t                                  bank_read_data [BANKS];
+  logic        [  BANKS-1:0]               bank_write;
+  logic        [  BANKS-1:0][QUERY_W-1:0] bank_write_addr;
+  chunk_t                                  bank_write_data[BANKS];
+  logic        [  BANKS-1:0][  GROUP-1:0] written;
+  logic        [  DEN_W-1:0]               den            [GROUP];
+
+  for (genvar k = 0; k < BANKS; k++) begin : g_bank
+    bsk_ram_1r1w #(
+        .WIDTH(WORD_W),
+        .DEPTH(GROUP)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (bank_write[k]),
+        .wr_addr(bank_write_addr[k]),
+        .wr_data(bank_write_data[k]),
+        .rd_en  (bank_read[k]),
+        .rd_addr(bank_read_addr[k]),
+        .rd_data(bank_read_data[k])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      written <= '0;
+    end else begin
+      for (int k = 0; k < BANKS; k++) begin
+        if (bank_write[k]) begin
+          written[k][bank_write_addr[k]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic [BANK_W-1:0] chunk_bank(input logic head128_mode,
+                                                   input logic odd_query,
+                                                   input logic [CHUNK_W-1:0] chunk);
+    return head128_mode ? BANK_W'(chunk) : {odd_query, chunk[0]};
+  endfunction
 
   // ==========================================================================
   // Stage R: row reassembly
@@ -209,6 +257,35 @@ module bsk_vu_mac
   assign mac_busy = r_valid || m1_valid || m2_valid;
 
   // ==========================================================================
+  // Accumulator read for stage M2
+  // ==========================================================================
+
+  // At H = 64 a bank of the other parity than query A serves query B, with
+  // the upper half of the MACs.
+  logic [BANKS-1:0]              mac_read;
+  logic [BANKS-1:0]              mac_serves_b;
+  logic [BANKS-1:0]              m2_read;
+  logic [BANKS-1:0]              m2_serves_b;
+  logic [BANKS-1:0][QUERY_W-1:0] m2_addr;
+  logic [BANKS-1:0]              m2_written;
+
+  always_comb begin
+    for (int k = 0; k < BANKS; k++) begin
+      mac_serves_b[k] = !head128 && (m1_query_a[0] != 1'(k >> 1));
+      mac_read[k]     = m1_valid && (!mac_serves_b[k] || m1_second);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < BANKS; k++) begin
+      m2_read[k]     <= mac_read[k];
+      m2_serves_b[k] <= mac_serves_b[k];
+      m2_addr[k]     <= mac_serves_b[k] ? m1_query_b : m1_query_a;
+      m2_written[k]  <= written[k][mac_serves_b[k] ? m1_query_b : m1_query_a];
+    end
+  end
+
+  // ==========================================================================
   // Rescale sequencing
   // ==========================================================================
 
@@ -226,6 +303,7 @@ module bsk_vu_mac
   logic        [RS_LATENCY:0][ QUERY_W-1:0] rs_pipe_query;
   logic        [RS_LATENCY:0][ CHUNK_W-1:0] rs_pipe_chunk;
   logic signed [RS_LANES-1:0][   ACC_W-1:0] rs_operand;
+  logic signed [   ACC_W-1:0]               rs_operand_den;
   logic        [W_MANT_W-1:0]               rs_operand_mant;
   logic        [ W_EXP_W-1:0]               rs_operand_exp;
   logic signed [RS_LANES-1:0][   ACC_W-1:0] rs_result;
@@ -285,31 +363,42 @@ module bsk_vu_mac
   logic                                     handshake;
 
   // One chunk of one query and its denominator, shared by the rescale and
-  // the drain, which never run together
+  // the drain, which never run together. The bank's read register holds the
+  // chunk until the next read, so it also serves as the drain output.
+  logic                                     chunk_read;
   logic        [    QUERY_W-1:0]            read_query;
   logic        [    CHUNK_W-1:0]            read_chunk;
-  logic signed [CHUNK_ELEMS-1:0][ACC_W-1:0] chunk_value;
+  logic        [     BANK_W-1:0]            read_bank;
+  logic        [     BANK_W-1:0]            chunk_bank_q;
+  logic                                     chunk_written_q;
+  chunk_t                                   chunk_value;
   logic        [      DEN_W-1:0]            den_value;
 
+  assign chunk_read = rs_step || load;
   assign read_query = drain_active ? QUERY_W'(drain_query) : rs_query;
   assign read_chunk = drain_active ? drain_chunk : rs_chunk;
+  assign read_bank  = chunk_bank(head128, read_query[0], read_chunk);
   assign den_value  = den[read_query];
 
-  for (genvar i = 0; i < CHUNK_ELEMS; i++) begin : g_read
-    assign chunk_value[i] = acc[read_query][{read_chunk, 5'(i)}];
+  always_ff @(posedge clk) begin
+    if (chunk_read) begin
+      chunk_bank_q    <= read_bank;
+      chunk_written_q <= written[read_bank][read_query];
+    end
   end
+
+  assign chunk_value = chunk_written_q ? bank_read_data[chunk_bank_q] : '0;
 
   // Operand read
   always_ff @(posedge clk) begin
     if (rs_step) begin
-      for (int i = 0; i < CHUNK_ELEMS; i++) begin
-        rs_operand[i] <= chunk_value[i];
-      end
-      rs_operand[CHUNK_ELEMS] <= ACC_W'(den_value);
-      rs_operand_mant         <= rs_mant[rs_query];
-      rs_operand_exp          <= rs_exp[rs_query];
+      rs_operand_den  <= ACC_W'(den_value);
+      rs_operand_mant <= rs_mant[rs_query];
+      rs_operand_exp  <= rs_exp[rs_query];
     end
   end
+
+  assign rs_operand = {rs_operand_den, chunk_value};
 
   for (genvar i = 0; i < RS_LANES; i++) begin : g_rescale
     bsk_vu_rescale_lane u_lane (
@@ -327,38 +416,80 @@ module bsk_vu_mac
   // Accumulator update
   // ==========================================================================
 
-  logic signed [   MACS-1:0][ACC_W-1:0] sum;
-  logic                                 rs_write;
-  logic        [QUERY_W-1:0]            rs_write_query;
-  logic        [CHUNK_W-1:0]            rs_write_chunk;
+  logic                  rs_write;
+  logic [QUERY_W-1:0]    rs_write_query;
+  logic [CHUNK_W-1:0]    rs_write_chunk;
+  logic [ BANK_W-1:0]    rs_write_bank;
+  chunk_t                rs_write_data;
+
+  // A MAC write and a read of the same word in one cycle return the old
+  // word, so the last MAC write of each bank is kept and forwarded.
+  logic [  BANKS-1:0]                forward_valid;
+  logic [  BANKS-1:0][QUERY_W-1:0]   forward_addr;
+  chunk_t                            forward_data [BANKS];
+  chunk_t                            mac_sum      [BANKS];
 
   assign rs_write       = rs_valid[RS_LATENCY];
   assign rs_write_query = rs_pipe_query[RS_LATENCY];
   assign rs_write_chunk = rs_pipe_chunk[RS_LATENCY];
+  assign rs_write_bank  = chunk_bank(head128, rs_write_query[0], rs_write_chunk);
 
-  for (genvar e = 0; e < MACS; e++) begin : g_sum
-    localparam int unsigned ELEMENT = (e < HALF) ? e : e - HALF;
-    logic signed [ACC_W-1:0] current;
-
-    assign current = (head128 || e < HALF) ? acc[m2_query_a][e] : acc[m2_query_b][ELEMENT];
-    assign sum[e]  = current + ACC_W'($signed(m2_term[e]));
+  for (genvar i = 0; i < CHUNK_ELEMS; i++) begin : g_rescale_word
+    assign rs_write_data[i] = rs_result[i];
   end
 
-  // At H = 64 the upper MAC half serves the second pair's query, and lane
-  // h + HALF writes element h.
+  always_comb begin
+    for (int k = 0; k < BANKS; k++) begin
+      chunk_t current;
+      int     group;
+      if (forward_valid[k] && forward_addr[k] == m2_addr[k]) begin
+        current = forward_data[k];
+      end else if (m2_written[k]) begin
+        current = bank_read_data[k];
+      end else begin
+        current = '0;
+      end
+      group = head128 ? k : (k & 1) + (m2_serves_b[k] ? 2 : 0);
+      for (int i = 0; i < CHUNK_ELEMS; i++) begin
+        mac_sum[k][i] = current[i] + ACC_W'($signed(m2_term[group*CHUNK_ELEMS+i]));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < BANKS; k++) begin
+      bank_write[k]      = m2_valid && m2_read[k];
+      bank_write_addr[k] = m2_addr[k];
+      bank_write_data[k] = mac_sum[k];
+      bank_read[k]       = mac_read[k];
+      bank_read_addr[k]  = mac_serves_b[k] ? m1_query_b : m1_query_a;
+      if (rs_write && rs_write_bank == BANK_W'(k)) begin
+        bank_write[k]      = 1'b1;
+        bank_write_addr[k] = rs_write_query;
+        bank_write_data[k] = rs_write_data;
+      end
+      if (chunk_read && read_bank == BANK_W'(k)) begin
+        bank_read[k]      = 1'b1;
+        bank_read_addr[k] = read_query;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int q = 0; q < GROUP; q++) begin
-      for (int h = 0; h < MACS; h++) begin
-        if (clear) begin
-          acc[q][h] <= '0;
-        end else if (m2_valid && m2_query_a == QUERY_W'(q) && (head128 || h < HALF)) begin
-          acc[q][h] <= sum[h];
-        end else if (m2_valid && m2_second && m2_query_b == QUERY_W'(q) && h < HALF) begin
-          acc[q][h] <= sum[(h+HALF)&(MACS-1)];
-        end else if (rs_write && rs_write_query == QUERY_W'(q) &&
-                     rs_write_chunk == CHUNK_W'(h >> CHUNK_SHIFT)) begin
-          acc[q][h] <= rs_result[h&(CHUNK_ELEMS-1)];
-        end
+    if (!rst_n || flush) begin
+      forward_valid <= '0;
+    end else begin
+      for (int k = 0; k < BANKS; k++) begin
+        forward_valid[k] <= m2_valid && m2_read[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < BANKS; k++) begin
+      if (m2_valid && m2_read[k]) begin
+        forward_addr[k] <= m2_addr[k];
+        forward_data[k] <= mac_sum[k];
       end
     end
   end
@@ -422,8 +553,9 @@ module bsk_vu_mac
       acc_chunk <= drain_chunk;
       acc_last  <= drain_final;
       acc_den   <= den_value;
-      acc_data  <= chunk_value;
     end
   end
+
+  assign acc_data = chunk_value;
 
 endmodule
