@@ -233,7 +233,9 @@ sends the slot to the softmax with its keep bits. The scoreboard is two banks
 split by slot parity. Retirement reads use the bank the lane pipeline is not
 using that cycle. A retirement read that has waited a set number of cycles
 takes its bank and stalls the lane pipeline for one cycle, so retirement
-cannot starve.
+cannot starve. The stall register is repeated in the scoreboard, once for
+every four lanes and once for the lane array's per-query registers, so that
+each copy enables about a tenth of the lane datapath.
 
 Softmax
 =======
@@ -262,12 +264,23 @@ kept pair. Staging is allocated per sector and holds 20 sectors, one round
 trip of value traffic at full rate. A weight buffer holds two tiles of
 weights, so the softmax can work ahead by one tile. The V unit reassembles each
 token's INT12 row from its 12 value planes, and its 128 MACs process one
-(query, token) pair a cycle at H = 128 and two at H = 64. Each product is
+(query, token) pair a cycle at H = 128 and up to two at H = 64. Each product is
 shifted by its weight exponent into a 58-bit accumulator with 12 fraction bits
 below the mantissa, and the denominator is a 46-bit sum built the same way.
 Before a tile's pairs are added, each query's accumulators and denominator are
 multiplied by the tile's rescale factor, and the rescale is skipped when the
 maximum is unchanged.
+
+The accumulators are held in four RAM banks of 32 elements (one chunk) per
+word and one word per query. At H = 128 bank k holds chunk k of every query.
+At H = 64 query q holds its two chunks in banks 2·(q mod 2) and
+2·(q mod 2) + 1, so a pair is formed only from two queries of opposite parity.
+The MACs read a query's chunks in the multiply stage and write the sums back
+in the shift stage. A read that meets the write of the previous pair to the
+same word takes the written sum from a forwarding register. One valid bit per
+bank and query stands for the clear at job start, and an unwritten word reads
+as zero. The rescale and the drain read one chunk a cycle, and the bank's read
+register is the drain output.
 
 Writeback
 =========
@@ -464,17 +477,21 @@ RAMs
 
 RAMs are instantiated only through the wrappers ``bsk_ram_1r1w`` and
 ``bsk_ram_1rw``. In synthesis the wrapper maps an array of more than 4,096
-bits onto ASAP7 fakeregfile_128x64 macros (128 words of 64 bits, one read and
-one write port), in rows of 128 words and columns of 64 bits, and in
-simulation it uses a behavioural model. Read data is registered and returns
-one cycle after the read. The RAMs that map to macros are listed in the
-following table, where the last two columns give the macros of one instance
-in each build.
+bits onto ASAP7 register-file macros with one read and one write port, and in
+simulation it uses a behavioural model. It takes fakeregfile_128x64 tiles
+(128 words of 64 bits), or fakeregfile_32x46 tiles (32 words of 46 bits)
+where those give less macro area, which is the case for arrays of at most 32
+words. Read data is registered, returns one cycle after the read and holds
+until the next read. The RAMs that map to macros are listed in the following
+table, where the last two columns give the macros of one instance in each
+build.
 
 ======================= =============== =============================== ======= =======
 RAM                     Instances       Words × bits                    Small   Large
 ======================= =============== =============================== ======= =======
 Scoreboard              2 per cluster   128 × 1,024                     16      16
+Accumulator banks       4 per cluster   8 × 1,856 (small),              41      41
+                                        16 × 1,856 (large)
 Value staging           per cluster     256 × 512                       16      16
 Weight buffer           per cluster     256 × 761 (small),              24      36
                                         384 × 761 (large)
@@ -482,11 +499,11 @@ Beat slot table         per cluster     1,024 × 32                      8      
 Walk slot table         per cluster     1,024 × 32                      8       8
 Ready runs              per cluster     256 × 19                        2       2
 Reorder buffer          per read port   256 × 512                       16      16
-Descriptor buffer       1               16 × 512                        8       8
-Writeback beat buffer   1               64 × 512                        8       8
+Descriptor buffer       1               16 × 512                        12      12
+Writeback beat buffer   1               64 × 512                        24      24
 ======================= =============== =============================== ======= =======
 
-The small build therefore holds 122 macros and the large build 456. A
+The small build therefore holds 306 macros and the large build 1,132. A
 scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
 bits. Value staging holds 20 sectors of 12 beats in 240 of its words. A weight
 buffer record holds a 16-bit mantissa, a 6-bit exponent and a keep bit for
@@ -496,9 +513,39 @@ build and 128 in the large build, with their tile start and end marks,
 rounded up to whole rows of 128 words. A tile start record carries the
 rescale factor of query q in lane q. The two slot tables of a run engine give
 the scoreboard slots of every sector of the open tiles, one copy for the beat
-path and one for the release walk. The descriptor buffer holds only 16 words
-but exceeds 4,096 bits, so it takes a full row of eight macros. Query rows,
-accumulators, the translation cache and the fill table are flip-flops.
+path and one for the release walk. The descriptor buffer, the writeback beat
+buffer and the accumulator banks hold 64 words or fewer and take the 32-word
+tiles.
+
+=========
+Storage
+=========
+
+Every array of more than 4,096 bits in the lane array, query loader,
+scoreboard, softmax, V unit and writeback is listed in the following table
+with the way it is stored. Pipeline registers are not listed. The sizes are
+per cluster for the small and the large build.
+
+======================== =================== ============ ======================================================
+Array                    Bits                Storage      Reason
+======================== =================== ============ ======================================================
+Scoreboard scores        262,144             RAM          One slot read and one written per cycle
+Value staging            131,072             RAM          One beat written and one read per cycle
+Weight buffer            194,816, 292,224    RAM          First in, first out
+Writeback beat buffer    32,768 (once)       RAM          First in, first out
+V unit accumulators      59,392, 118,784     RAM          One query's row, or two half rows, read and
+                                                          written per cycle; see the V unit
+Accumulator forwarding   7,424               Flip-flops   Compared and read in the cycle after every write
+Query rows               12,288, 24,576      Flip-flops   Every lane reads its query's full row every cycle
+Margin table             6,144, 12,288       Flip-flops   Written a query at a time for all planes, and read
+                                                          a plane at a time for all queries
+Value sector buffers     12,288              Flip-flops   Every cycle reads two 64-bit slices of all 12
+                                                          planes at positions set by the pair
+======================== =================== ============ ======================================================
+
+Outside these units, the threshold unit's per-tile thresholds (16 tiles of
+GROUP 34-bit values, 4,352 and 8,704 bits), the translation cache and the
+fill table are flip-flops.
 
 =====================
 Bandwidth Budget
