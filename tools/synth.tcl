@@ -76,7 +76,7 @@ write_verilog $prefix.v
 report_design_area
 report_cell_usage
 report_estimate -path_count 10
-report_checks -path_count 20 -format end
+report_checks -path_count 20000 -format end
 report_checks -path_count 1
 report_wns -max
 report_tns -max

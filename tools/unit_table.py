@@ -12,6 +12,8 @@ SECTION = re.compile(r"^=== (.+) ===$")
 CELL = re.compile(r"^\s*(\d+)\s+([\d.]+|-)\s+(\S+)$")
 SUMMARY = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); (.*)$")
 RESIDENT = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
+ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from ")
+INSTANCE = re.compile(r"(?:^|\.)(u_[a-z_0-9]+)/")
 
 
 def base_name(module):
@@ -61,6 +63,22 @@ def parse(log_path):
                 if MACRO.match(kind):
                     record["macros"] += count
     return modules, summary
+
+
+def static_slack(log_path):
+    # Endpoints of the static report before placement, by unit instance
+    worst = {}
+    with open(log_path) as log:
+        for line in log:
+            match = ENDPOINT.match(line)
+            if not match:
+                continue
+            unit = INSTANCE.search(match.group(1))
+            name = unit.group(1) if unit else "top level"
+            slack = float(match.group(2))
+            count, least = worst.get(name, (0, slack))
+            worst[name] = (count + (slack < 0), min(least, slack))
+    return worst
 
 
 def instance_counts(modules):
@@ -125,6 +143,17 @@ def main():
     print(f"{'sum':<20} {'':>4} {sum(r['cells'] for r in rows.values()):>10} "
           f"{sum(r['registers'] for r in rows.values()):>10} "
           f"{sum(r['macros'] for r in rows.values()):>6} {total:>10.0f}")
+
+    # Static report before placement: wires by fan-out, no buffers yet
+    worst = static_slack(sys.argv[1])
+    if not worst:
+        raise SystemExit(f"unit_table: no endpoint report in {sys.argv[1]}")
+    print()
+    header = f"{'Instance':<20} {'Worst slack ps':>15} {'Failing endpoints':>18}"
+    print(header)
+    print("-" * len(header))
+    for name, (count, least) in sorted(worst.items(), key=lambda item: item[1][1]):
+        print(f"{name:<20} {least:>15.0f} {count:>18}")
 
 
 if __name__ == "__main__":
