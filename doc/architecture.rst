@@ -234,8 +234,8 @@ split by slot parity. Retirement reads use the bank the lane pipeline is not
 using that cycle. A retirement read that has waited a set number of cycles
 takes its bank and stalls the lane pipeline for one cycle, so retirement
 cannot starve. The stall register is repeated in the scoreboard, once for
-every four lanes and once for the lane array's per-query registers, so that
-each copy enables about a tenth of the lane datapath.
+every two lanes and once for the lane array's per-query registers, so that
+each copy enables about 1,400 of the lane array's 23,000 registers.
 
 Softmax
 =======

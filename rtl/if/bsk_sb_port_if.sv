@@ -20,8 +20,8 @@ interface bsk_sb_port_if
   logic [NLANES-1:0]                        wr_live;
 
   // Retirement takes a bank for one cycle. The stall register is repeated
-  // for every four lanes and once for the per-query registers, so that no
-  // single net enables the whole lane datapath.
+  // for every SB_STALL_LANES lanes and once for the per-query registers, so
+  // that no single net enables the whole lane datapath.
   logic                                     stall;
   logic [NLANES/SB_STALL_LANES-1:0]         stall_lanes;
   logic                                     stall_shared;

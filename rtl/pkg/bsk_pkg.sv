@@ -53,7 +53,7 @@ package bsk_pkg;
   localparam int unsigned SB_SLOTS          = 256;
   localparam int unsigned SB_SLOT_W         = 8;
   localparam int unsigned SB_BANKS          = 2;
-  localparam int unsigned SB_STALL_LANES    = 4;
+  localparam int unsigned SB_STALL_LANES    = 2;
   localparam int unsigned OPEN_TILES        = 16;
   localparam int unsigned OPEN_TILE_W       = 4;
   localparam int unsigned SLOTS_PER_BEAT_MAX = 4;
