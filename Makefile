@@ -14,6 +14,10 @@ UNIT_TESTS   := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS    := $(shell awk '!/^\#/ && NF && $$3 == "pass" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
 PERF_TESTS   := $(shell awk '!/^\#/ && NF && $$3 == "perf" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
 TOP_FILES    := rtl/bsk_small.f -f dv/chk/chk.f -f dv/tb/tb_top.f
+LARGE_TESTS  := $(filter %_large,$(TOP_TESTS) $(PERF_TESTS))
+
+# A case whose name ends in _large runs on the large build
+top_files     = rtl/bsk_$(if $(filter %_large,$(1)),large,small).f -f dv/chk/chk.f -f dv/tb/tb_top.f
 CASE_DIR     := dv/tests/cases
 CASE_SOURCES := $(wildcard dv/model/*.py)
 
@@ -86,7 +90,7 @@ $(addprefix top-,$(TOP_TESTS) $(PERF_TESTS)): top-%: $(CASE_DIR)/%/summary.txt
 	  for seed in $$(echo $$seeds | tr , ' '); do \
 	    echo "top $$name seed $$seed $$args"; \
 	    log=$(BUILD_DIR)/top/$$name/seed$$seed.log; \
-	    $(call sim_run,$(TOP_FILES),tb_top,$$seed,$(call sim_random_state,$$seed,$(TOP)) +case=dv/tests/cases/$$name $$args) \
+	    $(call sim_run,$(call top_files,$*),tb_top,$$seed,$(call sim_random_state,$$seed,$(TOP)) +case=dv/tests/cases/$$name $$args) \
 	      > $$log 2>&1 || { tail -30 $$log; exit 1; }; \
 	  done; \
 	done
@@ -106,7 +110,7 @@ synth:
 # ----------------------------------------------------------------------------
 
 COV_DIR     := $(BUILD_DIR)/cov
-COV_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+COV_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(filter-out $(LARGE_TESTS),$(TOP_TESTS)))
 COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*/*.sv formal/*/*.sv \
                  dv/tb/* dv/chk/* dv/cov/* dv/unit/*/*)
 

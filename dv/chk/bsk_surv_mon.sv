@@ -128,12 +128,16 @@ module bsk_surv_mon
     foreach (keys[n]) seen_pair.delete(keys[n]);
   endfunction
 
+  function automatic bit restartable(input int number);
+    return tb_pkg::surv_jobs[number].may_stop && tb_pkg::surv_jobs[number].required;
+  endfunction
+
   function automatic void on_tile_start();
     // a job stopped by an error or abort may end anywhere
     if (job >= 0 && tb_pkg::surv_jobs[job].may_stop && (in_tile || tile_number == 0)) begin
       // a quiesced job runs again from tile 0, so it can be claimed again
       forget_job(job);
-      tb_pkg::surv_jobs[job].claimed = 0;
+      if (tb_pkg::surv_jobs[job].owner == CLUSTER) tb_pkg::surv_jobs[job].claimed = 0;
       job     = -1;
       in_tile = 0;
     end
@@ -141,13 +145,15 @@ module bsk_surv_mon
     if (GROUP != tb_pkg::surv_group)
       fail($sformatf("GROUP %0d, vectors written for %0d", GROUP, tb_pkg::surv_group));
     if (job < 0) begin
-      // claim the first waiting job whose first tile matches
+      // claim the first waiting job whose first tile matches; a job that may
+      // run again is taken over from the cluster that a fence stopped
       for (int n = 0; n < tb_pkg::surv_jobs.size(); n++) begin
-        if (!tb_pkg::surv_jobs[n].claimed && tb_pkg::surv_jobs[n].tiles > 0 && start_matches(
-                tb_pkg::surv_jobs[n].first_tile, 0
-            )) begin
+        if ((!tb_pkg::surv_jobs[n].claimed || (restartable(n) && !tb_pkg::surv_jobs[n].done &&
+                                               tb_pkg::surv_jobs[n].owner != CLUSTER)) &&
+            tb_pkg::surv_jobs[n].tiles > 0 && start_matches(tb_pkg::surv_jobs[n].first_tile, 0)) begin
           job = n;
           tb_pkg::surv_jobs[n].claimed = 1;
+          tb_pkg::surv_jobs[n].owner   = CLUSTER;
           break;
         end
       end

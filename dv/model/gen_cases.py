@@ -70,6 +70,7 @@ Q_CTRL       = 0x28
 Q_STATUS     = 0x2C
 
 IRQ_FAULT          = 1 << 8
+IRQ_FENCE          = 1 << 11
 IRQ_COMMIT         = 1 << 13
 IRQ_RECORD_ERROR   = 1 << 14
 IRQ_QUEUE_STOP     = 1 << 15
@@ -94,6 +95,10 @@ AXI_SLVERR = 2
 AXI_DECERR = 3
 
 SENTINEL = 0x5A
+
+GROUP_SMALL  = 8
+GROUP_LARGE  = 16
+LARGE_SUFFIX = "_large"
 
 
 def qreg(queue, offset):
@@ -163,11 +168,13 @@ class Queue:
 
 
 class Case:
-    def __init__(self, name, seed, title, group=8):
+    def __init__(self, name, seed, title, group=8, widen=False):
         self.name = name
         self.title = title
         self.rng = np.random.default_rng(seed)
         self.group = group
+        self.large = group == GROUP_LARGE
+        self.widen = widen
         self.mem = Memory()
         self.script = []
         self.expect = []          # (addr, bytes, mask bytes)
@@ -179,6 +186,12 @@ class Case:
         self.job_count = 0
         self.notes = []
         self.summary = []
+
+    def width(self, group_size):
+        """A full small-build group widens to the large build's group."""
+        if self.widen and group_size == GROUP_SMALL:
+            return self.group
+        return group_size
 
     # address regions
     def region(self, size):
@@ -255,6 +268,14 @@ class Case:
     def make_job(self, head_dim, group_size, context_length, positions=None,
                  offset=bm.OFFSET_MAX, ls=(46341, 20), q=None, keys=None,
                  values=None, tenant=0x11):
+        group_size = self.width(group_size)
+        if q is not None and len(q) < group_size:
+            # extra rows of a widened job are the given rows rotated along h
+            q = np.asarray(q)
+            extra = [np.roll(q[i % len(q)], 1 + i // len(q)) for i in range(len(q), group_size)]
+            q = np.vstack([q] + extra)
+        if positions is not None and len(positions) < group_size:
+            positions = [positions[i % len(positions)] for i in range(group_size)]
         self.job_count += 1
         tag = 0x7A000000 | (self.job_count << 8) | self.rng.integers(0, 256)
         if positions is None:
@@ -283,9 +304,10 @@ class Case:
 
     def place(self, queue, job, status=bm.ST_OK, desc_over=None, ppns=None,
               bt_over=None, partial=False, restart=False, compare_key_beats=False,
-              record=True, outputs=True, pool=4096, desc_add=None):
+              record=True, outputs=True, pool=4096, desc_add=None, cluster="auto"):
         """Lay out a job in memory, put its descriptor in the ring and record
-        every expectation."""
+        every expectation. cluster None leaves the record's cluster field
+        unchecked."""
         head_dim = job.head_dim
         page_bytes = 192 * head_dim
         pages = (job.context_length + 63) // 64
@@ -358,6 +380,11 @@ class Case:
             rec[0:4] = u32(job.tag)
             rec[4:8] = u32(status | (queue.index << 8))
             rec[8:12] = u32(sq_index)
+            cluster = self.expected_cluster(cluster)
+            if cluster is None:
+                mask[6] = 0
+            else:
+                rec[6] = cluster
             if status in (bm.ST_OK, bm.ST_WRITE_ERROR):
                 rec[12:16] = u32(result.survivors)
                 rec[16:20] = u32(result.key_beats_no_pruning)
@@ -367,6 +394,7 @@ class Case:
                     mask[16:20] = bytes(4)
             elif status == bm.ST_DESC_ERROR:
                 rec[6] = 0xFF     # no cluster
+                mask[6] = 0xFF
             else:
                 mask[12:28] = bytes(16)
             self.expect_bytes(queue.cq_base + 32 * (queue.cq_index % queue.cq_size), rec, mask)
@@ -408,6 +436,15 @@ class Case:
         job.sq_index = sq_index
         job.result = result
         return job
+
+    def expected_cluster(self, cluster):
+        """Which cluster runs a job is known when one queue feeds the block,
+        because every job then finds cluster 0 free."""
+        if cluster != "auto":
+            return cluster
+        if not self.large or len(self.queues) == 1:
+            return 0
+        return None
 
     def descriptor_bytes(self, desc):
         d = bytearray(128)
@@ -453,11 +490,14 @@ class Case:
                 + 96 * job.head_dim + sector * 768 + plane * 64)
 
     def expect_fault(self, index, tag, cause, queue, source, address=None,
-                     lpage=None, entry=None, cluster=0):
+                     lpage=None, entry=None, cluster="auto"):
         rec = bytearray(32)
         mask = bytearray([0xFF]) * 32
+        cluster = self.expected_cluster(cluster)
         rec[0:4] = u32(tag)
-        rec[4:8] = u32(cause | (queue << 8) | (source << 12) | (cluster << 16))
+        rec[4:8] = u32(cause | (queue << 8) | (source << 12) | ((cluster or 0) << 16))
+        if cluster is None:
+            mask[6] = 0
         if address is None:
             mask[8:16] = bytes(8)
         else:
@@ -577,6 +617,7 @@ def finish(case):
 
 def random_job(case, head_dim, group_size, context_length, bits=None, positions=None,
                q_range=512):
+    group_size = case.width(group_size)
     q = case.rng.integers(-q_range, q_range, size=(group_size, head_dim))
     std = math.sqrt(head_dim) * (q_range / math.sqrt(3)) * (2048 / math.sqrt(3))
     ls = scale_for(std, 3.0)
@@ -644,9 +685,10 @@ def case_head_dims(case):
 
 def case_group_sizes(case):
     start(case)
-    queue = case.add_queue(0)
+    case.widen = False
+    queue = case.add_queue(0, sq_size=2 * case.group, cq_size=2 * case.group)
     case.program_queue(queue)
-    for g in range(1, 9):
+    for g in range(1, case.group + 1):
         head_dim = 64 if g % 2 else 128
         ctx = int(case.rng.integers(40, 300))
         positions = [int(case.rng.integers(0, ctx)) for _ in range(g)]
@@ -926,7 +968,7 @@ def case_desc_checks(case):
         (dict(head_dim=96), None),
         (dict(head_dim=0), None),
         (dict(group_size=0), None),
-        (dict(group_size=9), None),
+        (dict(group_size=case.group + 1), None),
         (dict(context_length=0), None),
         (dict(context_length=131073, bt_length=4096), None),
         (dict(positions=[10, 10, 10, 200, 10, 10, 10, 10]), None),
@@ -1063,7 +1105,10 @@ def case_fault_ring_full(case):
     rec[8:16] = u64(faults[5][2])
     rec[16:20] = u32(1)
     rec[20:24] = u32(faults[5][1])
-    case.check_fault_last(rec, bytearray([0xFF]) * 32)
+    mask = bytearray([0xFF]) * 32
+    if case.expected_cluster("auto") is None:
+        mask[6] = 0
+    case.check_fault_last(rec, mask)
     finish(case)
 
 
@@ -1196,7 +1241,10 @@ def case_reset(case):
 
 def case_registers(case):
     start(case)
-    build_word = 8 | (1 << 8) | (1 << 12) | (1 << 16)
+    if case.large:
+        build_word = 16 | (4 << 8) | (2 << 12) | (1 << 16)
+    else:
+        build_word = 8 | (1 << 8) | (1 << 12) | (1 << 16)
     case.read(REG_ID, 0x42534B41)
     case.read(REG_BUILD, build_word)
     case.read(0x020, 64)
@@ -1229,8 +1277,7 @@ def case_registers(case):
     case.cmd("IRQ 0")
     case.read(REG_ACT_WEIGHTS, 0x11cd1198)
     case.read(REG_IRQ_CAUSE, 0, IRQ_COMMIT)
-    # not built in this release: the invalidate command, the append unit and
-    # the fences of the large build
+    # not built in this release: the invalidate command and the append unit
     case.write(0x060, 0x12345640)
     case.write(0x064, 0x9)
     case.write(0x068, 77)
@@ -1240,9 +1287,21 @@ def case_registers(case):
     case.write(0x06C, 0x3)
     case.read(0x06C, 0)
     case.read(0x0C0, 0)
+    # fences exist in the large build only; idle clusters fence at once
     case.write(0x070, 0xF)
-    case.read(0x070, 0)
-    case.read(0x074, 0)
+    if case.large:
+        case.read(0x070, 0xF)
+        case.poll(0x074, 0xF, 0xF, 2000)
+        case.read(REG_IRQ_CAUSE, IRQ_FENCE, IRQ_FENCE)
+        case.write(REG_IRQ_CAUSE, IRQ_FENCE)
+        case.cmd("WS 070 0000000a 1 0")
+        case.read(0x070, 0xA)
+        case.read(0x074, 0xA)
+        case.write(0x070, 0)
+        case.read(0x074, 0)
+    else:
+        case.read(0x070, 0)
+        case.read(0x074, 0)
     case.write(qreg(5, Q_SQ_SIZE), 12)
     case.read(qreg(5, Q_SQ_SIZE), 12)
     case.read(qreg(5, Q_STATUS), 0)
@@ -1582,6 +1641,22 @@ def register(name, function, title):
     SEEDS[name] = zlib.crc32(name.encode())
 
 
+def resolve(name):
+    """Function, title, group and widening of a case name. A name that ends in
+    _large runs on the large build: either a case written for it, or a
+    small-build case whose full groups widen to 16 rows."""
+    if name in CASES:
+        function, title = CASES[name]
+        if name.endswith(LARGE_SUFFIX):
+            return function, title, GROUP_LARGE, False
+        return function, title, GROUP_SMALL, False
+    base = name[:-len(LARGE_SUFFIX)]
+    if name.endswith(LARGE_SUFFIX) and base in CASES and not base.endswith(LARGE_SUFFIX):
+        function, title = CASES[base]
+        return function, f"{title}, large build", GROUP_LARGE, True
+    return None
+
+
 def load_case_modules():
     sys.modules.setdefault("gen_cases", sys.modules[__name__])
     here = os.path.dirname(os.path.abspath(__file__))
@@ -1600,13 +1675,13 @@ def main():
     if args.list:
         print("\n".join(CASES))
         return
-    unknown = [name for name in args.cases if name not in CASES]
+    unknown = [name for name in args.cases if resolve(name) is None]
     if unknown:
         parser.error(f"unknown cases: {' '.join(unknown)}")
     names = args.cases or list(CASES)
     for name in names:
-        function, title = CASES[name]
-        case = Case(name, SEEDS[name], title)
+        function, title, group, widen = resolve(name)
+        case = Case(name, SEEDS.get(name, zlib.crc32(name.encode())), title, group, widen)
         function(case)
         case.emit(os.path.normpath(args.out))
         print(f"{name}: {len(case.outputs)} outputs, {len(case.surv_jobs)} jobs at the cluster")

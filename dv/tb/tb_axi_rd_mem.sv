@@ -95,6 +95,16 @@ module tb_axi_rd_mem #(
       protocol_error($sformatf("arprot %b, expected 000", arprot));
   endfunction
 
+  function automatic void check_id_free();
+    foreach (bursts[n]) begin
+      if (bursts[n].id == arid) begin
+        protocol_error($sformatf("ID %0d issued again while its burst at %h is open (addr %h)",
+                                 arid, bursts[n].addr, araddr));
+        break;
+      end
+    end
+  endfunction
+
   // IDs with an open burst, counting the one being accepted
   function automatic void check_id_limit();
     bit open_id [logic [ID_W-1:0]];
@@ -157,13 +167,14 @@ module tb_axi_rd_mem #(
       if (arvalid && arready) begin
         burst_t burst;
         check_request();
+        check_id_free();
         if (tb_pkg::cfg_rd_id_limit != 0) check_id_limit();
         burst.uid   = next_uid++;
         burst.id    = arid;
         burst.addr  = araddr;
         burst.beats = int'(arlen) + 1;
         burst.sent  = 0;
-        burst.due   = cycle + tb_pkg::cfg_latency;
+        burst.due   = cycle + tb_pkg::port_latency(PORT);
         bursts.push_back(burst);
         bursts_seen++;
       end
@@ -180,7 +191,7 @@ module tb_axi_rd_mem #(
       // next beat, held until accepted
       if (!presenting) begin
         index = -1;
-        if (!tb_pkg::rng_percent(rng, tb_pkg::cfg_bp)) index = pick_burst();
+        if (!tb_pkg::rng_percent(rng, tb_pkg::port_bp(PORT))) index = pick_burst();
         if (index >= 0) begin
           longint unsigned beat_addr;
           beat_addr   = bursts[index].addr + longint'(bursts[index].sent) * LINE_BYTES;
@@ -189,15 +200,15 @@ module tb_axi_rd_mem #(
           rvalid <= 1'b1;
           rid    <= bursts[index].id;
           rdata  <= tb_pkg::mem_read(beat_addr);
-          rresp  <= tb_pkg::rd_resp(beat_addr);
-          if (tb_pkg::rd_resp(beat_addr) != 2'b00) error_beats++;
+          rresp  <= tb_pkg::rd_resp(beat_addr, PORT);
+          if (tb_pkg::rd_resp(beat_addr, PORT) != 2'b00) error_beats++;
           rlast  <= (bursts[index].sent + 1 == bursts[index].beats);
         end else begin
           rvalid <= 1'b0;
         end
       end
 
-      arready <= !tb_pkg::rng_percent(rng, tb_pkg::cfg_bp);
+      arready <= !tb_pkg::rng_percent(rng, tb_pkg::port_bp(PORT));
     end
   end
 

@@ -23,6 +23,19 @@ package tb_pkg;
   longint unsigned  cfg_seed     = 64'd1;
   int unsigned      errors       = 0;
 
+  // Per-port overrides of latency and backpressure, 0 and -1 take the above
+  localparam int unsigned PORTS_MAX = 2;
+  int unsigned      cfg_port_latency [PORTS_MAX] = '{0, 0};
+  int               cfg_port_bp      [PORTS_MAX] = '{-1, -1};
+
+  function automatic int unsigned port_latency(input int unsigned port);
+    return (cfg_port_latency[port] != 0) ? cfg_port_latency[port] : cfg_latency;
+  endfunction
+
+  function automatic int unsigned port_bp(input int unsigned port);
+    return (cfg_port_bp[port] >= 0) ? cfg_port_bp[port] : cfg_bp;
+  endfunction
+
   // Unwritten lines read back as a pattern, never as X
   localparam line_t UNWRITTEN = {16{32'hBAAD_F00D}};
 
@@ -60,6 +73,7 @@ package tb_pkg;
     longint unsigned base;
     longint unsigned size;
     logic [1:0]      resp;
+    int              port;    // -1 for every port
   } region_t;
 
   region_t rd_err[$];
@@ -91,8 +105,9 @@ package tb_pkg;
   endfunction
 
   function automatic logic [1:0] region_resp(ref region_t list[$], input longint unsigned addr,
-                                             input strb_t strb);
+                                             input strb_t strb, input int port = -1);
     for (int n = 0; n < list.size(); n++) begin
+      if (list[n].port >= 0 && list[n].port != port) continue;
       for (int b = 0; b < LINE_BYTES; b++) begin
         longint unsigned byte_addr;
         byte_addr = (addr & ~64'd63) + longint'(b);
@@ -103,8 +118,8 @@ package tb_pkg;
     return 2'b00;
   endfunction
 
-  function automatic logic [1:0] rd_resp(input longint unsigned addr);
-    return region_resp(rd_err, addr, '1);
+  function automatic logic [1:0] rd_resp(input longint unsigned addr, input int port = -1);
+    return region_resp(rd_err, addr, '1, port);
   endfunction
 
   function automatic logic [1:0] wr_resp(input longint unsigned addr, input strb_t strb);
@@ -144,6 +159,7 @@ package tb_pkg;
     int              tiles;
     int              first_tile;
     bit              claimed;
+    int              owner;        // cluster whose monitor claimed it
     bit              done;
   } surv_job_t;
 
@@ -198,6 +214,7 @@ package tb_pkg;
         job.tiles      = tiles;
         job.first_tile = surv_tiles.size();
         job.claimed    = 0;
+        job.owner      = -1;
         job.done       = 0;
         surv_jobs.push_back(job);
       end else if (word == "TILE") begin

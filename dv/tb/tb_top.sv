@@ -588,6 +588,241 @@ module tb_top #(
   endtask
 
   // ==========================================================================
+  // Read beats by job region, key windows per port
+  // ==========================================================================
+
+  localparam int unsigned REGIONS_MAX = 32;
+  localparam int unsigned WATCH_MAX   = 8;
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned page_bytes;
+    longint unsigned pages;
+  } kv_region_t;
+
+  typedef struct {
+    int  region;    // -1 outside every job region
+    bit  key;
+    bit  counted;
+    longint unsigned addr;
+  } beat_t;
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+  } window_t;
+
+  kv_region_t      kv_regions[$];
+  beat_t           beat_queue     [PORTS][1 << RD_ID_W][$];
+  longint unsigned beat_cycles    [PORTS][$];
+  bit              key_window_on  [PORTS][REGIONS_MAX];
+  longint unsigned key_window_ar  [PORTS][REGIONS_MAX];
+  longint unsigned key_window_end [PORTS][REGIONS_MAX];
+  longint unsigned bus_key_beats;
+  longint unsigned bus_value_beats;
+  bit              bus_on;
+
+  window_t         watch_windows[$];
+  int              watch_port;
+  bit              watch_seen;
+  longint unsigned watch_last_beat;
+
+  window_t         count_window;
+  longint unsigned count_beats;
+  window_t         aw_window;
+  bit              aw_hit;
+
+  bit              irq_armed;
+  bit              irq_seen;
+  longint unsigned irq_rise;
+
+  initial begin
+    bus_on     = 0;
+    watch_seen = 0;
+    watch_port = 0;
+    irq_armed  = 0;
+    irq_seen   = 0;
+    count_window = '{base: 0, size: 0};
+    aw_window    = '{base: 0, size: 0};
+    count_beats  = 0;
+    aw_hit       = 0;
+  end
+
+  function automatic bit in_window(input window_t window, input longint unsigned addr);
+    return addr >= window.base && addr < window.base + window.size;
+  endfunction
+
+  function automatic beat_t classify(input int port, input longint unsigned addr);
+    beat_t beat;
+    beat.region  = -1;
+    beat.key     = 0;
+    beat.addr    = addr;
+    beat.counted = in_window(count_window, addr);
+    foreach (kv_regions[n]) begin
+      if (addr >= kv_regions[n].base &&
+          addr < kv_regions[n].base + kv_regions[n].pages * kv_regions[n].page_bytes) begin
+        beat.region = n;
+        beat.key    = ((addr - kv_regions[n].base) % kv_regions[n].page_bytes) <
+                      kv_regions[n].page_bytes / 2;
+      end
+    end
+    return beat;
+  endfunction
+
+  function automatic bit watched(input int port, input longint unsigned addr);
+    if (port != watch_port) return 0;
+    foreach (watch_windows[n]) begin
+      if (in_window(watch_windows[n], addr)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void bus_clear();
+    for (int port = 0; port < PORTS; port++) begin
+      beat_cycles[port].delete();
+      for (int n = 0; n < REGIONS_MAX; n++) key_window_on[port][n] = 0;
+    end
+    bus_key_beats   = 0;
+    bus_value_beats = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        for (int id = 0; id < (1 << RD_ID_W); id++) beat_queue[port][id].delete();
+      end
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+
+        // address: one entry per beat
+        if (m_axi_arvalid[port] && m_axi_arready[port]) begin
+          for (int beat = 0; beat <= int'(m_axi_arlen[port]); beat++) begin
+            beat_t entry;
+            entry = classify(port, m_axi_araddr[port] + longint'(beat) * LINE_BYTES);
+            beat_queue[port][m_axi_arid[port]].push_back(entry);
+            if (beat == 0 && bus_on && entry.key && entry.region < REGIONS_MAX &&
+                !key_window_on[port][entry.region]) begin
+              key_window_on[port][entry.region]  = 1;
+              key_window_ar[port][entry.region]  = cycle;
+              key_window_end[port][entry.region] = cycle;
+            end
+          end
+        end
+
+        // data
+        if (m_axi_rvalid[port] && m_axi_rready[port]) begin
+          beat_t entry;
+          if (beat_queue[port][m_axi_rid[port]].size() == 0) begin
+            fail($sformatf("read port %0d: beat of ID %0d with no open burst", port,
+                           m_axi_rid[port]));
+          end else begin
+            entry = beat_queue[port][m_axi_rid[port]].pop_front();
+            if (bus_on) begin
+              beat_cycles[port].push_back(cycle);
+              if (entry.region >= 0 && entry.key) begin
+                bus_key_beats++;
+                if (entry.region < REGIONS_MAX && key_window_on[port][entry.region])
+                  key_window_end[port][entry.region] = cycle;
+              end
+              if (entry.region >= 0 && !entry.key) bus_value_beats++;
+            end
+            if (watched(port, entry.addr)) begin
+              watch_seen      = 1;
+              watch_last_beat = cycle;
+            end
+            if (entry.counted) count_beats++;
+          end
+        end
+      end
+
+      if (m_axi_awvalid && m_axi_awready && in_window(aw_window, m_axi_awaddr)) aw_hit = 1;
+
+      if (irq_armed && irq && !irq_seen) begin
+        irq_seen = 1;
+        irq_rise = cycle;
+      end
+    end
+  end
+
+  // Key windows of the jobs on one port are merged, and the beats of any
+  // client inside the merged windows are counted, as the block's counters do
+  task automatic key_windows(input int port, output longint unsigned cycles,
+                             output longint unsigned beats);
+    longint unsigned starts[$];
+    longint unsigned ends[$];
+    int order[$];
+    longint unsigned open_start;
+    longint unsigned open_end;
+    bit open;
+    int next_beat;
+    cycles = 0;
+    beats  = 0;
+    for (int n = 0; n < REGIONS_MAX; n++) begin
+      if (key_window_on[port][n]) order.push_back(n);
+    end
+    order.sort() with (key_window_ar[port][item]);
+    open = 0;
+    next_beat = 0;
+    foreach (order[k]) begin
+      longint unsigned first;
+      longint unsigned last;
+      first = key_window_ar[port][order[k]];
+      last  = key_window_end[port][order[k]];
+      if (open && first <= open_end + 1) begin
+        if (last > open_end) open_end = last;
+      end else begin
+        if (open) begin
+          starts.push_back(open_start);
+          ends.push_back(open_end);
+        end
+        open       = 1;
+        open_start = first;
+        open_end   = last;
+      end
+    end
+    if (open) begin
+      starts.push_back(open_start);
+      ends.push_back(open_end);
+    end
+    foreach (starts[k]) begin
+      cycles += ends[k] - starts[k] + 1;
+      while (next_beat < beat_cycles[port].size() && beat_cycles[port][next_beat] < starts[k])
+        next_beat++;
+      while (next_beat < beat_cycles[port].size() && beat_cycles[port][next_beat] <= ends[k]) begin
+        beats++;
+        next_beat++;
+      end
+    end
+  endtask
+
+  task automatic check_counter(input logic [11:0] addr, input string name,
+                               input longint unsigned expected);
+    logic [31:0] value;
+    logic [1:0]  resp;
+    reg_read(addr, value, resp);
+    checks++;
+    $display("COUNTER %s=%0d bus=%0d", name, value, expected);
+    if (longint'(value) != expected)
+      fail($sformatf("%s reads %0d, the bus shows %0d", name, value, expected));
+  endtask
+
+  task automatic bus_counters();
+    for (int port = 0; port < PORTS; port++) begin
+      longint unsigned cycles;
+      longint unsigned beats;
+      key_windows(port, cycles, beats);
+      check_counter(12'h100 + 12'(8 * port), $sformatf("KEY_CYCLES_P%0d", port), cycles);
+      check_counter(12'h104 + 12'(8 * port), $sformatf("KEY_BEATS_P%0d", port), beats);
+    end
+    if (PORTS == 1) begin
+      check_counter(12'h108, "KEY_CYCLES_P1", 0);
+      check_counter(12'h10C, "KEY_BEATS_P1", 0);
+    end
+    check_counter(12'h110, "KEY_DATA_BEATS", bus_key_beats);
+    check_counter(12'h114, "VALUE_BEATS", bus_value_beats);
+  endtask
+
+  // ==========================================================================
   // Command interpreter
   // ==========================================================================
 
@@ -609,6 +844,10 @@ module tb_top #(
         case (name)
           "latency":  if (!$value$plusargs("latency=%d", override_value))
                         tb_pkg::cfg_latency = int'(value);
+          "latency_p0", "latency_p1":
+                      tb_pkg::cfg_port_latency[name == "latency_p1"] = int'(value);
+          "bp_p0", "bp_p1":
+                      tb_pkg::cfg_port_bp[name == "bp_p1"] = int'(value);
           "wlatency": tb_pkg::cfg_wr_latency = int'(value);
           "bp":       if (!$value$plusargs("bp=%d", override_value))
                         tb_pkg::cfg_bp = int'(value);
@@ -724,18 +963,137 @@ module tb_top #(
         do_reset(int'(dec_word(text)));
       end
 
-      "ERR_RD", "ERR_WR": begin
+      "ERR_RD", "ERR_WR", "ERR_RD_PORT": begin
         tb_pkg::region_t region;
+        region.port = (op == "ERR_RD_PORT") ? int'(dec_word(text)) : -1;
         region.base = hex_word(text);
         region.size = dec_word(text);
         region.resp = 2'(dec_word(text));
-        if (op == "ERR_RD") tb_pkg::rd_err.push_back(region);
-        else tb_pkg::wr_err.push_back(region);
+        if (op == "ERR_WR") tb_pkg::wr_err.push_back(region);
+        else tb_pkg::rd_err.push_back(region);
       end
 
       "ERR_CLEAR": begin
         tb_pkg::rd_err.delete();
         tb_pkg::wr_err.delete();
+      end
+
+      "KV_REGION": begin
+        kv_region_t region;
+        region.base       = hex_word(text);
+        region.page_bytes = dec_word(text);
+        region.pages      = dec_word(text);
+        if (kv_regions.size() == 0) bus_clear();
+        kv_regions.push_back(region);
+        bus_on = 1;
+      end
+
+      "BUS_COUNTERS": begin
+        bus_counters();
+      end
+
+      "WATCH": begin
+        window_t window;
+        watch_port   = int'(dec_word(text));
+        window.base  = hex_word(text);
+        window.size  = dec_word(text);
+        watch_windows.push_back(window);
+        watch_seen   = 0;
+      end
+
+      "ARM_IRQ": begin
+        irq_seen  = 0;
+        irq_armed = 1;
+      end
+
+      "FENCE_DRAIN": begin
+        longint unsigned limit;
+        longint unsigned drain;
+        logic [31:0] counter;
+        bit compare;
+        limit   = dec_word(text);
+        compare = dec_word(text) != 0;
+        checks++;
+        if (!irq_seen) fail("FENCE_DRAIN: no fence_done interrupt seen");
+        else if (!watch_seen) fail("FENCE_DRAIN: no read of the fenced job seen on its port");
+        else begin
+          drain = (irq_rise > watch_last_beat) ? irq_rise - watch_last_beat : 0;
+          reg_read(12'h120, counter, resp);
+          $display("FENCE drain %0d cycles from the last read beat of the job to the interrupt, DRAIN_CYCLES %0d",
+                   drain, counter);
+          // the interrupt follows FENCE_STATUS by one cycle
+          if (drain > limit + 1)
+            fail($sformatf("fence done %0d cycles after the last read beat, limit %0d", drain,
+                           limit));
+          if (compare && (longint'(counter) > drain + 2 || longint'(counter) + 2 < drain))
+            fail($sformatf("DRAIN_CYCLES %0d, the bus shows %0d", counter, drain));
+        end
+        watch_windows.delete();
+        irq_armed = 0;
+      end
+
+      "RD_WINDOW": begin
+        count_window.base = hex_word(text);
+        count_window.size = dec_word(text);
+        count_beats       = 0;
+      end
+
+      "WAIT_RD": begin
+        longint unsigned beats;
+        longint unsigned limit;
+        longint unsigned start;
+        beats = dec_word(text);
+        limit = dec_word(text);
+        start = cycle;
+        while (count_beats < beats && cycle - start <= limit) @(posedge clk);
+        checks++;
+        if (count_beats < beats)
+          fail($sformatf("WAIT_RD: %0d of %0d beats within %0d cycles", count_beats, beats,
+                         limit));
+      end
+
+      "RD_CHECK": begin
+        longint unsigned beats;
+        beats = dec_word(text);
+        checks++;
+        if (count_beats != beats)
+          fail($sformatf("%0d read beats at %h, expected %0d", count_beats, count_window.base,
+                         beats));
+      end
+
+      "WAIT_AW": begin
+        longint unsigned limit;
+        longint unsigned start;
+        aw_window.base = hex_word(text);
+        aw_window.size = dec_word(text);
+        limit = dec_word(text);
+        aw_hit = 0;
+        start  = cycle;
+        while (!aw_hit && cycle - start <= limit) @(posedge clk);
+        checks++;
+        if (!aw_hit) fail($sformatf("WAIT_AW: no write to %h within %0d cycles", aw_window.base,
+                                    limit));
+      end
+
+      "REC_CLUSTERS": begin
+        longint unsigned mask;
+        longint unsigned count;
+        logic [7:0] used;
+        mask  = hex_word(text);
+        count = dec_word(text);
+        used  = '0;
+        for (int n = 0; n < int'(count); n++) begin
+          longint unsigned addr;
+          tb_pkg::line_t line;
+          addr = hex_word(text) + 6;
+          line = tb_pkg::mem_read(addr);
+          if (line[8*(addr & 63) +: 8] < 8) used[line[8*(addr & 63) +: 3]] = 1'b1;
+          else fail($sformatf("record at %h: cluster %0d", addr - 6, line[8*(addr & 63) +: 8]));
+        end
+        checks++;
+        $display("REC_CLUSTERS %b", used);
+        if (used != mask[7:0])
+          fail($sformatf("records name clusters %b, expected %b", used, mask[7:0]));
       end
 
       "PERF_KEYS": begin
