@@ -6,7 +6,7 @@ Known Issues
 Every item below is a missed target, a feature not yet built, a test that
 fails, or a weakness found by a probe or by reasoning. ``make test`` reads
 this list: a test named here in double back-quotes may fail without failing
-the suite. No test is listed that way at present.
+the suite.
 
 1. Features Not Built
 ---------------------
@@ -21,9 +21,6 @@ The following parts of the specification are not in this release.
   translator's epoch counting and stale-fill replay exist but are driven by no
   command, so top_stale_fill, top_epoch_replay, top_fill_epoch_count and
   top_xlate_pipe_sweeps are not built.
-- Cluster fencing is exercised only by the command processor bench, and no
-  top-level vector exists for the large build. The large build passes lint
-  and elaboration only.
 - ``make pnr``, the equivalence check of a routed netlist, and the gate-level
   run of the synthesized netlist have not been run.
 
@@ -52,7 +49,24 @@ The following parts of the specification are not in this release.
   need size parameters that the reorder buffer, AR issue and threshold unit
   take from the package today, so that wrap and progress can be reached.
 
-3. Weaknesses
+3. Failing Tests
+----------------
+
+The following tests fail and are kept in the suite.
+
+- ``top-top_bus_counters_large``: KEY_DATA_BEATS and VALUE_BEATS count one
+  event per cycle, so they read low when two clusters take a beat in the same
+  cycle. With two clusters on each port the bus showed 9,912 key beats and
+  9,912 value beats where the counters read 7,847 and 8,694. Every beat must
+  be counted. KEY_CYCLES_Pp and KEY_BEATS_Pp of both ports equal the bus in
+  the same run.
+- ``top-top_fence_quiesce_large``: DRAIN_CYCLES reads 1 after a fence, where
+  the bus shows 9 cycles from the last read beat of the fenced job to the
+  fence_done interrupt, and no read of any kind returned in between. The
+  counter must count from the last affected read's return. The fence itself
+  completes well inside its 1,000-cycle bound.
+
+4. Weaknesses
 -------------
 
 - The translator caches the invalid entries of a filled line. A later lookup
@@ -65,8 +79,6 @@ The following parts of the specification are not in this release.
 - A pending invalidate is started by the command processor at once instead of
   when the running one completes, and its range registers are live. This
   matters once the invalidate command exists.
-- KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, so in the large
-  build they can read low when two clusters receive beats in the same cycle.
 - A writeback that rounds half up instead of to nearest even passes the
   1-ulp output check, because exact ties are rare in the cases.
 - A fault in the second level of the lane array's lower-bound reduction was

@@ -65,8 +65,11 @@ Memory models
 
 The read model accepts an address with a random ARREADY (probability set by
 the backpressure percentage), checks ARSIZE = 6, ARBURST = INCR, ARLEN at
-most 15, 64-byte alignment, ARCACHE = 0011, ARPROT = 000 and that no burst
-crosses 4 KiB. A burst becomes eligible after the configured latency. Each
+most 15, 64-byte alignment, ARCACHE = 0011, ARPROT = 000, that no burst
+crosses 4 KiB and that the ID has no burst still open on the port. A burst
+becomes eligible after the configured latency. In the large build each of
+the two read ports has its own model, and latency, backpressure and error
+regions can be set for one port alone. Each
 cycle one eligible burst is picked at random among those that are the oldest
 open burst of their ID, so bursts of different IDs complete out of order and
 their beats interleave. RVALID is withheld at random with the backpressure
@@ -104,6 +107,10 @@ hexadecimal, counts and responses decimal.
      - read latency, write response latency, backpressure percentage,
        watchdog cycles, largest number of read IDs that may be open from now
        on (0 for no check)
+   * - ``CFG latency_p0 N``, ``CFG latency_p1 N``, ``CFG bp_p0 N``,
+       ``CFG bp_p1 N``
+     - read latency and backpressure of one port, in place of the common
+       setting
    * - ``W addr data``
      - register write, response must be OKAY
    * - ``WS addr data strb resp``
@@ -126,8 +133,35 @@ hexadecimal, counts and responses decimal.
      - rst_n low, then the next command starts in the first cycle after reset
    * - ``ERR_RD addr bytes resp``, ``ERR_WR addr bytes resp``
      - error response for any beat touching the region
+   * - ``ERR_RD_PORT port addr bytes resp``
+     - as ``ERR_RD`` for beats of one read port only
    * - ``ERR_CLEAR``
      - remove every error region
+   * - ``KV_REGION base page pages``
+     - page pool of one job, its key and value halves, for the beat counts
+       and key windows below (the first one starts the count)
+   * - ``BUS_COUNTERS``
+     - KEY_CYCLES_Pp and KEY_BEATS_Pp of each port, KEY_DATA_BEATS and
+       VALUE_BEATS must equal the figures counted on the bus
+   * - ``RD_WINDOW addr bytes``
+     - count read beats of bursts whose beat address lies in the window
+   * - ``WAIT_RD beats cycles``
+     - wait until the window has counted the beats, error after the limit
+   * - ``RD_CHECK beats``
+     - the window must have counted exactly this many beats
+   * - ``WAIT_AW addr bytes cycles``
+     - wait for a write address in the window, error after the limit
+   * - ``WATCH port addr bytes``
+     - add a window of the job to be fenced, on the port of its cluster
+   * - ``ARM_IRQ``
+     - record the first cycle in which ``irq`` is high from now on
+   * - ``FENCE_DRAIN limit compare``
+     - the cycles from the last watched read beat to the recorded interrupt
+       must not exceed the limit plus one; with ``compare`` 1 DRAIN_CYCLES
+       must also be within two cycles of them
+   * - ``REC_CLUSTERS mask count addr...``
+     - the cluster fields of the records at the addresses must name exactly
+       the clusters of the mask
    * - ``PERF_KEYS base page key pages``
      - key-half address ranges for the bandwidth measurement
    * - ``PERF_REPORT target``
@@ -197,6 +231,10 @@ The final comparison applies the following rules.
   excepted), that AR, AW and W hold their payload until accepted, and that
   RREADY is high out of reset.
 * A cycle watchdog ends every case with an error after the case's timeout.
+* Every read beat must belong to an open burst of its ID on its port.
+* In the large build the monitor of every cluster checks the jobs it runs.
+  A job that a fence stopped is taken over by the monitor of the cluster
+  where it starts again, and it must then be seen to its last tile.
 
 Tests
 =====
@@ -289,6 +327,68 @@ top_settings_commit           commit requested while a job runs: the job keeps
                               with the check off and at most 4 read IDs open
 ============================  ===============================================
 
+Large build
+-----------
+
+A case whose name ends in ``_large`` runs on the large build (four clusters,
+two read ports, group 16). Every case of the table above also runs once on
+the large build under that name. Its vectors are written by the same
+function, with every job of a full group of 8 widened to 16 rows (extra
+query rows drawn alike, or rotated copies of given rows) and the BUILD word,
+the fence registers, the group limit of the descriptor check and the group
+sizes of ``top_group_sizes`` taken from the large build. In cases with more
+than one queue the cluster field of the records is not compared, because
+which free cluster a queue gets is free. With a single queue every job runs
+on cluster 0.
+
+The following table lists the cases written for the large build.
+
+============================  ===============================================
+Case                          What it shows
+============================  ===============================================
+top_four_clusters_large       four queues start at once with H = 128 and 64,
+                              contexts of 700 to 2,100 tokens, offsets of 6,
+                              10 and 14 bits and the maximum, groups of 16
+                              and 11 and a causal chunk; the four records
+                              name all four clusters
+top_two_ports_large           eight jobs over four queues with a 40-cycle,
+                              25% backpressure port 0 and a 260-cycle, 40%
+                              backpressure port 1
+top_cluster_read_error_large  SLVERR on a plane-0 key sector of one job while
+                              three others run with exact key_beats
+top_commit_busy_large         commit requested while every cluster is busy:
+                              SET_COMMIT stays pending, the running jobs
+                              keep their tenant check (one faults), a job
+                              rung meanwhile starts only after the commit
+                              and runs with the check off and at most 6
+                              read IDs open
+top_bus_counters, _large      KEY_CYCLES_Pp and KEY_BEATS_Pp of each port,
+                              KEY_DATA_BEATS and VALUE_BEATS against the
+                              bus, two clusters on each port in the large
+                              build
+top_fence_restart_large       fence of cluster 0 mid-job: FENCE_STATUS and
+                              fence_done within 1,000 cycles of the job's
+                              last read beat on port 0, the job runs again
+                              on cluster 1 with output and record (exact
+                              key_beats) as undisturbed; cluster 0 returned
+                              to service takes the next job
+top_fence_all_busy_large      fence of cluster 0 with all four busy: its job
+                              waits in its ring, all four records name
+                              clusters 1 to 3
+top_fence_writeback_large     fence as the job's first output write address
+                              appears, with a 600-cycle write latency: the
+                              job retires on cluster 0 and the next job runs
+                              on cluster 1
+top_fence_quiesce_large       fence and quiesce of the same queue: the job
+                              returns to its ring, no read of it while the
+                              quiesce holds, then it runs on cluster 1;
+                              DRAIN_CYCLES against the bus
+top_fence_three_large         clusters 0 to 2 fenced under load: all eight
+                              jobs finish on cluster 3; with all four fenced
+                              a rung job reads nothing until the fence is
+                              cleared, then runs on cluster 0
+============================  ===============================================
+
 Bandwidth runs
 --------------
 
@@ -321,6 +421,11 @@ scattered       queries U[-400, 400), keys U[-600, 600); one sector in 12,
 offset_max      the gqa data with the offset at its maximum; reported only,
                 because the MACs pace this job and cap the port near 75%
 ==============  ==============================================================
+
+``top_perf_ports_large`` runs four jobs of the gqa profile with a group of
+16 on the large build, two clusters on each read port, and compares the key
+windows and beat counters of both ports with the bus as ``BUS_COUNTERS``
+does. It reports the data ratio of each port and has no target.
 
 All values are U[-2048, 2048). The model reports the following key sector
 fetch fractions per plane for an ideal threshold (tiles in order, every plane
@@ -469,18 +574,24 @@ read-ID limit respected                         top_settings_commit
 reset with reads in flight                      top_reset_mid_traffic
 register access in the first cycle after reset  top_reset_mid_traffic
 backpressure on every port                      top_backpressure
+four clusters busy at once                      top_four_clusters_large
+both read ports, own latency and backpressure   top_two_ports_large
+cluster fence mid-job, in writeback, with a     top_fence_restart_large,
+quiesce, of three and of four clusters          top_fence_writeback_large,
+                                                top_fence_quiesce_large,
+                                                top_fence_three_large
 ==============================================  =============================
 
-Invalidate, fences, append ordering and the large build are not covered
-yet. Their cases will be added with those
-features.
+Invalidate and append ordering are not covered yet. Their cases will be
+added with those features.
 
 Running
 =======
 
 ``make test`` runs every line of ``dv/tests/tests.txt`` with outcome ``pass``,
-once per seed, with the RTL list of the small build and
-``dv/tb/tb_top.f``. ``make perf`` runs the lines with outcome ``perf``. The
+once per seed, with ``dv/tb/tb_top.f`` and the RTL list of the small build,
+or of the large build for a name ending in ``_large``. The coverage runs
+take the small-build cases only. ``make perf`` runs the lines with outcome ``perf``. The
 vectors are written by ``make cases`` or ``python3 dv/model/gen_cases.py``
 (NumPy and ml_dtypes are needed). ``python3 dv/model/bsk_model.py`` runs the model's own
 self-check: the plane bounds bracket the exact score, the two BF16 rounding
@@ -491,8 +602,8 @@ Planned Directed Tests
 ======================
 
 The cases below are specified but not yet in ``dv/tests/tests.txt``, because
-the append unit, the invalidate command and top-level fence traffic are not
-built in this release. The first five come from the counterexamples of the
+the append unit and the invalidate command are not built in this
+release. The first five come from the counterexamples of the
 Murphi models (``make model``, described in ``formal/murphi/README.rst``).
 
 =========================  =========================================================

@@ -811,6 +811,8 @@ module tb_top #(
       longint unsigned cycles;
       longint unsigned beats;
       key_windows(port, cycles, beats);
+      $display("PERF port %0d key windows %0d cycles, %0d beats, ratio %.4f", port, cycles, beats,
+               real'(beats) / real'(cycles == 0 ? 1 : cycles));
       check_counter(12'h100 + 12'(8 * port), $sformatf("KEY_CYCLES_P%0d", port), cycles);
       check_counter(12'h104 + 12'(8 * port), $sformatf("KEY_BEATS_P%0d", port), beats);
     end

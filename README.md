@@ -58,9 +58,10 @@ make lint test elab mutants
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | unit and top-level testbenches in the simulator, judged against the known issues |
+| `make test` | unit and top-level testbenches in the simulator on both builds, judged against the known issues |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make perf` | the bandwidth cases of the test plan (outside CI) |
+| `make top-NAME` | one top-level case; a name ending in `_large` runs on the large build |
 | `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI for now) |
