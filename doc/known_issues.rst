@@ -56,8 +56,8 @@ The following tests fail and are kept in the suite.
 
 - ``top-top_bus_counters_large``: KEY_DATA_BEATS and VALUE_BEATS count one
   event per cycle, so they read low when two clusters take a beat in the same
-  cycle. With two clusters on each port the bus showed 9,912 key beats and
-  9,912 value beats where the counters read 7,847 and 8,694. Every beat must
+  cycle. With two clusters on each port the bus showed 9,451 key beats and
+  8,448 value beats where the counters read 7,252 and 7,587. Every beat must
   be counted. KEY_CYCLES_Pp and KEY_BEATS_Pp of both ports equal the bus in
   the same run.
 - ``top-top_fence_quiesce_large``: DRAIN_CYCLES reads 1 after a fence, where
