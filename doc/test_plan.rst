@@ -48,7 +48,8 @@ them.
 Module                 Function
 =====================  ======================================================
 ``tb_top``             clock, reset, script interpreter, final comparison,
-                       bandwidth measurement, cycle watchdog
+                       bandwidth measurement, read beats and key windows per
+                       port, fence drain timing, cycle watchdog
 ``tb_pkg``             sparse 64-byte line memory shared by the AXI models,
                        error regions, random numbers, expected survivors
 ``tb_axi_rd_mem``      AXI4 read slave, one per read port

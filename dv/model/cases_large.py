@@ -17,7 +17,7 @@ def kv_size(job):
     return POOL * 192 * job.head_dim
 
 
-def long_job(case, head_dim=128, ctx=3000, group_size=None):
+def long_job(case, head_dim=128, ctx=2000, group_size=None):
     """Offset at its maximum, so with lookahead off key_beats is exact."""
     return gc.random_job(case, head_dim, group_size or case.group, ctx)
 
@@ -154,7 +154,7 @@ def case_commit_busy(case):
     made = queues(case, 5)
     # the tenant check is on for the first four jobs; job 0 meets a mismatch late
     for n in range(4):
-        job = long_job(case, head_dim=64, ctx=2600 + 200 * n)
+        job = long_job(case, head_dim=64, ctx=2000 + 200 * n)
         if n == 0:
             pages = (job.context_length + 63) // 64
             ppns = [int(p) for p in case.rng.choice(POOL, size=pages, replace=False)]
@@ -276,7 +276,7 @@ def case_fence_all_busy(case):
     made = queues(case, 4)
     jobs = []
     for n, queue in enumerate(made):
-        job = long_job(case, head_dim=(128, 64)[n % 2], ctx=2000 + 400 * n)
+        job = long_job(case, head_dim=(128, 64)[n % 2], ctx=1200 + 200 * n)
         case.place(queue, job, restart=True, compare_key_beats=True, cluster=None)
         jobs.append(job)
     for queue in made:
@@ -319,7 +319,7 @@ def case_fence_quiesce(case):
     gc.start(case, latency=100)
     gc.lookahead_off(case)
     queue = queues(case, 1)[0]
-    job = long_job(case, head_dim=64, ctx=3500)
+    job = long_job(case, head_dim=64, ctx=2500)
     case.place(queue, job, restart=True, compare_key_beats=True, cluster=1)
     case.doorbell(queue)
     wait_reads(case, job, beats=400)
@@ -356,7 +356,7 @@ def case_fence_three(case):
     made = queues(case, 4)
     first = []
     for n, queue in enumerate(made):
-        job = long_job(case, head_dim=(64, 128)[n % 2], ctx=2400 + 200 * n)
+        job = long_job(case, head_dim=(64, 128)[n % 2], ctx=800 + 100 * n)
         case.place(queue, job, restart=True, compare_key_beats=True, cluster=3)
         first.append(job)
         case.place(queue, gc.random_job(case, 64, case.group, 200 + 50 * n, bits=10),

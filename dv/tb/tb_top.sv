@@ -592,7 +592,6 @@ module tb_top #(
   // ==========================================================================
 
   localparam int unsigned REGIONS_MAX = 32;
-  localparam int unsigned WATCH_MAX   = 8;
 
   typedef struct {
     longint unsigned base;
