@@ -905,7 +905,9 @@ running job, unless already in writeback, is stopped as in a quiesce and
 returns to the head of its queue, and the queue dispatches it again to another
 cluster. Because no result depends on the cluster or on timing, the job's
 outcome is unchanged. FENCE_STATUS bit c is set once cluster c holds no state
-of any job, and IRQ_CAUSE.fence_done is set with it. Clearing FENCE bit c
+of any job, and IRQ_CAUSE.fence_done is set with it. As for a quiesce, this
+happens within 1,000 cycles of the return of the stopped job's last read, or
+at once when the cluster holds no job. Clearing FENCE bit c
 returns the cluster to service and clears FENCE_STATUS bit c. When every
 cluster is fenced, no job is dispatched. In the small build both registers read
 0 and writes are ignored.
