@@ -57,14 +57,19 @@ The following tests fail and are kept in the suite.
 - ``top-top_bus_counters_large``: KEY_DATA_BEATS and VALUE_BEATS count one
   event per cycle, so they read low when two clusters take a beat in the same
   cycle. With two clusters on each port the bus showed 9,451 key beats and
-  8,448 value beats where the counters read 7,252 and 7,587. Every beat must
-  be counted. KEY_CYCLES_Pp and KEY_BEATS_Pp of both ports equal the bus in
-  the same run.
+  8,448 value beats where the counters read 7,252 and 7,587. The
+  requirement is that every beat is counted, and the datasheet's paragraph on
+  this limitation goes with the fix. KEY_CYCLES_Pp and KEY_BEATS_Pp of both
+  ports equal the bus in the same run.
+- ``top-top_perf_ports_large`` (``make perf``, outside CI) fails on the same
+  two counters.
 - ``top-top_fence_quiesce_large``: DRAIN_CYCLES reads 1 after a fence, where
   the bus shows 9 cycles from the last read beat of the fenced job to the
-  fence_done interrupt, and no read of any kind returned in between. The
-  counter must count from the last affected read's return. The fence itself
-  completes well inside its 1,000-cycle bound.
+  fence_done interrupt. In ``top_fence_restart_large`` it also reads 1 where
+  the bus shows 14, and a beat trace of that case (with a 3,000-token job)
+  showed no read beat of any kind on either port in those cycles. The counter must count from the last
+  affected read's return. The fence itself completes well inside its
+  1,000-cycle bound.
 
 4. Weaknesses
 -------------
@@ -79,6 +84,11 @@ The following tests fail and are kept in the suite.
 - A pending invalidate is started by the command processor at once instead of
   when the running one completes, and its range registers are live. This
   matters once the invalidate command exists.
+- In the large build each read port carried data on only 18.5% and 22.2% of
+  the cycles of its key windows (``make perf``, ``top_perf_ports_large``,
+  four 4,096-token jobs with a group of 16, two clusters on each port,
+  200-cycle memory), against 73.5% for one job of the small build. No target
+  is set for the large build, and the cause has not been analysed.
 - A writeback that rounds half up instead of to nearest even passes the
   1-ulp output check, because exact ties are rare in the cases.
 - A fault in the second level of the lane array's lower-bound reduction was
