@@ -69,8 +69,9 @@ the backpressure percentage), checks ARSIZE = 6, ARBURST = INCR, ARLEN at
 most 15, 64-byte alignment, ARCACHE = 0011, ARPROT = 000, that no burst
 crosses 4 KiB and that the ID has no burst still open on the port. A burst
 becomes eligible after the configured latency. In the large build each of
-the two read ports has its own model, and latency, backpressure and error
-regions can be set for one port alone. Each
+the two read ports has its own model, with its own latency and backpressure
+if the case sets them. Error regions are given by address and apply to
+whichever port reads the beat. Each
 cycle one eligible burst is picked at random among those that are the oldest
 open burst of their ID, so bursts of different IDs complete out of order and
 their beats interleave. RVALID is withheld at random with the backpressure
@@ -134,8 +135,6 @@ hexadecimal, counts and responses decimal.
      - rst_n low, then the next command starts in the first cycle after reset
    * - ``ERR_RD addr bytes resp``, ``ERR_WR addr bytes resp``
      - error response for any beat touching the region
-   * - ``ERR_RD_PORT port addr bytes resp``
-     - as ``ERR_RD`` for beats of one read port only
    * - ``ERR_CLEAR``
      - remove every error region
    * - ``KV_REGION base page pages``

@@ -200,8 +200,8 @@ module tb_axi_rd_mem #(
           rvalid <= 1'b1;
           rid    <= bursts[index].id;
           rdata  <= tb_pkg::mem_read(beat_addr);
-          rresp  <= tb_pkg::rd_resp(beat_addr, PORT);
-          if (tb_pkg::rd_resp(beat_addr, PORT) != 2'b00) error_beats++;
+          rresp  <= tb_pkg::rd_resp(beat_addr);
+          if (tb_pkg::rd_resp(beat_addr) != 2'b00) error_beats++;
           rlast  <= (bursts[index].sent + 1 == bursts[index].beats);
         end else begin
           rvalid <= 1'b0;

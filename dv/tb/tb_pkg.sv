@@ -73,7 +73,6 @@ package tb_pkg;
     longint unsigned base;
     longint unsigned size;
     logic [1:0]      resp;
-    int              port;    // -1 for every port
   } region_t;
 
   region_t rd_err[$];
@@ -105,9 +104,8 @@ package tb_pkg;
   endfunction
 
   function automatic logic [1:0] region_resp(ref region_t list[$], input longint unsigned addr,
-                                             input strb_t strb, input int port = -1);
+                                             input strb_t strb);
     for (int n = 0; n < list.size(); n++) begin
-      if (list[n].port >= 0 && list[n].port != port) continue;
       for (int b = 0; b < LINE_BYTES; b++) begin
         longint unsigned byte_addr;
         byte_addr = (addr & ~64'd63) + longint'(b);
@@ -118,8 +116,8 @@ package tb_pkg;
     return 2'b00;
   endfunction
 
-  function automatic logic [1:0] rd_resp(input longint unsigned addr, input int port = -1);
-    return region_resp(rd_err, addr, '1, port);
+  function automatic logic [1:0] rd_resp(input longint unsigned addr);
+    return region_resp(rd_err, addr, '1);
   endfunction
 
   function automatic logic [1:0] wr_resp(input longint unsigned addr, input strb_t strb);

@@ -964,14 +964,13 @@ module tb_top #(
         do_reset(int'(dec_word(text)));
       end
 
-      "ERR_RD", "ERR_WR", "ERR_RD_PORT": begin
+      "ERR_RD", "ERR_WR": begin
         tb_pkg::region_t region;
-        region.port = (op == "ERR_RD_PORT") ? int'(dec_word(text)) : -1;
         region.base = hex_word(text);
         region.size = dec_word(text);
         region.resp = 2'(dec_word(text));
-        if (op == "ERR_WR") tb_pkg::wr_err.push_back(region);
-        else tb_pkg::rd_err.push_back(region);
+        if (op == "ERR_RD") tb_pkg::rd_err.push_back(region);
+        else tb_pkg::wr_err.push_back(region);
       end
 
       "ERR_CLEAR": begin
@@ -1111,6 +1110,10 @@ module tb_top #(
       end
 
       "CHECK": begin
+        checks++;
+        if (tb_pkg::surv_monitors != int'(build_clusters(BUILD)))
+          fail($sformatf("%0d survivor monitors bound, the build has %0d clusters",
+                         tb_pkg::surv_monitors, build_clusters(BUILD)));
         check_memory({case_dir, "/expect_mem.txt"});
         check_outputs({case_dir, "/expect_out.txt"});
         if (tb_pkg::surv_jobs.size() != 0) begin
