@@ -6,6 +6,11 @@ Known Issues
 Every item below is a missed target, a feature not yet built, a test that
 fails, or a weakness found by a probe or by reasoning. ``make test`` reads
 this list: a test named here in double back-quotes may fail without failing
+the suite.
+
+Every item below is a missed target, a feature not yet built, a test that
+fails, or a weakness found by a probe or by reasoning. ``make test`` reads
+this list: a test named here in double back-quotes may fail without failing
 the suite. Such tests are listed in section 4.
 
 1. Features Not Built
@@ -20,15 +25,42 @@ The following parts of the specification are not in this release.
 - The top-level append tests derived from the Murphi models
   (top_append_race, top_fork_append, top_dropped_packet) and top_fence_park
   are not written yet. The append unit is built and has its own bench.
-- Cluster fencing is exercised only by the command processor bench, and no
-  top-level vector exists for the large build. The large build passes lint
-  and elaboration only.
 - ``make pnr``, the equivalence check of a routed netlist, and the gate-level
   run of the synthesized netlist have not been run.
 
 2. Missed Targets
 -----------------
 
+3. Failing Tests
+----------------
+
+The following tests fail and are kept in the suite.
+
+- ``top-top_bus_counters_large``: KEY_DATA_BEATS and VALUE_BEATS count one
+  event per cycle, so they read low when two clusters take a beat in the same
+  cycle. With two clusters on each port the bus showed 9,451 key beats and
+  8,448 value beats where the counters read 7,252 and 7,587. The
+  requirement is that every beat is counted, and the datasheet's paragraph on
+  this limitation goes with the fix. KEY_CYCLES_Pp and KEY_BEATS_Pp of both
+  ports equal the bus in the same run.
+- ``top-top_perf_ports_large`` (``make perf``, outside CI) fails on the same
+  two counters.
+- ``top-top_fence_quiesce_large``: DRAIN_CYCLES reads 1 after a fence, where
+  the bus shows 9 cycles from the last read beat of the fenced job to the
+  fence_done interrupt. In ``top_fence_restart_large`` it also reads 1 where
+  the bus shows 14, and a beat trace of that case (with a 3,000-token job)
+  showed no read beat of any kind on either port in those cycles. The counter must count from the last
+  affected read's return. The fence itself completes well inside its
+  1,000-cycle bound.
+
+4. Weaknesses
+-------------
+
+- In the large build each read port carried data on only 18.5% and 22.2% of
+  the cycles of its key windows (``make perf``, ``top_perf_ports_large``,
+  four 4,096-token jobs with a group of 16, two clusters on each port,
+  200-cycle memory), against 73.5% for one job of the small build. No target
+  is set for the large build, and the cause has not been analysed.
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
   4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
   decode profile. The scattered-survivor profile meets it at 91.9%. The gqa
@@ -59,9 +91,6 @@ The following parts of the specification are not in this release.
   buffer and AR issue take their read IDs and buffer beats as parameters, so
   the proofs can run them at small sizes. The threshold unit still takes its
   sizes from the package.
-
-3. Weaknesses
--------------
 
 - The writeback rounds every exact tie of acc / den toward zero, also for den =
   1, because the product with the table reciprocal lies just below the tie.

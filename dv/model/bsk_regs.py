@@ -133,12 +133,11 @@ def field_table(heading, path=DATASHEET):
 def expand(rows):
     table = {}
     for offset, repeat, name, access, reset in rows:
-        if repeat == "4w":
-            for word in range(8):
-                table[offset + 4 * word] = (f"{name[:-4]}{word}", access, reset)
-        elif repeat == "4n":
-            for counter in range(10):
-                table[offset + 4 * counter] = (f"{name[:-4]}{counter}", access, reset)
+        span = re.match(r"^(\w*?)(\d+)\.\.(\d+)$", name)
+        if repeat in ("4w", "4n") and span:
+            prefix, first, last = span.group(1), int(span.group(2)), int(span.group(3))
+            for index in range(first, last + 1):
+                table[offset + 4 * (index - first)] = (f"{prefix}{index}", access, reset)
         else:
             table[offset] = (name, access, reset)
     return table

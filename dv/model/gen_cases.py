@@ -73,6 +73,12 @@ Q_CQ_HEAD    = REGS["QREG_CQ_HEAD"]
 Q_CQ_TAIL    = REGS["QREG_CQ_TAIL"]
 Q_CTRL       = REGS["QREG_QCTRL"]
 Q_STATUS     = REGS["QREG_QSTATUS"]
+IRQ_FAULT          = 1 << 8
+IRQ_FENCE          = 1 << 11
+IRQ_COMMIT         = 1 << 13
+IRQ_RECORD_ERROR   = 1 << 14
+IRQ_QUEUE_STOP     = 1 << 15
+IRQ_FAULT_OVERFLOW = 1 << 16
 
 IRQ_FAULT          = REGS["IRQ_FAULT"]
 IRQ_FENCE          = REGS["IRQ_FENCE_DONE"]
@@ -100,6 +106,10 @@ AXI_SLVERR = 2
 AXI_DECERR = 3
 
 SENTINEL = 0x5A
+
+GROUP_SMALL  = 8
+GROUP_LARGE  = 16
+LARGE_SUFFIX = "_large"
 
 
 def qreg(queue, offset):
@@ -169,11 +179,13 @@ class Queue:
 
 
 class Case:
-    def __init__(self, name, seed, title, group=8):
+    def __init__(self, name, seed, title, group=8, widen=False):
         self.name = name
         self.title = title
         self.rng = np.random.default_rng(seed)
         self.group = group
+        self.large = group == GROUP_LARGE
+        self.widen = widen
         self.mem = Memory()
         self.script = []
         self.expect = []          # (addr, bytes, mask bytes)
@@ -185,6 +197,12 @@ class Case:
         self.job_count = 0
         self.notes = []
         self.summary = []
+
+    def width(self, group_size):
+        """A full small-build group widens to the large build's group."""
+        if self.widen and group_size == GROUP_SMALL:
+            return self.group
+        return group_size
 
     # address regions
     def region(self, size):
@@ -261,6 +279,14 @@ class Case:
     def make_job(self, head_dim, group_size, context_length, positions=None,
                  offset=bm.OFFSET_MAX, ls=(46341, 20), q=None, keys=None,
                  values=None, tenant=0x11):
+        group_size = self.width(group_size)
+        if q is not None and len(q) < group_size:
+            # extra rows of a widened job are the given rows rotated along h
+            q = np.asarray(q)
+            extra = [np.roll(q[i % len(q)], 1 + i // len(q)) for i in range(len(q), group_size)]
+            q = np.vstack([q] + extra)
+        if positions is not None and len(positions) < group_size:
+            positions = [positions[i % len(positions)] for i in range(group_size)]
         self.job_count += 1
         tag = 0x7A000000 | (self.job_count << 8) | self.rng.integers(0, 256)
         if positions is None:
@@ -289,9 +315,10 @@ class Case:
 
     def place(self, queue, job, status=bm.ST_OK, desc_over=None, ppns=None,
               bt_over=None, partial=False, restart=False, compare_key_beats=False,
-              record=True, outputs=True, pool=4096, desc_add=None):
+              record=True, outputs=True, pool=4096, desc_add=None, cluster="auto"):
         """Lay out a job in memory, put its descriptor in the ring and record
-        every expectation."""
+        every expectation. cluster None leaves the record's cluster field
+        unchecked."""
         head_dim = job.head_dim
         page_bytes = 192 * head_dim
         pages = (job.context_length + 63) // 64
@@ -364,6 +391,11 @@ class Case:
             rec[0:4] = u32(job.tag)
             rec[4:8] = u32(status | (queue.index << 8))
             rec[8:12] = u32(sq_index)
+            cluster = self.expected_cluster(cluster)
+            if cluster is None:
+                mask[6] = 0
+            else:
+                rec[6] = cluster
             if status in (bm.ST_OK, bm.ST_WRITE_ERROR):
                 rec[12:16] = u32(result.survivors)
                 rec[16:20] = u32(result.key_beats_no_pruning)
@@ -373,6 +405,7 @@ class Case:
                     mask[16:20] = bytes(4)
             elif status == bm.ST_DESC_ERROR:
                 rec[6] = 0xFF     # no cluster
+                mask[6] = 0xFF
             else:
                 mask[12:28] = bytes(16)
             self.expect_bytes(queue.cq_base + 32 * (queue.cq_index % queue.cq_size), rec, mask)
@@ -414,6 +447,15 @@ class Case:
         job.sq_index = sq_index
         job.result = result
         return job
+
+    def expected_cluster(self, cluster):
+        """Which cluster runs a job is known when one queue feeds the block,
+        because every job then finds cluster 0 free."""
+        if cluster != "auto":
+            return cluster
+        if not self.large or len(self.queues) == 1:
+            return 0
+        return None
 
     def descriptor_bytes(self, desc):
         d = bytearray(128)
@@ -459,11 +501,14 @@ class Case:
                 + 96 * job.head_dim + sector * 768 + plane * 64)
 
     def expect_fault(self, index, tag, cause, queue, source, address=None,
-                     lpage=None, entry=None, cluster=0):
+                     lpage=None, entry=None, cluster="auto"):
         rec = bytearray(32)
         mask = bytearray([0xFF]) * 32
+        cluster = self.expected_cluster(cluster)
         rec[0:4] = u32(tag)
-        rec[4:8] = u32(cause | (queue << 8) | (source << 12) | (cluster << 16))
+        rec[4:8] = u32(cause | (queue << 8) | (source << 12) | ((cluster or 0) << 16))
+        if cluster is None:
+            mask[6] = 0
         if address is None:
             mask[8:16] = bytes(8)
         else:
@@ -583,6 +628,7 @@ def finish(case):
 
 def random_job(case, head_dim, group_size, context_length, bits=None, positions=None,
                q_range=512):
+    group_size = case.width(group_size)
     q = case.rng.integers(-q_range, q_range, size=(group_size, head_dim))
     std = math.sqrt(head_dim) * (q_range / math.sqrt(3)) * (2048 / math.sqrt(3))
     ls = scale_for(std, 3.0)
@@ -650,9 +696,10 @@ def case_head_dims(case):
 
 def case_group_sizes(case):
     start(case)
-    queue = case.add_queue(0)
+    case.widen = False
+    queue = case.add_queue(0, sq_size=2 * case.group, cq_size=2 * case.group)
     case.program_queue(queue)
-    for g in range(1, 9):
+    for g in range(1, case.group + 1):
         head_dim = 64 if g % 2 else 128
         ctx = int(case.rng.integers(40, 300))
         positions = [int(case.rng.integers(0, ctx)) for _ in range(g)]
@@ -932,7 +979,7 @@ def case_desc_checks(case):
         (dict(head_dim=96), None),
         (dict(head_dim=0), None),
         (dict(group_size=0), None),
-        (dict(group_size=9), None),
+        (dict(group_size=case.group + 1), None),
         (dict(context_length=0), None),
         (dict(context_length=131073, bt_length=4096), None),
         (dict(positions=[10, 10, 10, 200, 10, 10, 10, 10]), None),
@@ -1069,7 +1116,10 @@ def case_fault_ring_full(case):
     rec[8:16] = u64(faults[5][2])
     rec[16:20] = u32(1)
     rec[20:24] = u32(faults[5][1])
-    case.check_fault_last(rec, bytearray([0xFF]) * 32)
+    mask = bytearray([0xFF]) * 32
+    if case.expected_cluster("auto") is None:
+        mask[6] = 0
+    case.check_fault_last(rec, mask)
     finish(case)
 
 
@@ -1644,6 +1694,22 @@ def register(name, function, title):
     SEEDS[name] = zlib.crc32(name.encode())
 
 
+def resolve(name):
+    """Function, title, group and widening of a case name. A name that ends in
+    _large runs on the large build: either a case written for it, or a
+    small-build case whose full groups widen to 16 rows."""
+    if name in CASES:
+        function, title = CASES[name]
+        if name.endswith(LARGE_SUFFIX):
+            return function, title, GROUP_LARGE, False
+        return function, title, GROUP_SMALL, False
+    base = name[:-len(LARGE_SUFFIX)]
+    if name.endswith(LARGE_SUFFIX) and base in CASES and not base.endswith(LARGE_SUFFIX):
+        function, title = CASES[base]
+        return function, f"{title}, large build", GROUP_LARGE, True
+    return None
+
+
 def load_case_modules():
     sys.modules.setdefault("gen_cases", sys.modules[__name__])
     here = os.path.dirname(os.path.abspath(__file__))
@@ -1662,13 +1728,13 @@ def main():
     if args.list:
         print("\n".join(CASES))
         return
-    unknown = [name for name in args.cases if name not in CASES]
+    unknown = [name for name in args.cases if resolve(name) is None]
     if unknown:
         parser.error(f"unknown cases: {' '.join(unknown)}")
     names = args.cases or list(CASES)
     for name in names:
-        function, title = CASES[name]
-        case = Case(name, SEEDS[name], title)
+        function, title, group, widen = resolve(name)
+        case = Case(name, SEEDS.get(name, zlib.crc32(name.encode())), title, group, widen)
         function(case)
         case.emit(os.path.normpath(args.out))
         print(f"{name}: {len(case.outputs)} outputs, {len(case.surv_jobs)} jobs at the cluster")

@@ -23,6 +23,19 @@ package tb_pkg;
   longint unsigned  cfg_seed     = 64'd1;
   int unsigned      errors       = 0;
 
+  // Per-port overrides of latency and backpressure, 0 and -1 take the above
+  localparam int unsigned PORTS_MAX = 2;
+  int unsigned      cfg_port_latency [PORTS_MAX] = '{0, 0};
+  int               cfg_port_bp      [PORTS_MAX] = '{-1, -1};
+
+  function automatic int unsigned port_latency(input int unsigned port);
+    return (cfg_port_latency[port] != 0) ? cfg_port_latency[port] : cfg_latency;
+  endfunction
+
+  function automatic int unsigned port_bp(input int unsigned port);
+    return (cfg_port_bp[port] >= 0) ? cfg_port_bp[port] : cfg_bp;
+  endfunction
+
   // Unwritten lines read back as a pattern, never as X
   localparam line_t UNWRITTEN = {16{32'hBAAD_F00D}};
 
@@ -144,6 +157,7 @@ package tb_pkg;
     int              tiles;
     int              first_tile;
     bit              claimed;
+    int              owner;        // cluster whose monitor claimed it
     bit              done;
   } surv_job_t;
 
@@ -198,6 +212,7 @@ package tb_pkg;
         job.tiles      = tiles;
         job.first_tile = surv_tiles.size();
         job.claimed    = 0;
+        job.owner      = -1;
         job.done       = 0;
         surv_jobs.push_back(job);
       end else if (word == "TILE") begin

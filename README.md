@@ -59,9 +59,10 @@ make lint test elab mutants
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | unit and top-level testbenches in the simulator, judged against the known issues |
+| `make test` | unit and top-level testbenches in the simulator on both builds, judged against the known issues |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make perf` | the bandwidth cases of the test plan (outside CI) |
+| `make top-NAME` | one top-level case; a name ending in `_large` runs on the large build |
 | `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI for now) |
@@ -86,6 +87,10 @@ targets are listed unchanged; misses and unbuilt features are in
 | The two profiles without discarded lookahead beats | reported beside | `make perf` | 75.0% (grouped), 82.1% (scattered) |
 | The same two profiles in the schedule model, with and without discarded lookahead beats | reported beside | `make sched-model` | 79.5% and 71.9% (grouped), 89.3% and 79.9% (scattered) |
 | Block counters KEY_CYCLES and KEY_BEATS against the bus | equal | `make perf` | equal on all three cases |
+| Large build, KEY_CYCLES and KEY_BEATS of both ports against the bus, two clusters on each port | equal | `make test`, `make perf` | equal |
+| Large build, KEY_DATA_BEATS and VALUE_BEATS against the bus | every beat | `make test` | low by 23% and 10%, missed (see known issues) |
+| Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 18.5% and 22.2% |
+| Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 14 cycles |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 153,120 elements, all within 1 ulp |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
