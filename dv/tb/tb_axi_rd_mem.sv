@@ -40,6 +40,11 @@ module tb_axi_rd_mem #(
     int unsigned       beats;
     int unsigned       sent;
     longint unsigned   due;
+    bit                held;
+    int unsigned       generation;
+    longint unsigned   release_at;
+    tb_pkg::line_t     lines[$];
+    logic [1:0]        resps[$];
   } burst_t;
 
   burst_t           bursts[$];
@@ -112,6 +117,12 @@ module tb_axi_rd_mem #(
   // A burst may send when its latency has passed and no older burst of the
   // same ID is still open; among those, one is picked at random, so bursts of
   // different IDs return out of order and interleave beat by beat.
+  function automatic bit released(input int n);
+    if (!bursts[n].held) return 1;
+    if (bursts[n].generation != tb_pkg::rd_hold_generation) return 1;
+    return bursts[n].release_at != 0 && cycle >= bursts[n].release_at;
+  endfunction
+
   function automatic int pick_burst();
     int eligible[$];
     for (int n = 0; n < bursts.size(); n++) begin
@@ -120,7 +131,7 @@ module tb_axi_rd_mem #(
       for (int m = 0; m < n; m++) begin
         if (bursts[m].id == bursts[n].id) older_same_id = 1;
       end
-      if (!older_same_id && bursts[n].due <= cycle) eligible.push_back(n);
+      if (!older_same_id && bursts[n].due <= cycle && released(n)) eligible.push_back(n);
     end
     if (eligible.size() == 0) return -1;
     return eligible[tb_pkg::rng_next(rng) % eligible.size()];
@@ -156,6 +167,7 @@ module tb_axi_rd_mem #(
       // address
       if (arvalid && arready) begin
         burst_t burst;
+        longint delay;
         check_request();
         if (tb_pkg::cfg_rd_id_limit != 0) check_id_limit();
         burst.uid   = next_uid++;
@@ -164,6 +176,18 @@ module tb_axi_rd_mem #(
         burst.beats = int'(arlen) + 1;
         burst.sent  = 0;
         burst.due   = cycle + tb_pkg::cfg_latency;
+        burst.lines.delete();
+        burst.resps.delete();
+        delay = tb_pkg::hold_delay(tb_pkg::rd_hold, araddr, longint'(burst.beats) * LINE_BYTES);
+        burst.held       = delay >= 0;
+        burst.generation = tb_pkg::rd_hold_generation;
+        burst.release_at = (delay > 0) ? cycle + longint'(delay) : 0;
+        if (burst.held) begin
+          for (int beat = 0; beat < burst.beats; beat++) begin
+            burst.lines.push_back(tb_pkg::mem_read(araddr + longint'(beat) * LINE_BYTES));
+            burst.resps.push_back(tb_pkg::rd_resp(araddr + longint'(beat) * LINE_BYTES));
+          end
+        end
         bursts.push_back(burst);
         bursts_seen++;
       end
@@ -177,7 +201,7 @@ module tb_axi_rd_mem #(
         presenting = 0;
       end
 
-      // next beat, held until accepted
+      // next beat, held release_at accepted
       if (!presenting) begin
         index = -1;
         if (!tb_pkg::rng_percent(rng, tb_pkg::cfg_bp)) index = pick_burst();
@@ -188,9 +212,15 @@ module tb_axi_rd_mem #(
           presenting  = 1;
           rvalid <= 1'b1;
           rid    <= bursts[index].id;
-          rdata  <= tb_pkg::mem_read(beat_addr);
-          rresp  <= tb_pkg::rd_resp(beat_addr);
-          if (tb_pkg::rd_resp(beat_addr) != 2'b00) error_beats++;
+          if (bursts[index].held) begin
+            rdata <= bursts[index].lines[bursts[index].sent];
+            rresp <= bursts[index].resps[bursts[index].sent];
+            if (bursts[index].resps[bursts[index].sent] != 2'b00) error_beats++;
+          end else begin
+            rdata <= tb_pkg::mem_read(beat_addr);
+            rresp <= tb_pkg::rd_resp(beat_addr);
+            if (tb_pkg::rd_resp(beat_addr) != 2'b00) error_beats++;
+          end
           rlast  <= (bursts[index].sent + 1 == bursts[index].beats);
         end else begin
           rvalid <= 1'b0;

@@ -42,6 +42,9 @@ module tb_axi_wr_mem #(
     int unsigned      taken;
     logic [1:0]       resp;
     longint unsigned  due;
+    bit               held;
+    int unsigned      generation;
+    longint unsigned  release_at;
   } burst_t;
 
   burst_t           pending[$];   // address accepted, data still arriving
@@ -79,6 +82,12 @@ module tb_axi_wr_mem #(
       protocol_error($sformatf("burst %h len %0d crosses 4 KiB", awaddr, awlen));
   endfunction
 
+  function automatic bit released(input int n);
+    if (!responses[n].held) return 1;
+    if (responses[n].generation != tb_pkg::wr_hold_generation) return 1;
+    return responses[n].release_at != 0 && cycle >= responses[n].release_at;
+  endfunction
+
   // oldest complete response of an ID that has no older one waiting
   function automatic int pick_response();
     int eligible[$];
@@ -88,7 +97,7 @@ module tb_axi_wr_mem #(
       for (int m = 0; m < n; m++) begin
         if (responses[m].id == responses[n].id) older_same_id = 1;
       end
-      if (!older_same_id && responses[n].due <= cycle) eligible.push_back(n);
+      if (!older_same_id && responses[n].due <= cycle && released(n)) eligible.push_back(n);
     end
     if (eligible.size() == 0) return -1;
     return eligible[tb_pkg::rng_next(rng) % eligible.size()];
@@ -112,6 +121,7 @@ module tb_axi_wr_mem #(
       // address
       if (awvalid && awready) begin
         burst_t burst;
+        longint delay;
         check_request();
         burst.id    = awid;
         burst.addr  = awaddr;
@@ -119,6 +129,11 @@ module tb_axi_wr_mem #(
         burst.taken = 0;
         burst.resp  = 2'b00;
         burst.due   = 0;
+        delay = tb_pkg::hold_delay(tb_pkg::wr_hold, awaddr & ~64'(LINE_BYTES - 1),
+                                   longint'(burst.beats) * LINE_BYTES);
+        burst.held       = delay >= 0;
+        burst.generation = tb_pkg::wr_hold_generation;
+        burst.release_at = (delay > 0) ? cycle + longint'(delay) : 0;
         pending.push_back(burst);
       end
 

@@ -21,6 +21,8 @@ module tb_axis_src #(
   beat_t            beats[$];
   longint unsigned  rng;
   longint unsigned  sent;
+  bit               keep;
+  bit               launch;
 
   initial begin
     tvalid = 1'b0;
@@ -28,10 +30,13 @@ module tb_axis_src #(
     tlast  = 1'b0;
     rng    = 64'd1;
     sent   = 0;
+    keep   = 0;
+    launch = 0;
   end
 
-  // packets are queued beat by beat; the queue stays empty until the append
-  // unit is built
+  // With keep set, a reset leaves the queued beats in place. With launch set
+  // at the last edge of a reset, the first beat is presented in the first
+  // cycle after it, before the source sees rst_n high.
   function automatic void push(input logic [DATA_W-1:0] data, input logic last);
     beat_t beat;
     beat.data = data;
@@ -41,8 +46,12 @@ module tb_axis_src #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      beats.delete();
-      tvalid <= 1'b0;
+      if (!keep) beats.delete();
+      tvalid <= launch && beats.size() != 0;
+      if (launch && beats.size() != 0) begin
+        tdata <= beats[0].data;
+        tlast <= beats[0].last;
+      end
       rng     = tb_pkg::rng_seed(64'd300);
     end else begin
       if (tvalid && tready) begin

@@ -134,6 +134,51 @@ package tb_pkg;
   endfunction
 
   // ==========================================================================
+  // Held transfers and watched regions
+  // ==========================================================================
+
+  // A read burst accepted while it touches a hold region keeps the data and
+  // response of that moment and is not returned before the hold is released
+  // or its own delay has passed. A write burst in a hold region gets no
+  // response until then.
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+    longint unsigned cycles;   // 0: until released
+  } hold_t;
+
+  hold_t        rd_hold[$];
+  hold_t        wr_hold[$];
+  int unsigned  rd_hold_generation = 0;
+  int unsigned  wr_hold_generation = 0;
+
+  region_t      rd_forbid[$];
+  region_t      wr_forbid[$];
+  region_t      tracked[$];
+
+  function automatic bit range_touches(input longint unsigned addr, input longint unsigned bytes,
+                                       input longint unsigned base, input longint unsigned size);
+    return addr < base + size && base < addr + bytes;
+  endfunction
+
+  // delay of a new burst: -1 free, 0 until released, otherwise cycles
+  function automatic longint hold_delay(ref hold_t list[$], input longint unsigned addr,
+                                        input longint unsigned bytes);
+    foreach (list[n]) begin
+      if (range_touches(addr, bytes, list[n].base, list[n].size)) return longint'(list[n].cycles);
+    end
+    return -1;
+  endfunction
+
+  function automatic int region_index(ref region_t list[$], input longint unsigned addr,
+                                      input longint unsigned bytes);
+    foreach (list[n]) begin
+      if (range_touches(addr, bytes, list[n].base, list[n].size)) return n;
+    end
+    return -1;
+  endfunction
+
+  // ==========================================================================
   // Expected survivor records, shared by every bound monitor
   // ==========================================================================
 

@@ -588,6 +588,310 @@ module tb_top #(
   endtask
 
   // ==========================================================================
+  // Append, invalidate and quiesce monitors
+  // ==========================================================================
+
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned bytes;
+    bit              tracked;
+  } xfer_t;
+
+  xfer_t           rd_open [PORTS][1 << RD_ID_W][$];
+  xfer_t           wr_open [1 << WR_ID_W][$];
+  longint unsigned hazard_pending[$];
+  longint unsigned hazard_armed[$];
+  longint unsigned last_affected;
+  longint unsigned poll_hit_affected;
+  longint unsigned mark_cycle;
+  longint unsigned headers_seen;
+  bit              stream_inside;
+  longint unsigned watch_base;
+  longint unsigned watch_size;
+  bit              watch_write;
+  bit              watch_hit;
+  bit              calm;
+  int              dump_fd;
+
+  initial begin
+    last_affected     = 0;
+    poll_hit_affected = 0;
+    mark_cycle        = 0;
+    headers_seen      = 0;
+    stream_inside     = 0;
+    watch_size        = 0;
+    watch_hit         = 0;
+    dump_fd           = 0;
+    calm              = $test$plusargs("calm");
+  end
+
+  function automatic void check_read_issue(input int port, input longint unsigned addr,
+                                           input longint unsigned bytes);
+    int index;
+    index = tb_pkg::region_index(tb_pkg::rd_forbid, addr, bytes);
+    if (index >= 0)
+      fail($sformatf("read port %0d: read of %h (%0d bytes) inside a forbidden region at %h",
+                     port, addr, bytes, tb_pkg::rd_forbid[index].base));
+    foreach (hazard_armed[n]) begin
+      if (tb_pkg::range_touches(addr, bytes, hazard_armed[n], 64))
+        fail($sformatf("read port %0d: read of %h between an append header and the write response of sector %h",
+                       port, addr, hazard_armed[n]));
+    end
+    if (!watch_write && watch_size != 0 &&
+        tb_pkg::range_touches(addr, bytes, watch_base, watch_size))
+      watch_hit = 1;
+  endfunction
+
+  function automatic void write_response(input logic [WR_ID_W-1:0] id);
+    xfer_t xfer;
+    if (wr_open[id].size() == 0) return;
+    xfer = wr_open[id].pop_front();
+    if (xfer.tracked) last_affected = cycle;
+    for (int n = hazard_armed.size() - 1; n >= 0; n--) begin
+      if (tb_pkg::range_touches(xfer.addr, xfer.bytes, hazard_armed[n], 64))
+        hazard_armed.delete(n);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (rd_open[port, id]) rd_open[port][id].delete();
+      foreach (wr_open[id]) wr_open[id].delete();
+      hazard_armed.delete();
+      headers_seen  = 0;
+      stream_inside = 0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (m_axi_arvalid[port] && m_axi_arready[port]) begin
+          xfer_t xfer;
+          xfer.addr    = m_axi_araddr[port];
+          xfer.bytes   = (longint'(m_axi_arlen[port]) + 1) * LINE_BYTES;
+          xfer.tracked = tb_pkg::region_index(tb_pkg::tracked, xfer.addr, xfer.bytes) >= 0;
+          check_read_issue(port, xfer.addr, xfer.bytes);
+          rd_open[port][m_axi_arid[port]].push_back(xfer);
+        end
+        if (m_axi_rvalid[port] && m_axi_rready[port] &&
+            rd_open[port][m_axi_rid[port]].size() != 0) begin
+          if (rd_open[port][m_axi_rid[port]][0].tracked) last_affected = cycle;
+          if (m_axi_rlast[port]) void'(rd_open[port][m_axi_rid[port]].pop_front());
+        end
+      end
+
+      if (m_axi_awvalid && m_axi_awready) begin
+        xfer_t xfer;
+        int index;
+        xfer.addr    = m_axi_awaddr & ~64'(LINE_BYTES - 1);
+        xfer.bytes   = (longint'(m_axi_awlen) + 1) * LINE_BYTES;
+        xfer.tracked = tb_pkg::region_index(tb_pkg::tracked, xfer.addr, xfer.bytes) >= 0;
+        index = tb_pkg::region_index(tb_pkg::wr_forbid, xfer.addr, xfer.bytes);
+        if (index >= 0)
+          fail($sformatf("write of %h (%0d bytes) inside a forbidden region at %h", m_axi_awaddr,
+                         xfer.bytes, tb_pkg::wr_forbid[index].base));
+        if (watch_write && watch_size != 0 &&
+            tb_pkg::range_touches(xfer.addr, xfer.bytes, watch_base, watch_size))
+          watch_hit = 1;
+        wr_open[m_axi_awid].push_back(xfer);
+      end
+      if (m_axi_bvalid && m_axi_bready) write_response(m_axi_bid);
+
+      // the first beat after a tlast, or after reset, is a header
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (!stream_inside) begin
+          headers_seen++;
+          foreach (hazard_pending[n]) hazard_armed.push_back(hazard_pending[n]);
+          hazard_pending.delete();
+        end
+        stream_inside = !s_axis_tlast;
+      end
+    end
+  end
+
+  task automatic reset_launch(input int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    u_stream.keep = 1;
+    repeat (cycles - 1) @(posedge clk);
+    u_stream.launch = 1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    u_stream.launch <= 0;
+    u_stream.keep   <= 0;
+  endtask
+
+  task automatic wait_watch(input bit write, inout string text);
+    longint unsigned limit;
+    longint unsigned start;
+    watch_base  = hex_word(text);
+    watch_size  = dec_word(text);
+    limit       = dec_word(text);
+    watch_write = write;
+    watch_hit   = 0;
+    start       = cycle;
+    while (!watch_hit && cycle - start <= limit) @(posedge clk);
+    checks++;
+    if (!watch_hit)
+      fail($sformatf("no %s of %h within %0d cycles", write ? "write" : "read", watch_base, limit));
+    watch_size = 0;
+  endtask
+
+  function automatic void dump_bytes(input longint unsigned addr, input longint unsigned bytes);
+    string text;
+    if (dump_fd == 0) begin
+      string path;
+      if (!$value$plusargs("dump=%s", path)) return;
+      dump_fd = $fopen(path, "w");
+      if (dump_fd == 0) begin
+        fail($sformatf("cannot open %s", path));
+        return;
+      end
+    end
+    text = "";
+    for (longint unsigned b = 0; b < bytes; b++)
+      text = {text, $sformatf("%02h", tb_pkg::mem_read(addr + b)[8*((addr + b) % LINE_BYTES) +: 8])};
+    $fdisplay(dump_fd, "%h %s", addr, text);
+    checks++;
+  endfunction
+
+  // Commands of the append, invalidate and quiesce cases. A line that starts
+  // with D is a disturbance: it is skipped when the case runs with +calm to
+  // give the reference run of the other queues.
+  task automatic run_reconfig_command(input string op, inout string text, output bit known);
+    known = 1;
+    case (op)
+      "D": if (!calm) run_command(text);
+
+      "BEAT": begin
+        tb_pkg::line_t data;
+        string word;
+        word = next_word(text);
+        data = '0;
+        void'($sscanf(word, "%h", data));
+        u_stream.push(data, dec_word(text) != 0);
+      end
+
+      "STREAM_IDLE": begin
+        longint unsigned limit;
+        longint unsigned start;
+        limit = dec_word(text);
+        start = cycle;
+        while ((u_stream.beats.size() != 0 || s_axis_tvalid) && cycle - start <= limit)
+          @(posedge clk);
+        checks++;
+        if (u_stream.beats.size() != 0)
+          fail($sformatf("append stream: %0d beats not accepted after %0d cycles (%0d headers seen)",
+                         u_stream.beats.size(), limit, headers_seen));
+      end
+
+      "HEADERS": begin
+        longint unsigned count;
+        count = dec_word(text);
+        checks++;
+        if (headers_seen != count)
+          fail($sformatf("append stream: %0d headers accepted, expected %0d", headers_seen, count));
+      end
+
+      "RESET_LAUNCH": reset_launch(int'(dec_word(text)));
+
+      "HOLD_RD", "HOLD_WR": begin
+        tb_pkg::hold_t hold;
+        hold.base   = hex_word(text);
+        hold.size   = dec_word(text);
+        hold.cycles = dec_word(text);
+        if (op == "HOLD_RD") tb_pkg::rd_hold.push_back(hold);
+        else tb_pkg::wr_hold.push_back(hold);
+      end
+
+      "RELEASE_RD": begin
+        tb_pkg::rd_hold.delete();
+        tb_pkg::rd_hold_generation++;
+      end
+
+      "RELEASE_WR": begin
+        tb_pkg::wr_hold.delete();
+        tb_pkg::wr_hold_generation++;
+      end
+
+      "FORBID_RD", "FORBID_WR", "TRACK": begin
+        tb_pkg::region_t region;
+        region.base = hex_word(text);
+        region.size = dec_word(text);
+        region.resp = 2'b00;
+        if (op == "FORBID_RD") tb_pkg::rd_forbid.push_back(region);
+        else if (op == "FORBID_WR") tb_pkg::wr_forbid.push_back(region);
+        else tb_pkg::tracked.push_back(region);
+      end
+
+      "ALLOW": begin
+        tb_pkg::rd_forbid.delete();
+        tb_pkg::wr_forbid.delete();
+      end
+
+      "UNTRACK": tb_pkg::tracked.delete();
+
+      "HAZARD": begin
+        string word;
+        forever begin
+          longint unsigned addr;
+          word = next_word(text);
+          if (word == "") break;
+          void'($sscanf(word, "%h", addr));
+          hazard_pending.push_back(addr);
+        end
+      end
+
+      "HAZARD_DONE": begin
+        checks++;
+        if (hazard_pending.size() != 0 || hazard_armed.size() != 0)
+          fail($sformatf("append hazard: %0d sectors without a header, %0d without a write response",
+                         hazard_pending.size(), hazard_armed.size()));
+      end
+
+      "WAIT_AR": wait_watch(0, text);
+
+      "WAIT_AW": wait_watch(1, text);
+
+      "MARK": mark_cycle = cycle;
+
+      "RDRAIN": begin
+        string kind;
+        longint unsigned limit;
+        longint unsigned from;
+        kind  = next_word(text);
+        limit = dec_word(text);
+        from  = (poll_hit_affected > mark_cycle) ? poll_hit_affected : mark_cycle;
+        checks++;
+        $display("RECONFIG %s %0d cycles from the last affected transfer or the request to done",
+                 kind, poll_hit_cycle - from);
+        // the poll loop sees the bit up to about 30 cycles late
+        if (poll_hit_cycle - from > limit + 40)
+          fail($sformatf("%s done %0d cycles after the last affected transfer, limit %0d", kind,
+                         poll_hit_cycle - from, limit));
+      end
+
+      "MEMW": begin
+        longint unsigned addr;
+        longint unsigned value;
+        tb_pkg::line_t line;
+        tb_pkg::strb_t strb;
+        addr  = hex_word(text);
+        value = hex_word(text);
+        line  = '0;
+        line[8*(addr % LINE_BYTES) +: 32] = value[31:0];
+        strb  = tb_pkg::strb_t'(64'hF) << (addr % LINE_BYTES);
+        tb_pkg::mem_write(addr, line, strb);
+      end
+
+      "DUMP": begin
+        longint unsigned addr;
+        addr = hex_word(text);
+        dump_bytes(addr, dec_word(text));
+      end
+
+      default: known = 0;
+    endcase
+  endtask
+
+  // ==========================================================================
   // Command interpreter
   // ==========================================================================
 
@@ -666,6 +970,7 @@ module tb_top #(
           if ((data & mask[31:0]) == value[31:0]) begin
             poll_hit_cycle     = cycle;
             poll_hit_read_beat = last_read_beat;
+            poll_hit_affected  = last_affected;
             break;
           end
           if (cycle - start > limit) begin
@@ -777,7 +1082,11 @@ module tb_top #(
 
       "": ;
 
-      default: fail($sformatf("unknown command: %s", line));
+      default: begin
+        bit known;
+        run_reconfig_command(op, text, known);
+        if (!known) fail($sformatf("unknown command: %s", line));
+      end
     endcase
   endtask
 
