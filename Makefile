@@ -53,6 +53,7 @@ test:
 
 model-check:
 	python3 dv/model/bsk_model.py
+	python3 dv/model/bsk_append.py
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -92,6 +93,36 @@ $(addprefix top-,$(TOP_TESTS) $(PERF_TESTS)): top-%: $(CASE_DIR)/%/summary.txt
 	done
 
 perf: $(addprefix top-,$(PERF_TESTS))
+
+# ----------------------------------------------------------------------------
+# Reconfiguration: drain times, and the other queues against a calm rerun
+# ----------------------------------------------------------------------------
+
+RECONFIG_TESTS := $(shell awk '!/^\#/ && NF && $$3 == "reconfig" && !seen[$$1]++ {print $$1}' dv/tests/tests.txt 2>/dev/null)
+RECONFIG_DIR   := $(BUILD_DIR)/reconfig
+
+.PHONY: reconfig $(addprefix reconfig-,$(RECONFIG_TESTS))
+
+reconfig: $(addprefix reconfig-,$(RECONFIG_TESTS))
+	dv/bin/reconfig_report.py $(RECONFIG_DIR) $(RECONFIG_TESTS)
+
+# A case with disturbance lines (D) runs again with +calm, and both runs dump
+# the other queues' rows and records; failures are judged by the report
+$(addprefix reconfig-,$(RECONFIG_TESTS)): reconfig-%: $(CASE_DIR)/%/summary.txt
+	@rm -rf $(RECONFIG_DIR)/$* && mkdir -p $(RECONFIG_DIR)/$*
+	@modes=busy; grep -q '^D ' $(CASE_DIR)/$*/regs.txt && modes="busy calm"; \
+	awk -v name=$* '!/^#/ && $$1 == name && $$3 == "reconfig"' dv/tests/tests.txt | \
+	while read -r name seeds outcome args; do \
+	  for seed in $$(echo $$seeds | tr , ' '); do \
+	    for mode in $$modes; do \
+	      echo "reconfig $$name seed $$seed $$mode"; \
+	      run=$(RECONFIG_DIR)/$$name/seed$$seed.$$mode; \
+	      flags="+dump=$$run.dump"; [ $$mode = calm ] && flags="$$flags +calm"; \
+	      $(call sim_run,$(TOP_FILES),tb_top,$$seed,$(call sim_random_state,$$seed,$(TOP)) +case=dv/tests/cases/$$name $$flags $$args) \
+	        > $$run.log 2>&1 || true; \
+	    done; \
+	  done; \
+	done
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing of the full-size small build

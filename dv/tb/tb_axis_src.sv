@@ -23,6 +23,7 @@ module tb_axis_src #(
   longint unsigned  sent;
   bit               keep;
   bit               launch;
+  bit               paused;
 
   initial begin
     tvalid = 1'b0;
@@ -32,11 +33,13 @@ module tb_axis_src #(
     sent   = 0;
     keep   = 0;
     launch = 0;
+    paused = 0;
   end
 
   // With keep set, a reset leaves the queued beats in place. With launch set
   // at the last edge of a reset, the first beat is presented in the first
-  // cycle after it, before the source sees rst_n high.
+  // cycle after it, before the source sees rst_n high. A paused source
+  // queues beats without presenting them.
   function automatic void push(input logic [DATA_W-1:0] data, input logic last);
     beat_t beat;
     beat.data = data;
@@ -59,7 +62,7 @@ module tb_axis_src #(
         sent++;
       end
       if (!(tvalid && !tready)) begin
-        if (beats.size() != 0 && !tb_pkg::rng_percent(rng, tb_pkg::cfg_bp)) begin
+        if (beats.size() != 0 && !paused && !tb_pkg::rng_percent(rng, tb_pkg::cfg_bp)) begin
           tvalid <= 1'b1;
           tdata  <= beats[0].data;
           tlast  <= beats[0].last;

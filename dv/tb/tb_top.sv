@@ -716,6 +716,7 @@ module tb_top #(
     rst_n <= 1'b1;
     u_stream.launch <= 0;
     u_stream.keep   <= 0;
+    u_stream.paused <= 0;
   endtask
 
   task automatic wait_watch(input bit write, inout string text);
@@ -791,6 +792,8 @@ module tb_top #(
       end
 
       "RESET_LAUNCH": reset_launch(int'(dec_word(text)));
+
+      "STREAM_PAUSE": u_stream.paused = dec_word(text) != 0;
 
       "HOLD_RD", "HOLD_WR": begin
         tb_pkg::hold_t hold;
