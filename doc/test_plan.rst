@@ -54,8 +54,9 @@ Module                 Function
 ``tb_axi_rd_mem``      AXI4 read slave, one per read port
 ``tb_axi_wr_mem``      AXI4 write slave
 ``tb_axil_host``       AXI4-Lite host with ``write`` and ``read`` tasks
-``tb_axis_src``        AXI4-Stream source for append packets (idle until the
-                       append unit is built)
+``tb_axis_src``        AXI4-Stream source for append packets, which can keep
+                       its beats through a reset and present the first one in
+                       the first cycle after it
 ``bsk_surv_mon``       bound into every ``bsk_cluster``, checks survivors and
                        scores at the scoreboard-to-softmax interface
 =====================  ======================================================
@@ -81,6 +82,12 @@ touch an error region is not written, and its burst answers with that
 region's response. B responses are
 returned after the write latency, in order per ID and in random order across
 IDs.
+
+Either model can hold transfers in a region. A read burst accepted while it
+touches a hold region takes its data and responses at acceptance and returns
+nothing until the hold is released or its own delay has passed, so a stale
+block-table fill carries the table as it was when the fill was issued. A write
+burst in a hold region gets its response only then.
 
 Both models clear every transaction in flight while rst_n is low, so the
 memory system is reset with the block as the specification requires. The
@@ -132,6 +139,47 @@ hexadecimal, counts and responses decimal.
      - key-half address ranges for the bandwidth measurement
    * - ``PERF_REPORT target``
      - print and check the key-phase ratio against the target percentage
+   * - ``BEAT data last``
+     - queue one stream beat (512-bit data, byte 63 first)
+   * - ``STREAM_IDLE cycles``
+     - every queued beat must be accepted within the limit
+   * - ``STREAM_PAUSE flag``
+     - queue beats without presenting them
+   * - ``HEADERS count``
+     - append headers accepted since reset, counted on the bus
+   * - ``RESET_LAUNCH cycles``
+     - reset that keeps the queued beats and presents the first one in the
+       first cycle after it
+   * - ``HOLD_RD addr bytes cycles``, ``HOLD_WR addr bytes cycles``
+     - hold read bursts or write responses in the region for the given
+       cycles, or until released when 0
+   * - ``RELEASE_RD``, ``RELEASE_WR``
+     - release every hold and remove the hold regions
+   * - ``FORBID_RD addr bytes``, ``FORBID_WR addr bytes``, ``ALLOW``
+     - any read or write address touching the region is an error, until
+       ``ALLOW``
+   * - ``HAZARD addr...``
+     - sectors that no read may touch from the next header accepted to the
+       write response that covers each of them
+   * - ``HAZARD_DONE``
+     - every such sector must have seen its header and write response
+   * - ``WAIT_AR addr bytes cycles``, ``WAIT_AW addr bytes cycles``
+     - wait for a read or write address touching the region
+   * - ``TRACK addr bytes``, ``UNTRACK``
+     - regions whose reads and writes the next operation affects
+   * - ``MARK``
+     - the request cycle of the next operation
+   * - ``RDRAIN kind limit``
+     - the cycles from the later of the request and the last tracked read
+       beat or write response to the host seeing done in the preceding
+       ``POLL``, printed as ``RECONFIG kind N``, must not exceed the limit
+       (plus 40 cycles of poll granularity)
+   * - ``MEMW addr data``
+     - the host rewrites 32 bits of memory, such as a block-table entry
+   * - ``DUMP addr bytes``
+     - write the bytes to the file named by ``+dump``
+   * - ``D command``
+     - a disturbance, skipped in a ``+calm`` run
    * - ``CHECK``
      - compare memory, outputs and survivors
    * - ``END``
@@ -197,6 +245,11 @@ The final comparison applies the following rules.
   excepted), that AR, AW and W hold their payload until accepted, and that
   RREADY is high out of reset.
 * A cycle watchdog ends every case with an error after the case's timeout.
+* An append case checks the 24 sectors of every packet that was written as
+  whole lines, so the token's bytes hold the new rows and every other byte is
+  unchanged. The bytes of a token whose packet was dropped after some writes
+  may have issued are masked. A case whose stream is never accepted fails at
+  ``STREAM_IDLE``.
 
 Tests
 =====
@@ -288,6 +341,121 @@ top_settings_commit           commit requested while a job runs: the job keeps
                               its tenant check and faults, the next job runs
                               with the check off and at most 4 read IDs open
 ============================  ===============================================
+
+Append, invalidate and quiesce cases
+------------------------------------
+
+The cases in the following table come from the case module
+``dv/model/cases_reconfig.py``. The append part of the model
+(``dv/model/bsk_append.py``) packs the packets, applies the translation checks
+of the datasheet and gives the bytes each packet writes. The first cases of
+the append and invalidate groups follow the counterexamples of the Murphi
+models (``make model``). A sequence whose memory changes keeps its old image
+in ``mem.hex``, and the model computes every job that runs after the change
+from the new one.
+
+==========================  =========================================================
+Case                        Sequence and check
+==========================  =========================================================
+top_append_fence            A job fenced on one packet parks with fence_wait set,
+                            then reads the appended token. A second packet at
+                            H = 64 and a job fenced on two follow.
+top_append_race             Token 4's packet is streamed with a cold table, its
+                            fill held 300 cycles and its writes 600 cycles, then a
+                            fenced 5-token decode job. No read of the token's 24
+                            sectors between the header and their write responses,
+                            and the job matches the model with the new token.
+top_fork_append             Tables A and B map logical page 1 to ppn 7. A job on B
+                            reads page 1 (token 70 not visible to it) while token
+                            70 is streamed through A with its fill and writes held.
+                            No key or value read of the pool for 300 cycles while
+                            the packet is untranslated, no read of its sectors
+                            until their write responses, and a fenced job on B then
+                            sees the new token.
+top_dropped_packet          A packet through an invalid entry gives APPEND_XLATE
+                            and writes nothing. A job fenced on it reads the old
+                            token through another table. The entry is repaired and
+                            invalidated, the packet resent and read by a second
+                            fenced job. Nine faulting packets, one more than the
+                            in-flight table holds, are followed by a good one.
+top_fence_park              Queue 0's head job is parked on a packet that is
+                            streamed only after queue 1's two jobs have completed.
+top_append_malformed        Packets with tlast on beat 5 of 9 and on the header
+                            alone, without tlast on their last beat, and with a bad
+                            head_dim, kv_base, bt_base or token, each with its
+                            APPEND_FORMAT record, then two good packets. A job
+                            reads the sector of a dropped token.
+top_append_write_error      SLVERR on the plane-3 key sector write: one
+                            APPEND_WRITE record with its address, the other 23
+                            sectors written, and a later job reads the sector.
+top_append_full_table       Ten packets with every append write response held:
+                            exactly eight headers are accepted until the hold ends.
+top_append_reset            Reset three beats into a packet, then a packet whose
+                            header is offered in the first cycle after reset.
+top_stale_fill              Job A's fill of entry 5 (ppn 100) is held 3,000 cycles.
+                            A is aborted, entry 5 is moved to ppn 200 and
+                            invalidated, and job B of another queue is submitted.
+                            B never reads ppn 100 and matches the model.
+top_stale_fill_error        The same with SLVERR on the held fill only. B is not
+                            faulted and no fault record is written.
+top_epoch_replay            Two jobs and a packet miss on one table line while its
+                            fills are held. A range invalidate runs and an all
+                            invalidate is pending until the fills are released.
+top_fill_epoch_count        A held fill of an aborted job keeps two invalidates of
+                            its entry busy for 2,000 cycles. After they complete,
+                            the next job reads only the new page.
+top_xlate_pipe_sweeps       Eight jobs, each with a random read latency, while
+                            entry 2 moves between two pages of equal content and
+                            is invalidated at a random point of the job. No read
+                            of the old page after done.
+top_inv_other_queues        Queue 2's table is rewritten and invalidated while
+                            queues 0 and 1 run. Queue 2's next job reads only the
+                            new page. Queues 0 and 1 are compared with a calm run.
+top_inv_append_outstanding  An all invalidate waits for the append writes issued
+                            before it, which are held 1,500 cycles.
+top_inv_back_to_back        A running and a pending invalidate. A new range and a
+                            third start written meanwhile neither change the
+                            pending range nor start anything.
+top_inv_all_traffic         Three all invalidates at random points of a 3,072-token
+                            job with a 200-cycle memory.
+top_inv_after_reset         An all invalidate written in the first cycle after
+                            reset, then a job.
+top_quiesce_final_plane     A quiesce while the final key plane is held in flight,
+                            the job run again to the model, then an abort with
+                            SLVERR on a final-plane read that returns in the drain.
+top_quiesce_writeback       A quiesce after the first output write with a
+                            600-cycle write latency and the rows' responses held.
+                            Done within 1,500 cycles, busy until the record's
+                            response, no write to the rows or the record slot for
+                            3,000 cycles after busy clears, then the rings are
+                            used again.
+top_quiesce_many_reads      An abort and then a quiesce of 2,560-token jobs with a
+                            200-cycle memory, every read returning in the drain
+                            answered with SLVERR. The quiesced job runs again to
+                            the model.
+top_quiesce_parked          Quiesce and abort of a job parked on its fence while
+                            queue 6 runs, compared with a calm run.
+top_abort_other_queues      Abort of a long job of queue 0 while queue 1 waits and
+                            runs, compared with a calm run.
+==========================  =========================================================
+
+Reconfiguration runs
+--------------------
+
+``make reconfig`` runs the lines of ``dv/tests/tests.txt`` with outcome
+``reconfig``. Every quiesce, abort and invalidate of these cases is followed
+by ``RDRAIN``, which measures the cycles from the later of the request and the
+last transfer in the regions the operation affects (the job's pages, query
+rows and table, or the packet's page) to the host seeing done. Because the
+host polls, the figure includes up to about 30 cycles of poll delay. Where
+unaffected traffic continues in the tracked regions, as in top_inv_all_traffic,
+the figure can read low. A case with disturbance lines runs a second time with
+``+calm``, which leaves them out, and both runs dump the output rows and
+completion records of the other queues. Those jobs run with lookahead off and
+the offset at its maximum, so their records, key_beats included, are defined
+exactly. The report ``dv/bin/reconfig_report.py`` prints the worst figure of
+each operation against the target of 1,000 cycles and fails on a larger
+figure, a failed run or a dump that differs from its calm run.
 
 Bandwidth runs
 --------------
@@ -469,11 +637,22 @@ read-ID limit respected                         top_settings_commit
 reset with reads in flight                      top_reset_mid_traffic
 register access in the first cycle after reset  top_reset_mid_traffic
 backpressure on every port                      top_backpressure
+append at H = 64 and 128, fenced job parked     top_append_fence
+append fault causes 10, 11 and 12               top_append_malformed,
+                                                top_dropped_packet,
+                                                top_append_write_error
+in-flight table full                            top_append_full_table
+stream beat in the first cycle after reset      top_append_reset
+invalidate pending behind a running one         top_epoch_replay,
+                                                top_inv_back_to_back
+invalidate waiting on fills and append writes   top_fill_epoch_count,
+                                                top_inv_append_outstanding
+quiesce and abort during the final plane        top_quiesce_final_plane
+quiesce of a job in writeback                   top_quiesce_writeback
+quiesce and abort of a parked job               top_quiesce_parked
 ==============================================  =============================
 
-Invalidate, fences, append ordering and the large build are not covered
-yet. Their cases will be added with those
-features.
+Cluster fences and the large build are not covered at the top level yet.
 
 Running
 =======
@@ -486,65 +665,5 @@ vectors are written by ``make cases`` or ``python3 dv/model/gen_cases.py``
 self-check: the plane bounds bracket the exact score, the two BF16 rounding
 paths agree on random and tie quotients, the survivor set equals the rule of
 the specification, and the output of a random job lies within its bound.
-
-Planned Directed Tests
-======================
-
-The cases below are specified but not yet in ``dv/tests/tests.txt``, because
-the append unit, the invalidate command and top-level fence traffic are not
-built in this release. The first five come from the counterexamples of the
-Murphi models (``make model``, described in ``formal/murphi/README.rst``).
-
-=========================  =========================================================
-Case                       Sequence and check
-=========================  =========================================================
-top_append_race            Entry A maps ppn P with a cold cache. A job without a
-                           fence translates its run for sector s. A packet for a
-                           token in sector s is accepted through A with its fill
-                           and write responses held. No read of sector s of P may
-                           be issued from header acceptance to the packet's last
-                           write response. A fenced job submitted after the header
-                           must match the model with the new token.
-top_fork_append            Tables A and B at different bt_base both map entry 1 to
-                           ppn 7. A job on B translates, then token 70 is streamed
-                           through A with its fill and writes held. No read of ppn
-                           7 sector 1 until the last write response, and no key
-                           read at all while the packet is untranslated.
-top_stale_fill             Entry 5 maps ppn 100 with a cold cache. Job A misses and
-                           its fill is held. A is aborted, entry 5 is rewritten to
-                           ppn 200 and invalidated, job B is submitted on entry 5
-                           and the old fill is released. B never reads ppn 100. A
-                           variant returns SLVERR on the held fill, and B must not
-                           be faulted.
-top_epoch_replay           Two jobs and one packet miss on entry A with both fills
-                           held. Two invalidates are started, the second pending.
-                           The fills are released. The jobs complete with the
-                           current table, the packet is written, and both
-                           invalidates finish within 1,000 cycles of the last
-                           affected return or response.
-top_dropped_packet         A packet through invalid entry A gives an ENTRY_INVALID
-                           fault record and a job on entry B completes. A is fixed
-                           and invalidated, the packet is resent and a fenced job
-                           on A sees the new data. Table size plus one faulting
-                           packets and then a good one are accepted.
-top_fill_epoch_count       A job misses on entry A (ppn 1) with its fill held and is
-                           aborted. A is rewritten to ppn 2 and two invalidates are
-                           issued back to back. The second does not complete until
-                           the fill is released, and later jobs read only ppn 2.
-top_xlate_pipe_sweeps      The INV_CMD write is moved from -3 to +3 cycles around a
-                           cached lookup, the fill arrival around the flip cycle,
-                           and a second run on an uncached entry reaches stage 1 as
-                           the fill returns. No read of the old page after done,
-                           and no hang.
-top_quiesce_writeback      A queue is quiesced as its job enters writeback with a
-                           600-cycle write latency. Done comes within 1,000 cycles
-                           of the last affected read, busy stays set until the
-                           record lands, and the record is the job's own.
-top_quiesce_final_plane    A quiesce arrives while the job's last key plane is in
-                           flight. Done within 1,000 cycles of the last affected
-                           read, every credit returned, and the job runs again to
-                           the model's result when the queue is enabled.
-top_fence_park             Queue 0's job waits on an append fence that queue 1's
-                           output produces. Queue 1 runs to completion, and queue 0
-                           runs once the packet's header is accepted.
-=========================  =========================================================
+``python3 dv/model/bsk_append.py`` checks the append writes against the page
+layout of the case generator. Both run in ``make model-check``.

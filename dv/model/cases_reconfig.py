@@ -100,12 +100,6 @@ def set_record_cluster(case, queue, cluster):
             case.expect[n] = (where, bytes(data), mask)
 
 
-def drop_outputs(case, job):
-    lo = job.desc["out_base"]
-    hi = lo + case.group * 2 * job.head_dim
-    case.outputs = [o for o in case.outputs if not lo <= o[0] < hi]
-
-
 def dump_queue(case, queue, jobs):
     for job in jobs:
         case.cmd(f"DUMP {job.desc['out_base']:x} {job.group_size * 2 * job.head_dim}")
@@ -232,7 +226,7 @@ def finalize(case, *sequences):
         sequence.finalize(case)
 
 
-def remapped(case, old, lp, ppn, same_data=False):
+def remapped(case, old, lp, ppn):
     """The same sequence after the host moves logical page lp to ppn."""
     ppns = list(old.ppns)
     ppns[lp] = ppn
@@ -242,8 +236,7 @@ def remapped(case, old, lp, ppn, same_data=False):
     rows = slice(64 * lp, 64 * lp + 64)
     fresh_keys, fresh_values = new.keys[rows].copy(), new.values[rows].copy()
     new.keys, new.values = old.keys.copy(), old.values.copy()
-    if not same_data:
-        new.keys[rows], new.values[rows] = fresh_keys, fresh_values
+    new.keys[rows], new.values[rows] = fresh_keys, fresh_values
     new.initial = (new.keys.copy(), new.values.copy())
     return new
 
@@ -604,8 +597,8 @@ def case_stale_fill(case, error=False):
     if error:
         case.cmd("ERR_CLEAR")
     case.cmd("WAIT 100")
+    # the abort may wait for the held fill, so the host moves on without it
     case.write(qreg(0, gc.Q_CTRL), CTRL_ENABLE | CTRL_ABORT)
-    case.poll(qreg(0, gc.Q_STATUS), QS_ABORT_DONE, QS_ABORT_DONE, 2000)
     case.cmd(f"MEMW {old.bt_base + 20:x} {ba.entry_word(200, old.tenant):08x}")
     old_page, size = old.page(5)
     case.cmd(f"FORBID_RD {old_page:x} {size}")
@@ -615,6 +608,7 @@ def case_stale_fill(case, error=False):
     wait_invalidate(case)
     case.cmd(f"RDRAIN invalidate {DRAIN_LIMIT}")
     case.read(gc.REG_IRQ_CAUSE, IRQ_INVALIDATE, IRQ_INVALIDATE)
+    case.poll(qreg(0, gc.Q_STATUS), QS_ABORT_DONE | QS_BUSY, QS_ABORT_DONE, 5000)
     case.wait_records(second)
     case.read(gc.REG_FAULT_TAIL, 0)
     finalize_remapped(case, old, new, 5)
@@ -673,7 +667,6 @@ def case_fill_epoch_count(case):
     case.write(qreg(0, gc.Q_SQ_TAIL), 1)
     case.cmd(f"WAIT_AR {old.bt_base:x} 64 20000")
     case.write(qreg(0, gc.Q_CTRL), CTRL_ENABLE | CTRL_ABORT)
-    case.poll(qreg(0, gc.Q_STATUS), QS_ABORT_DONE, QS_ABORT_DONE, 2000)
     case.cmd(f"MEMW {old.bt_base:x} {ba.entry_word(2, old.tenant):08x}")
     invalidate(case, old.bt_base, 1)
     invalidate(case, old.bt_base, 2)
@@ -684,6 +677,7 @@ def case_fill_epoch_count(case):
     case.cmd("RELEASE_RD")
     wait_invalidate(case)
     case.cmd(f"RDRAIN invalidate {DRAIN_LIMIT}")
+    case.poll(qreg(0, gc.Q_STATUS), QS_ABORT_DONE | QS_BUSY, QS_ABORT_DONE, 5000)
     page, size = old.page(0)
     case.cmd(f"FORBID_RD {page:x} {size}")
     case.write(qreg(0, gc.Q_CTRL), CTRL_ENABLE)
