@@ -141,6 +141,7 @@ class Sequence:
         self.initial = (self.keys.copy(), self.values.copy())
         self.writes = []          # (ppn, token, krow, vrow) in stream order
         self.unspecified = []     # (ppn, token)
+        self.untouched = []       # tokens no packet may write in any page
         self.tags = 0
         case.sequences = getattr(case, "sequences", 0) + 1
         self.number = case.sequences
@@ -217,6 +218,14 @@ class Sequence:
                     lines[line] = bytearray(case.mem.read(line, 64))
                     masks[line] = bytearray([0xFF]) * 64
                 masks[line][addr - line:addr - line + len(data)] = bytes(len(data))
+        for token in self.untouched:
+            zero = np.zeros(self.head_dim, dtype=np.int64)
+            for ppn in self.ppns:
+                for addr, _ in ba.sector_writes(self.kv_base, ppn, self.head_dim, token, zero, zero):
+                    line = addr & ~63
+                    if line not in lines:
+                        lines[line] = bytearray(case.mem.read(line, 64))
+                        masks[line] = bytearray([0xFF]) * 64
         for line in sorted(lines):
             case.expect_bytes(line, bytes(lines[line]), bytes(masks[line]))
 
@@ -481,6 +490,7 @@ def case_append_malformed(case):
         _, beats = wide.append(case, 40, header=header, write=False)
         stream(case, beats)
         faults.append(header)
+    wide.untouched.append(40)
 
     # good packets after them
     stream(case, wide.append(case, 41)[1])

@@ -594,7 +594,6 @@ module tb_top #(
   typedef struct {
     longint unsigned addr;
     longint unsigned bytes;
-    bit              tracked;
   } xfer_t;
 
   xfer_t           rd_open [PORTS][1 << RD_ID_W][$];
@@ -646,7 +645,7 @@ module tb_top #(
     xfer_t xfer;
     if (wr_open[id].size() == 0) return;
     xfer = wr_open[id].pop_front();
-    if (xfer.tracked) last_affected = cycle;
+    if (tb_pkg::region_index(tb_pkg::tracked, xfer.addr, xfer.bytes) >= 0) last_affected = cycle;
     for (int n = hazard_armed.size() - 1; n >= 0; n--) begin
       if (tb_pkg::range_touches(xfer.addr, xfer.bytes, hazard_armed[n], 64))
         hazard_armed.delete(n);
@@ -664,15 +663,16 @@ module tb_top #(
       for (int port = 0; port < PORTS; port++) begin
         if (m_axi_arvalid[port] && m_axi_arready[port]) begin
           xfer_t xfer;
-          xfer.addr    = m_axi_araddr[port];
-          xfer.bytes   = (longint'(m_axi_arlen[port]) + 1) * LINE_BYTES;
-          xfer.tracked = tb_pkg::region_index(tb_pkg::tracked, xfer.addr, xfer.bytes) >= 0;
+          xfer.addr  = m_axi_araddr[port];
+          xfer.bytes = (longint'(m_axi_arlen[port]) + 1) * LINE_BYTES;
           check_read_issue(port, xfer.addr, xfer.bytes);
           rd_open[port][m_axi_arid[port]].push_back(xfer);
         end
         if (m_axi_rvalid[port] && m_axi_rready[port] &&
             rd_open[port][m_axi_rid[port]].size() != 0) begin
-          if (rd_open[port][m_axi_rid[port]][0].tracked) last_affected = cycle;
+          if (tb_pkg::region_index(tb_pkg::tracked, rd_open[port][m_axi_rid[port]][0].addr,
+                                   rd_open[port][m_axi_rid[port]][0].bytes) >= 0)
+            last_affected = cycle;
           if (m_axi_rlast[port]) void'(rd_open[port][m_axi_rid[port]].pop_front());
         end
       end
@@ -680,9 +680,8 @@ module tb_top #(
       if (m_axi_awvalid && m_axi_awready) begin
         xfer_t xfer;
         int index;
-        xfer.addr    = m_axi_awaddr & ~64'(LINE_BYTES - 1);
-        xfer.bytes   = (longint'(m_axi_awlen) + 1) * LINE_BYTES;
-        xfer.tracked = tb_pkg::region_index(tb_pkg::tracked, xfer.addr, xfer.bytes) >= 0;
+        xfer.addr  = m_axi_awaddr & ~64'(LINE_BYTES - 1);
+        xfer.bytes = (longint'(m_axi_awlen) + 1) * LINE_BYTES;
         index = tb_pkg::region_index(tb_pkg::wr_forbid, xfer.addr, xfer.bytes);
         if (index >= 0)
           fail($sformatf("write of %h (%0d bytes) inside a forbidden region at %h", m_axi_awaddr,
