@@ -392,6 +392,10 @@ top_append_full_table       Ten packets with every append write response held:
                             exactly eight headers are accepted until the hold ends.
 top_append_reset            Reset three beats into a packet, then a packet whose
                             header is offered in the first cycle after reset.
+top_append_order            Two packets for one token and one for its neighbour in
+                            the same sector, the first writes' responses held 400
+                            cycles. The later packet's bytes remain, and a job
+                            fenced on all three reads them.
 top_stale_fill              Job A's fill of entry 5 (ppn 100) is held 3,000 cycles.
                             A is aborted, entry 5 is moved to ppn 200 and
                             invalidated, and job B of another queue is submitted.
@@ -408,6 +412,9 @@ top_xlate_pipe_sweeps       Eight jobs, each with a random read latency, while
                             entry 2 moves between two pages of equal content and
                             is invalidated at a random point of the job. No read
                             of the old page after done.
+top_xlate_pipe_steps        Entry 2 is moved and every entry invalidated 0 to 6
+                            cycles after the first read of its page, one job per
+                            step. No read of the old page after done.
 top_inv_other_queues        Queue 2's table is rewritten and invalidated while
                             queues 0 and 1 run. Queue 2's next job reads only the
                             new page. Queues 0 and 1 are compared with a calm run.

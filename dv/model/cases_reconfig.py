@@ -581,6 +581,27 @@ def case_append_reset(case):
     finalize(case, sequence)
     gc.finish(case)
 
+def case_append_order(case):
+    """Two packets for one token and a third for its neighbour in the same
+    sector, the first packet's write responses held: the later bytes remain."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(3)
+    case.program_queue(queue)
+    sequence = Sequence(case, 128, 1)
+    page, size = sequence.page(0)
+    case.cmd(f"HOLD_WR {page:x} {size} 400")
+    for token in (10, 10, 11):
+        stream(case, sequence.append(case, token)[1])
+    case.cmd("STREAM_IDLE 20000")
+    sequence.place(case, queue, sequence.job(case, 12), fence=3)
+    case.doorbell(queue)
+    case.wait_records(queue)
+    case.read(REG_APPEND_COUNT, 3)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    finalize(case, sequence)
+    gc.finish(case)
+
+
 # ============================================================================
 # Invalidate
 # ============================================================================
@@ -720,6 +741,36 @@ def case_xlate_pipe_sweeps(case):
         invalidate(case, entry, 1)
         wait_invalidate(case)
         case.cmd(f"FORBID_RD {sequence.kv_base + old * 192 * 64:x} {192 * 64}")
+        case.wait_records(queue)
+        case.cmd("ALLOW")
+    finalize(case, sequence)
+    case.write_page(sequence.kv_base, pages[1], 64, sequence.keys[128:192],
+                    sequence.values[128:192])
+    gc.finish(case)
+
+
+def case_xlate_pipe_steps(case):
+    """Entry 2 is moved and every entry invalidated 0 to 6 cycles after the
+    first read of its page, so the command meets that page's lookups at
+    different stages."""
+    gc.start(case, latency=30)
+    queue = case.add_queue(0, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    sequence = Sequence(case, 64, 4)
+    pages = [sequence.ppns[2], unused_ppn(case, sequence)]
+    entry = sequence.bt_base + 8
+    size = 192 * 64
+    for step in range(7):
+        old, new = pages[step % 2], pages[(step + 1) % 2]
+        sequence.place(case, queue, sequence.job(case, 4 * 64, bits=9))
+        case.doorbell(queue)
+        case.cmd(f"WAIT_AR {sequence.kv_base + old * size:x} {size} 40000")
+        if step:
+            case.cmd(f"WAIT {step}")
+        case.cmd(f"MEMW {entry:x} {ba.entry_word(new, sequence.tenant):08x}")
+        case.write(REG_INV_CMD, INV_ALL)
+        wait_invalidate(case)
+        case.cmd(f"FORBID_RD {sequence.kv_base + old * size:x} {size}")
         case.wait_records(queue)
         case.cmd("ALLOW")
     finalize(case, sequence)
@@ -1117,12 +1168,14 @@ for _name, _function, _title in (
     ("top_append_write_error", case_append_write_error, "SLVERR on an append write"),
     ("top_append_full_table", case_append_full_table, "in-flight table full, stream held"),
     ("top_append_reset", case_append_reset, "reset mid-packet, beat right after reset"),
+    ("top_append_order", case_append_order, "packets for one sector in header order"),
     ("top_stale_fill", case_stale_fill, "stale fill after remap and invalidate"),
     ("top_stale_fill_error", lambda c: case_stale_fill(c, error=True),
      "stale fill returning SLVERR"),
     ("top_epoch_replay", case_epoch_replay, "held fills under two invalidates"),
     ("top_fill_epoch_count", case_fill_epoch_count, "held fill keeps invalidates busy"),
     ("top_xlate_pipe_sweeps", case_xlate_pipe_sweeps, "remap and invalidate at swept points"),
+    ("top_xlate_pipe_steps", case_xlate_pipe_steps, "invalidate 0 to 6 cycles after a read"),
     ("top_inv_other_queues", case_inv_other_queues, "invalidate while other queues run"),
     ("top_inv_append_outstanding", case_inv_append_outstanding,
      "invalidate with append writes outstanding"),
