@@ -1181,7 +1181,8 @@ has entered writeback when writeback has taken its first accumulator beat. Such
 a job is not affected and retires with its own record.
 
 The done bit is set within 1,000 cycles of the return of the job's last read,
-or at once when the queue holds no job that the request stops. The busy bit clears only after
+or at once when the queue holds no job that the request stops. A block-table
+fill that the job waits for counts as one of its reads. The busy bit clears only after
 any record of the queue has been written, so a job in writeback can keep busy
 set after done. The host may reuse the rings and output buffers when done is
 set and busy is clear.
@@ -1336,18 +1337,18 @@ Targets
 The block meets the targets of the requirements, given in the following table
 with the make target that measures each one.
 
-=============== ===========================================================================
-Measured by     Target
-=============== ===========================================================================
-``make perf``   The read port carries data on at least 90% of cycles during the key phase
-                of a 4,096-token decode job with a group of 8, a 200-cycle memory model and
-                no backpressure (small build).
-``make test``   A quiesce or invalidate completes within 1,000 cycles after the last
-                affected read returns. Jobs on other queues finish bit-identical to an
-                undisturbed run.
-``make test``   Scores and survivor sets match the bit-exact model exactly, and outputs are
-                within 1 BF16 ulp of it.
-``make test``   Against float64 dense attention computed with NumPy, the error stays within
-                the analytic bound that the pruned probability mass sets for each case.
-``make synth``  One clock near 384 MHz (2.604 ns) in ASAP7.
-=============== ===========================================================================
+================= ===========================================================================
+Measured by       Target
+================= ===========================================================================
+``make perf``     The read port carries data on at least 90% of cycles during the key phase
+                  of a 4,096-token decode job with a group of 8, a 200-cycle memory model and
+                  no backpressure (small build).
+``make reconfig`` A quiesce or invalidate completes within 1,000 cycles after the last
+                  affected read returns. Jobs on other queues finish bit-identical to an
+                  undisturbed run.
+``make test``     Scores and survivor sets match the bit-exact model exactly, and outputs are
+                  within 1 BF16 ulp of it.
+``make test``     Against float64 dense attention computed with NumPy, the error stays within
+                  the analytic bound that the pruned probability mass sets for each case.
+``make synth``    One clock near 384 MHz (2.604 ns) in ASAP7.
+================= ===========================================================================

@@ -61,6 +61,7 @@ make lint test elab mutants
 | `make test` | unit and top-level testbenches in the simulator, judged against the known issues |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make perf` | the bandwidth cases of the test plan (outside CI) |
+| `make reconfig` | drain times of quiesce, abort and invalidate, and the other queues against a calm rerun (outside CI) |
 | `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI for now) |
