@@ -92,8 +92,9 @@ reset value, or at a read of a page that an invalidate should have retired.
 - ``top-top_append_fence``, ``top-top_append_race``, ``top-top_fork_append``,
   ``top-top_dropped_packet``, ``top-top_fence_park``,
   ``top-top_append_malformed``, ``top-top_append_write_error``,
-  ``top-top_append_full_table``, ``top-top_append_reset`` and
-  ``top-top_append_order``: no append header is accepted.
+  ``top-top_append_full_table``, ``top-top_append_reset``,
+  ``top-top_append_order``, ``top-top_append_xlate_faults`` and
+  ``top-top_append_held_run``: no append header is accepted.
 - ``top-top_stale_fill``, ``top-top_stale_fill_error``,
   ``top-top_epoch_replay``, ``top-top_fill_epoch_count``,
   ``top-top_xlate_pipe_sweeps``, ``top-top_xlate_pipe_steps``,

@@ -396,6 +396,15 @@ top_append_order            Two packets for one token and one for its neighbour 
                             the same sector, the first writes' responses held 400
                             cycles. The later packet's bytes remain, and a job
                             fenced on all three reads them.
+top_append_xlate_faults     Packets past bt_length, through a tenant mismatch and
+                            past a pool limit of 2,048 give APPEND_XLATE with the
+                            entry address and value (0 past bt_length). With the
+                            tenant check off the mismatched packet is written.
+top_append_held_run         A job's runs are held behind a packet whose write
+                            responses are held. The job is aborted, then a second
+                            job is quiesced the same way. Both complete within the
+                            drain target while the writes are still held, and the
+                            quiesced job runs again to the model.
 top_stale_fill              Job A's fill of entry 5 (ppn 100) is held 3,000 cycles.
                             A is aborted, entry 5 is moved to ppn 200 and
                             invalidated, and job B of another queue is submitted.

@@ -602,6 +602,87 @@ def case_append_order(case):
     gc.finish(case)
 
 
+def case_append_xlate_faults(case):
+    """Packets past bt_length, through a tenant mismatch and past the pool
+    limit give APPEND_XLATE. With the tenant check off the mismatch is
+    written."""
+    gc.setup_faults(case, 8)
+    case.write(gc.REG_SET_POOL, 2048)
+    case.commit()
+    sequence = Sequence(case, 64, 3, bt_length=3)
+    foreign = ba.entry_word(sequence.ppns[1], 0x12)
+    sequence.ppns[2] = 3000 + int(case.rng.integers(0, 1000))
+    beyond = ba.entry_word(sequence.ppns[2], sequence.tenant)
+    sequence.entries[1] = foreign
+    sequence.entries[2] = beyond
+    faults = [(3 * 64 + 5, 3, 0), (64 + 20, 1, foreign), (2 * 64 + 63, 2, beyond)]
+    for token, lp, entry in faults:
+        header, beats = sequence.append(case, token, write=False)
+        stream(case, beats)
+        expect_append_fault(case, faults.index((token, lp, entry)), header, ba.FC_APPEND_XLATE,
+                            address=sequence.bt_base + 4 * lp, lpage=lp, entry=entry)
+    stream(case, sequence.append(case, 40)[1])
+    case.cmd("STREAM_IDLE 20000")
+    case.cmd("WAIT 1000")
+    case.read(gc.REG_FAULT_TAIL, 3)
+    case.write(gc.REG_SET_FLAGS, 0x1)
+    case.commit()
+    stream(case, sequence.append(case, 64 + 21)[1])
+    case.cmd("STREAM_IDLE 20000")
+    case.cmd("WAIT 1000")
+    case.read(REG_APPEND_COUNT, 5)
+    case.read(gc.REG_FAULT_TAIL, 3)
+    finalize(case, sequence)
+    gc.finish(case)
+
+
+def case_append_held_run(case):
+    """An abort, then a quiesce, of a job whose runs are held behind a
+    packet whose write responses are held."""
+    gc.start(case)
+    gc.lookahead_off(case)
+    queue = case.add_queue(0, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    sequence = Sequence(case, 128, 2)
+    page, size = sequence.page(1)
+    # token 101 shares a sector with token 100, the last the first job sees
+    aborted = sequence.job(case, 128, positions=[100] * 8)
+    sequence.place(case, queue, aborted, status=bm.ST_ABORTED, partial=True)
+    packets = [sequence.append(case, 101)[1], sequence.append(case, 102)[1]]
+    quiesced = sequence.job(case, 128)
+    sequence.place(case, queue, quiesced, fence=2, restart=True, compare_key_beats=True)
+
+    for step, (request, done) in enumerate(((CTRL_ABORT, QS_ABORT_DONE),
+                                            (CTRL_QUIESCE, QS_QUIESCE_DONE))):
+        kind = "abort" if request == CTRL_ABORT else "quiesce"
+        case.cmd(f"HOLD_WR {page:x} {size} 0")
+        case.write(qreg(0, gc.Q_SQ_TAIL), step + 1)
+        if step == 0:
+            case.cmd(f"WAIT_AR {page:x} {size} 40000")
+        sequence.hazard(case, 101 + step)
+        stream(case, packets[step])
+        case.cmd("STREAM_IDLE 20000")
+        if step == 1:
+            case.poll(qreg(0, gc.Q_STATUS), QS_BUSY | QS_FENCE_WAIT, QS_BUSY, 20000)
+            case.cmd(f"WAIT_AR {page:x} {size} 40000")
+        case.cmd("WAIT 600")
+        drained(case, job_regions(quiesced if step else aborted))
+        case.write(qreg(0, gc.Q_CTRL), CTRL_ENABLE | request)
+        case.poll(qreg(0, gc.Q_STATUS), done, done, 5000)
+        case.cmd(f"RDRAIN {kind} {DRAIN_LIMIT}")
+        case.poll(qreg(0, gc.Q_STATUS), QS_BUSY, 0, 5000)
+        case.read(qreg(0, gc.Q_CQ_TAIL), 1)
+        case.cmd("RELEASE_WR")
+        case.cmd("WAIT 1000")
+        case.cmd("HAZARD_DONE")
+        case.write(qreg(0, gc.Q_STATUS), done)
+        case.write(qreg(0, gc.Q_CTRL), CTRL_ENABLE)
+    case.wait_records(queue)
+    case.read(REG_APPEND_COUNT, 2)
+    finalize(case, sequence)
+    gc.finish(case)
+
+
 # ============================================================================
 # Invalidate
 # ============================================================================
@@ -1169,6 +1250,8 @@ for _name, _function, _title in (
     ("top_append_full_table", case_append_full_table, "in-flight table full, stream held"),
     ("top_append_reset", case_append_reset, "reset mid-packet, beat right after reset"),
     ("top_append_order", case_append_order, "packets for one sector in header order"),
+    ("top_append_xlate_faults", case_append_xlate_faults, "append translation faults"),
+    ("top_append_held_run", case_append_held_run, "abort and quiesce of a held run"),
     ("top_stale_fill", case_stale_fill, "stale fill after remap and invalidate"),
     ("top_stale_fill_error", lambda c: case_stale_fill(c, error=True),
      "stale fill returning SLVERR"),
