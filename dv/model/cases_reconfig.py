@@ -627,6 +627,7 @@ def case_append_xlate_faults(case):
     case.read(gc.REG_FAULT_TAIL, 3)
     case.write(gc.REG_SET_FLAGS, 0x1)
     case.commit()
+    case.read(gc.REG_ACT_FLAGS, 0x1)
     stream(case, sequence.append(case, 64 + 21)[1])
     case.cmd("STREAM_IDLE 20000")
     case.cmd("WAIT 1000")
@@ -664,7 +665,6 @@ def case_append_held_run(case):
         case.cmd("STREAM_IDLE 20000")
         if step == 1:
             case.poll(qreg(0, gc.Q_STATUS), QS_BUSY | QS_FENCE_WAIT, QS_BUSY, 20000)
-            case.cmd(f"WAIT_AR {page:x} {size} 40000")
         case.cmd("WAIT 600")
         drained(case, job_regions(quiesced if step else aborted))
         case.write(qreg(0, gc.Q_CTRL), CTRL_ENABLE | request)
