@@ -609,9 +609,10 @@ def case_append_xlate_faults(case):
     gc.setup_faults(case, 8)
     case.write(gc.REG_SET_POOL, 2048)
     case.commit()
-    sequence = Sequence(case, 64, 3, bt_length=3)
+    low = [int(p) for p in case.rng.choice(2048, size=2, replace=False)]
+    sequence = Sequence(case, 64, 3, bt_length=3,
+                        ppns=low + [2048 + int(case.rng.integers(0, 2048))])
     foreign = ba.entry_word(sequence.ppns[1], 0x12)
-    sequence.ppns[2] = 3000 + int(case.rng.integers(0, 1000))
     beyond = ba.entry_word(sequence.ppns[2], sequence.tenant)
     sequence.entries[1] = foreign
     sequence.entries[2] = beyond
