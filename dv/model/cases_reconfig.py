@@ -61,6 +61,13 @@ def stream(case, beats):
         case.cmd(f"BEAT {int.from_bytes(data, 'little'):0128x} {int(last)}")
 
 
+def pace(case):
+    """Fault records are written one at a time and four more may wait, so
+    packets that fault are spaced to keep every record."""
+    case.cmd("STREAM_IDLE 20000")
+    case.cmd("WAIT 200")
+
+
 def invalidate(case, base=None, count=1, every=False):
     if every:
         case.write(REG_INV_CMD, INV_ALL)
@@ -412,6 +419,7 @@ def case_dropped_packet(case):
     for n in range(9):
         header, beats = bad.append(case, n, write=False)
         stream(case, beats)
+        pace(case)
         expect_append_fault(case, 1 + n, header, ba.FC_APPEND_XLATE,
                             address=bad.bt_base, lpage=0, entry=bad.entries[0])
     good = Sequence(case, 64, 1)
@@ -422,6 +430,7 @@ def case_dropped_packet(case):
     case.cmd("HEADERS 12")
     case.read(REG_APPEND_COUNT, 12)
     case.read(gc.REG_FAULT_TAIL, 10)
+    case.read(gc.REG_FAULT_STATUS, 0)
     finalize(case, reader, broken, bad, good)
     gc.finish(case)
 
@@ -470,6 +479,7 @@ def case_append_malformed(case):
         beats = beats[:cut]
         beats[-1] = (beats[-1][0], True)
         stream(case, beats)
+        pace(case)
         faults.append(header)
         wide.unspecified.append((wide.ppns[0], token))
 
@@ -479,6 +489,7 @@ def case_append_malformed(case):
     beats += [(bytes(case.rng.integers(0, 256, 64, dtype=np.uint8)), False),
               (bytes(case.rng.integers(0, 256, 64, dtype=np.uint8)), True)]
     stream(case, beats)
+    pace(case)
     faults.append(header)
     narrow.unspecified.append((narrow.ppns[1], 70))
 
@@ -489,6 +500,7 @@ def case_append_malformed(case):
         assert not header.well_formed()
         _, beats = wide.append(case, 40, header=header, write=False)
         stream(case, beats)
+        pace(case)
         faults.append(header)
     wide.untouched.append(40)
 
@@ -500,6 +512,7 @@ def case_append_malformed(case):
     case.cmd(f"HEADERS {len(faults) + 2}")
     case.read(REG_APPEND_COUNT, len(faults) + 2)
     case.read(gc.REG_FAULT_TAIL, len(faults))
+    case.read(gc.REG_FAULT_STATUS, 0)
     for index, header in enumerate(faults):
         expect_append_fault(case, index, header, ba.FC_APPEND_FORMAT, address=0)
 
