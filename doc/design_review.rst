@@ -25,16 +25,14 @@ The findings are listed in the following table. A test or run marked planned
 is not yet in the suite or has not yet been run. The two Murphi models of
 append, translation and invalidate ordering were run with ``make model`` and
 pass, the message model over 3,876,628 states and the pipeline model over
-21,350 states. Each counterexample they found is planned as a directed test.
-Those tests are not yet built, because the append unit and the invalidate
-command are not built.
+21,350 states. Each counterexample they found is a directed top-level test.
 
 ====== ============================================== ================ ============================================== ========================================
 ID     Failing case                                   Severity         Fix, or reason for none                        Covered by
 ====== ============================================== ================ ============================================== ========================================
-DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes). Planned:
-       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key top_append_race, not yet built because
-       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    the append unit is not built.
+DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes).
+       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key top_append_race and top_append_fence
+       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    (make test, pass)
        sector 1 passes the check and reads old                         The descriptor's append_fence holds a job
        planes. Later planes are held and read new                      until that many headers have been accepted.
        ones, so the key mixes old and new planes.                      The check was later moved after translation by
@@ -66,9 +64,9 @@ DR-5   The same job has 196 surviving sectors in 160  Performance      Value sta
        run per 120 cycles, about 19,200 cycles for
        2,352 value beats.
 
-DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    make model (run, passes). Planned:
-       is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         top_stale_fill, not yet built because
-       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  the invalidate command is not built.
+DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    make model (run, passes). top_stale_fill
+       is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         and top_stale_fill_error (make test,
+       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  pass)
        and invalidates, which completes at once. Job                   quiesces and fences remove their job's waiting
        B misses on entry 5 in epoch 1, joins F and                     lookups, so a fill error reaches only jobs
        gets ppn 100. In a variant F returns SLVERR                     still waiting.
@@ -83,9 +81,9 @@ DR-7   A 4-entry fault ring that the host drains      Hang             Fault rin
 DR-8   Queue 3 is quiesced as its job enters          Requirement      A job that has entered writeback is not        Command processor bench: done within 100
        writeback, and write responses take 600        missed           affected and retires with its own record.      cycles with 600-cycle write and record
        cycles. Output rows and the completion record                   Every retired job gets exactly one record,     latency (make test, passes).
-       take two round trips, so the quiesce ends                       also when an abort meets a read error or       top_quiesce_abort (make test, passes).
-       about 1,200 cycles after the last read.                         writeback entry. The invalidate bound counts   Planned: top_quiesce_writeback
-                                                                       from the last affected read or append write
+       take two round trips, so the quiesce ends                       also when an abort meets a read error or       top_quiesce_abort and
+       about 1,200 cycles after the last read.                         writeback entry. The invalidate bound counts   top_quiesce_writeback (make test, pass),
+                                                                       from the last affected read or append write    drain times in make reconfig
                                                                        response.
 
 DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   make perf (run): 72.8% with the offset
@@ -118,9 +116,9 @@ SR-1   131,072 tokens with the offset at its maximum. Accuracy target  Weights a
        offset. The model copied the rounding, so
        model comparisons passed.
 
-SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes). Planned:
-       both tables holds ppn 7. An append of token 70                  translation. Every run is held while a         top_fork_append, not yet built because
-       through A's table is registered under A's                       registered packet is untranslated, and a held  the append unit is not built.
+SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes).
+       both tables holds ppn 7. An append of token 70                  translation. Every run is held while a         top_fork_append (make test, passes)
+       through A's table is registered under A's                       registered packet is untranslated, and a held
        entry address, and B's job reads the same                       run releases its translation and repeats the
        sector through B's table. The entry addresses                   lookup.
        differ, the read is issued and B scores a key
@@ -129,31 +127,31 @@ SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are 
 
 SR-3   Queue 2's job has just entered writeback and   Data corruption  QSTATUS.busy stays set until the record's      Command processor bench: busy held until
        the write port is backpressured. The host                       write response, and a queue-idle interrupt     the record lands (make test, passes).
-       quiesces queue 2, sees done with no record,                     reports it clearing. Rings and output buffers  Planned: top_quiesce_writeback
-       and reuses the output buffer or the completion                  may be reused only when busy is clear.
+       quiesces queue 2, sees done with no record,                     reports it clearing. Rings and output buffers  top_quiesce_writeback (make test,
+       and reuses the output buffer or the completion                  may be reused only when busy is clear.         passes)
        ring. The old job then writes its rows and
        record into memory the host has given up.
 
-SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    make model (run, passes). Planned:
-       fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     top_epoch_replay, not yet built because
-       flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in    the invalidate command is not built.
-       stale fill is discarded and serves no lookup,                   its own epoch until it returns.
+SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    make model (run, passes).
+       fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     top_epoch_replay, top_fill_epoch_count,
+       flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in    top_xlate_pipe_sweeps and
+       stale fill is discarded and serves no lookup,                   its own epoch until it returns.                top_xlate_pipe_steps (make test, pass)
        so the lookup waits forever, count 0 stays at
        1 and the invalidate and the job hang.
 
 SR-5   Small build. Queue 0's head job waits for      Hang             A job waiting for its fence is parked in its   Command processor bench: parked job with
        append packet 10, which the output of queue                     own queue and holds neither the arbiter nor a  commit, abort and quiesce (make test,
-       1's job produces. If the arbiter picks queue 0                  cluster. Quiesce and abort remove it, and it   passes). Planned: top_fence_park, once
-       and holds its job until the header arrives,                     does not count as in flight for a settings     the append unit can release a fence
+       1's job produces. If the arbiter picks queue 0                  cluster. Quiesce and abort remove it, and it   passes). top_fence_park and
+       and holds its job until the header arrives,                     does not count as in flight for a settings     top_quiesce_parked (make test, pass)
        queue 1 is never served and every queue hangs.                  commit.
 
-SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes). Planned:
-       invalid is accepted and registered.                             writes it already issued have responded, at    top_dropped_packet, not yet built
-       Translation faults and the packet is dropped                    once when it issued none.                      because the append unit is not built.
+SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes).
+       invalid is accepted and registered.                             writes it already issued have responded, at    top_dropped_packet (make test, passes)
+       Translation faults and the packet is dropped                    once when it issued none.
        with no writes, so its entry, which cleared
        only after 24 write responses, never clears. A
        later job reading that sector is held forever,
        and every such fault loses a table entry until
        the stream stalls for good.
-====== ============================================== ================ ============================================== ========================================
+====== ============================================== ================ ==============================================
 
