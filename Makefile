@@ -190,7 +190,8 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/
 FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
                 fetch_complete:small_cover fetch_complete:large_cover \
                 soundness:loader soundness:threshold soundness:lanes soundness:lanes_narrow \
-                soundness:loader_cover soundness:threshold_cover soundness:lanes_cover
+                soundness:loader_cover soundness:threshold_cover soundness:lanes_cover \
+                append:prove append:cover
 
 .PHONY: formal
 
@@ -238,10 +239,8 @@ $(addprefix model-,$(MODELS)): model-%: formal/murphi/%.m
 # Mutants: deliberate one-line faults of the units whose own tests pass
 # ----------------------------------------------------------------------------
 
-MUTANT_UNITS ?= fetch_sched bt_xlate lane_array threshold query_loader scoreboard cmd_proc softmax v_unit writeback
+MUTANT_UNITS ?= fetch_sched bt_xlate lane_array threshold query_loader scoreboard cmd_proc softmax v_unit writeback kv_append
 
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit has joined"; exit 1; }
-	@for unit in $(MUTANT_UNITS); do \
-	  python3 dv/mutants/mutate.py run --unit $$unit || exit 1; \
-	done
+	python3 dv/mutants/mutate.py run --unit "$(MUTANT_UNITS)"

@@ -30,13 +30,13 @@ pass, the message model over 3,876,628 states and the pipeline model over
 ====== ============================================== ================ ============================================== ========================================
 ID     Failing case                                   Severity         Fix, or reason for none                        Covered by
 ====== ============================================== ================ ============================================== ========================================
-DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes).
-       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key top_append_race and top_append_fence
-       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    (make test, pass)
-       sector 1 passes the check and reads old                         The descriptor's append_fence holds a job
-       planes. Later planes are held and read new                      until that many headers have been accepted.
-       ones, so the key mixes old and new planes.                      The check was later moved after translation by
-                                                                       SR-2.
+DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes). Append unit
+       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key bench (make unit-kv_append, passes): a
+       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    header is registered, untranslated, at
+       sector 1 passes the check and reads old                         The descriptor's append_fence holds a job      the edge that takes it, and every write
+       planes. Later planes are held and read new                      until that many headers have been accepted.    in flight is covered by its translated
+       ones, so the key mixes old and new planes.                      The check was later moved after translation by entry. top_append_race and
+                                                                       SR-2.                                          top_append_fence (make test, pass).
 
 DR-2   kv_base = 0x8000_0FC0 is 64-byte aligned, so   Data corruption  kv_base must be 4 KiB aligned, otherwise       top_4k_boundary (make test, passes) and
        the plane-0 burst of page 0 at H = 128 crosses or false         DESC_ERROR. Value runs, query reads and output the 4 KiB assertions of the testbench
@@ -66,7 +66,7 @@ DR-5   The same job has 196 surviving sectors in 160  Performance      Value sta
 
 DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    make model (run, passes). top_stale_fill
        is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         and top_stale_fill_error (make test,
-       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  pass)
+       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  pass).
        and invalidates, which completes at once. Job                   quiesces and fences remove their job's waiting
        B misses on entry 5 in epoch 1, joins F and                     lookups, so a fill error reaches only jobs
        gets ppn 100. In a variant F returns SLVERR                     still waiting.
@@ -81,9 +81,9 @@ DR-7   A 4-entry fault ring that the host drains      Hang             Fault rin
 DR-8   Queue 3 is quiesced as its job enters          Requirement      A job that has entered writeback is not        Command processor bench: done within 100
        writeback, and write responses take 600        missed           affected and retires with its own record.      cycles with 600-cycle write and record
        cycles. Output rows and the completion record                   Every retired job gets exactly one record,     latency (make test, passes).
-       take two round trips, so the quiesce ends                       also when an abort meets a read error or       top_quiesce_abort and
-       about 1,200 cycles after the last read.                         writeback entry. The invalidate bound counts   top_quiesce_writeback (make test, pass),
-                                                                       from the last affected read or append write    drain times in make reconfig
+       take two round trips, so the quiesce ends                       also when an abort meets a read error or       top_quiesce_abort (make test, passes).
+       about 1,200 cycles after the last read.                         writeback entry. The invalidate bound counts   top_quiesce_writeback (make test,
+                                                                       from the last affected read or append write    passes), drain times in make reconfig.
                                                                        response.
 
 DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   make perf (run): 72.8% with the offset
@@ -116,42 +116,45 @@ SR-1   131,072 tokens with the offset at its maximum. Accuracy target  Weights a
        offset. The model copied the rounding, so
        model comparisons passed.
 
-SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes).
-       both tables holds ppn 7. An append of token 70                  translation. Every run is held while a         top_fork_append (make test, passes)
-       through A's table is registered under A's                       registered packet is untranslated, and a held
-       entry address, and B's job reads the same                       run releases its translation and repeats the
-       sector through B's table. The entry addresses                   lookup.
-       differ, the read is issued and B scores a key
-       of mixed planes. A table copied by the host
+SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are compared by physical sector after     make model (run, passes). Fetch
+       both tables holds ppn 7. An append of token 70                  translation, in the cycle AR issue takes them. scheduler bench: packets registered
+       through A's table is registered under A's                       Every run is held while a registered packet is after a run's translation hold it until
+       entry address, and B's job reads the same                       untranslated, and a held run releases its      issue (make unit-fetch_sched, passes).
+       sector through B's table. The entry addresses                   translation and repeats the lookup.            Append unit bench (make unit-kv_append,
+       differ, the read is issued and B scores a key                                                                  passes). top_fork_append (make test,
+       of mixed planes. A table copied by the host                                                                    passes).
        fails the same way.
 
 SR-3   Queue 2's job has just entered writeback and   Data corruption  QSTATUS.busy stays set until the record's      Command processor bench: busy held until
        the write port is backpressured. The host                       write response, and a queue-idle interrupt     the record lands (make test, passes).
        quiesces queue 2, sees done with no record,                     reports it clearing. Rings and output buffers  top_quiesce_writeback (make test,
-       and reuses the output buffer or the completion                  may be reused only when busy is clear.         passes)
+       and reuses the output buffer or the completion                  may be reused only when busy is clear.         passes).
        ring. The old job then writes its rows and
        record into memory the host has given up.
 
 SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    make model (run, passes).
        fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     top_epoch_replay, top_fill_epoch_count,
        flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in    top_xlate_pipe_sweeps and
-       stale fill is discarded and serves no lookup,                   its own epoch until it returns.                top_xlate_pipe_steps (make test, pass)
+       stale fill is discarded and serves no lookup,                   its own epoch until it returns.                top_xlate_pipe_steps (make test, pass).
        so the lookup waits forever, count 0 stays at
        1 and the invalidate and the job hang.
 
 SR-5   Small build. Queue 0's head job waits for      Hang             A job waiting for its fence is parked in its   Command processor bench: parked job with
        append packet 10, which the output of queue                     own queue and holds neither the arbiter nor a  commit, abort and quiesce (make test,
-       1's job produces. If the arbiter picks queue 0                  cluster. Quiesce and abort remove it, and it   passes). top_fence_park and
-       and holds its job until the header arrives,                     does not count as in flight for a settings     top_quiesce_parked (make test, pass)
-       queue 1 is never served and every queue hangs.                  commit.
+       1's job produces. If the arbiter picks queue 0                  cluster. Quiesce and abort remove it, and it   passes). Append unit bench (make
+       and holds its job until the header arrives,                     does not count as in flight for a settings     unit-kv_append, passes): APPEND_COUNT
+       queue 1 is never served and every queue hangs.                  commit.                                        equals the headers taken after every
+                                                                                                                      phase, dropped packets included.
+                                                                                                                      top_fence_park and top_quiesce_parked
+                                                                                                                      (make test, pass).
 
-SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes).
-       invalid is accepted and registered.                             writes it already issued have responded, at    top_dropped_packet (make test, passes)
-       Translation faults and the packet is dropped                    once when it issued none.
-       with no writes, so its entry, which cleared
-       only after 24 write responses, never clears. A
-       later job reading that sector is held forever,
-       and every such fault loses a table entry until
+SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes). Append unit
+       invalid is accepted and registered.                             writes it already issued have responded, at    bench (make unit-kv_append, passes),
+       Translation faults and the packet is dropped                    once when it issued none.                      phases malformed packets, dropped during
+       with no writes, so its entry, which cleared                                                                    lookup and translation faults: every
+       only after 24 write responses, never clears. A                                                                 dropped packet's entry clears and the
+       later job reading that sector is held forever,                                                                 table drains. top_dropped_packet (make
+       and every such fault loses a table entry until                                                                 test, passes).
        the stream stalls for good.
 ====== ============================================== ================ ==============================================
 

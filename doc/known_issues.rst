@@ -13,10 +13,9 @@ the suite. No test is listed that way at present.
 
 The following parts of the specification are not in this release.
 
-- The KV append unit. ``s_axis_tready`` is held low, APPEND_COUNT stays 0, the
-  in-flight table is empty, and a job with append_fence above 0 stays parked.
-  The directed tests derived from the Murphi models (top_append_race,
-  top_fork_append, top_dropped_packet) and top_fence_park wait for it.
+- The top-level append tests derived from the Murphi models
+  (top_append_race, top_fork_append, top_dropped_packet) and top_fence_park
+  are not written yet. The append unit is built and has its own bench.
 - The invalidate command. INV_CMD writes reach only the register. The
   translator's epoch counting and stale-fill replay exist but are driven by no
   command, so top_stale_fill, top_epoch_replay, top_fill_epoch_count and
@@ -48,23 +47,26 @@ The following parts of the specification are not in this release.
   decision, in 55 minutes. The threshold task was clean to step 7. The loader
   part passes to depth 20, and the fetch-completeness proof passes to depth 14
   in both port configurations. ``make formal`` is therefore not in CI. The
-  same property runs as a bound checker in every simulation. The proofs also
-  need size parameters that the reorder buffer, AR issue and threshold unit
-  take from the package today, so that wrap and progress can be reached.
+  same property runs as a bound checker in every simulation. The reorder
+  buffer and AR issue take their read IDs and buffer beats as parameters, so
+  the proofs can run them at small sizes. The threshold unit still takes its
+  sizes from the package.
 
 3. Weaknesses
 -------------
 
-- The translator caches the invalid entries of a filled line. A later lookup
-  of such an entry faults without reading the table again. The specification
-  says invalid entries are never cached. This matters once the host can
-  rewrite tables and invalidate them.
-- The append hazard comparison and the read issue are separated by three
-  register stages in the scheduler, where the specification asks for one
-  step. This matters once the append unit exists.
-- A pending invalidate is started by the command processor at once instead of
-  when the running one completes, and its range registers are live. This
-  matters once the invalidate command exists.
+- The write arbiter between writeback and the append unit runs only in the
+  top-level cases, and none of them sends append packets yet, so bursts of
+  the two sources have not been interleaved in simulation. Its mutants are
+  not drawn, because the append unit bench does not contain it.
+- ``m_axi_bready`` is a function of ``m_axi_bid``, because a response with
+  the append ID waits while an APPEND_WRITE record is pending and other
+  responses do not. AXI4 allows this, but some interconnects expect a ready
+  that does not depend on the payload.
+- The synthesis figures in the README were measured before the append unit,
+  its 64 × 512 packet buffer and the write arbiter were added, and
+  ``make synth`` has not been run since. The macro count of 130 in the
+  microarchitecture is counted from the RAM table, not measured.
 - KEY_DATA_BEATS and VALUE_BEATS count one event per cycle, so in the large
   build they can read low when two clusters receive beats in the same cycle.
 - A writeback that rounds half up instead of to nearest even passes the
@@ -73,9 +75,8 @@ The following parts of the specification are not in this release.
   not caught by the lane array bench.
 - The cover point for a submission ring wrap (``c_sq_wrap``) is not reached
   by any top-level case. The command processor bench covers ring wrap.
-- ``rtl/fetch/bsk_fetch_sched.sv`` is about 900 lines, past the 600-line split
-  rule, and ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
-  ``bsk_bt_xlate.sv`` are just over it.
+- ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and ``bsk_bt_xlate.sv`` are
+  just over the 600-line split rule.
 - Timing rests on the synthesis tool's layout estimate (``make synth``, 2,372
   ps for the small build). Its static report before placement still shows
   negative slack on high-fanout nets that are buffered only at placement, so
