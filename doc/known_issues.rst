@@ -81,25 +81,3 @@ The following parts of the specification are not in this release.
   ps for the small build). Its static report before placement still shows
   negative slack on high-fanout nets that are buffered only at placement, so
   the clock is not signed off until ``make pnr`` runs.
-
-4. Failing Append and Invalidate Cases
---------------------------------------
-
-The following cases fail on a tree without the append unit and the
-invalidate command, because the stream is never accepted and INV_CMD has no
-effect. Each stops at its first ``STREAM_IDLE``, at a register that keeps its
-reset value, or at a read of a page that an invalidate should have retired.
-
-- ``top-top_append_fence``, ``top-top_append_race``, ``top-top_fork_append``,
-  ``top-top_dropped_packet``, ``top-top_fence_park``,
-  ``top-top_append_malformed``, ``top-top_append_write_error``,
-  ``top-top_append_full_table``, ``top-top_append_reset``,
-  ``top-top_append_order``, ``top-top_append_xlate_faults`` and
-  ``top-top_append_held_run``: no append header is accepted.
-- ``top-top_stale_fill``, ``top-top_stale_fill_error``,
-  ``top-top_epoch_replay``, ``top-top_fill_epoch_count``,
-  ``top-top_xlate_pipe_sweeps``, ``top-top_xlate_pipe_steps``,
-  ``top-top_inv_other_queues``, ``top-top_inv_append_outstanding``,
-  ``top-top_inv_back_to_back``, ``top-top_inv_all_traffic`` and
-  ``top-top_inv_after_reset``: the invalidate never runs, so reads of the old
-  page follow it, or its busy bit and interrupt never appear.

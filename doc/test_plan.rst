@@ -436,6 +436,12 @@ top_inv_all_traffic         Three all invalidates at random points of a 3,072-to
                             job with a 200-cycle memory.
 top_inv_after_reset         An all invalidate written in the first cycle after
                             reset, then a job.
+top_inv_range_lines         A range of entries 14 to 17 across two table lines. The
+                            moved entry 17 is dropped, and the next job reads only
+                            its new page.
+top_inv_then_append         A cached entry is moved and invalidated, then a packet
+                            through it writes the new page, and neither reads nor
+                            writes reach the old one.
 top_quiesce_final_plane     A quiesce while the final key plane is held in flight,
                             the job run again to the model, then an abort with
                             SLVERR on a final-plane read that returns in the drain.
@@ -449,6 +455,10 @@ top_quiesce_many_reads      An abort and then a quiesce of 2,560-token jobs with
                             200-cycle memory, every read returning in the drain
                             answered with SLVERR. The quiesced job runs again to
                             the model.
+top_stop_before_dispatch    Abort, then quiesce, of a job whose descriptor read is
+                            held 600 cycles (ABORTED with cluster 0xFF, SQ_HEAD
+                            kept), and abort of a job that waits for the cluster
+                            behind another queue's job.
 top_quiesce_parked          Quiesce and abort of a job parked on its fence while
                             queue 6 runs, compared with a calm run.
 top_abort_other_queues      Abort of a long job of queue 0 while queue 1 waits and

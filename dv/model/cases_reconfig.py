@@ -1020,6 +1020,60 @@ def case_inv_after_reset(case):
     finalize(case, sequence)
     gc.finish(case)
 
+def case_inv_range_lines(case):
+    """A range of four entries across two table lines: the entry at its far
+    end is dropped, and the next job reads only its new page."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(1)
+    case.program_queue(queue)
+    table = Sequence(case, 64, 20)
+    moved = remapped(case, table, 17, unused_ppn(case, table))
+    table.place(case, queue, table.job(case, 20 * 64 - 7, bits=10))
+    moved.place(case, queue, moved.job(case, 20 * 64 - 7, bits=10))
+    case.write(qreg(1, gc.Q_SQ_TAIL), 1)
+    case.wait_records(queue, 1)
+    case.cmd(f"MEMW {table.bt_base + 4 * 17:x} {moved.entries[17]:08x}")
+    drained(case, [])
+    invalidate(case, table.bt_base + 4 * 14, 4)
+    wait_invalidate(case)
+    case.cmd(f"RDRAIN invalidate {DRAIN_LIMIT}")
+    page, size = table.page(17)
+    case.cmd(f"FORBID_RD {page:x} {size}")
+    case.doorbell(queue)
+    case.wait_records(queue)
+    case.cmd("ALLOW")
+    finalize_remapped(case, table, moved, 17)
+    gc.finish(case)
+
+
+def case_inv_then_append(case):
+    """After a cached entry is moved and invalidated, a packet through it
+    writes the new page and leaves the old one alone."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(0)
+    case.program_queue(queue)
+    table = Sequence(case, 128, 3)
+    moved = remapped(case, table, 2, unused_ppn(case, table))
+    table.place(case, queue, table.job(case, 3 * 64, bits=10))
+    case.write(qreg(0, gc.Q_SQ_TAIL), 1)
+    case.wait_records(queue, 1)
+    case.cmd(f"MEMW {table.bt_base + 8:x} {moved.entries[2]:08x}")
+    invalidate(case, table.bt_base + 8, 1)
+    wait_invalidate(case)
+    old_page, size = table.page(2)
+    case.cmd(f"FORBID_WR {old_page:x} {size}")
+    case.cmd(f"FORBID_RD {old_page:x} {size}")
+    stream(case, moved.append(case, 2 * 64 + 50)[1])
+    case.cmd("STREAM_IDLE 20000")
+    moved.place(case, queue, moved.job(case, 2 * 64 + 51, bits=10), fence=1)
+    case.doorbell(queue)
+    case.wait_records(queue)
+    case.cmd("ALLOW")
+    case.read(REG_APPEND_COUNT, 1)
+    finalize_remapped(case, table, moved, 2)
+    gc.finish(case)
+
+
 # ============================================================================
 # Quiesce and abort
 # ============================================================================
@@ -1173,6 +1227,75 @@ def case_quiesce_many_reads(case):
     gc.finish(case)
 
 
+def case_stop_before_dispatch(case):
+    """Abort and quiesce of a job whose descriptor read is held, and abort of
+    a job that waits for the cluster behind another queue's job."""
+    gc.start(case)
+    first = case.add_queue(2, sq_size=8, cq_size=8)
+    second = case.add_queue(3, sq_size=8, cq_size=8)
+    case.program_queue(first)
+    case.program_queue(second)
+    sequence = Sequence(case, 64, 4)
+
+    # abort while the descriptor read is held
+    aborted = sequence.job(case, 200)
+    sequence.place(case, first, aborted, status=bm.ST_ABORTED, partial=True)
+    set_record_cluster(case, first, 0xFF)
+    slot = first.sq_base
+    case.cmd(f"HOLD_RD {slot:x} 128 600")
+    case.write(qreg(2, gc.Q_SQ_TAIL), 1)
+    case.cmd(f"WAIT_AR {slot:x} 128 20000")
+    drained(case, [(slot, 128)])
+    case.write(qreg(2, gc.Q_CTRL), CTRL_ENABLE | CTRL_ABORT)
+    case.poll(qreg(2, gc.Q_STATUS), QS_ABORT_DONE | QS_BUSY, QS_ABORT_DONE, 5000)
+    case.cmd(f"RDRAIN abort {DRAIN_LIMIT}")
+    case.read(qreg(2, gc.Q_CQ_TAIL), 1)
+    case.read(qreg(2, gc.Q_SQ_HEAD), 1)
+    case.cmd("RELEASE_RD")
+    case.write(qreg(2, gc.Q_STATUS), QS_ABORT_DONE)
+    case.write(qreg(2, gc.Q_CTRL), CTRL_ENABLE)
+
+    # quiesce while the descriptor read is held, then the job runs
+    resumed = sequence.job(case, 230, bits=10)
+    sequence.place(case, first, resumed, restart=True)
+    slot = first.sq_base + 128
+    case.cmd(f"HOLD_RD {slot:x} 128 600")
+    case.write(qreg(2, gc.Q_SQ_TAIL), 2)
+    case.cmd(f"WAIT_AR {slot:x} 128 20000")
+    drained(case, [(slot, 128)])
+    case.write(qreg(2, gc.Q_CTRL), CTRL_ENABLE | CTRL_QUIESCE)
+    case.poll(qreg(2, gc.Q_STATUS), QS_QUIESCE_DONE | QS_BUSY, QS_QUIESCE_DONE, 5000)
+    case.cmd(f"RDRAIN quiesce {DRAIN_LIMIT}")
+    case.read(qreg(2, gc.Q_SQ_HEAD), 1)
+    case.read(qreg(2, gc.Q_CQ_TAIL), 1)
+    case.cmd("RELEASE_RD")
+    case.write(qreg(2, gc.Q_STATUS), QS_QUIESCE_DONE)
+    case.write(qreg(2, gc.Q_CTRL), CTRL_ENABLE)
+    case.wait_records(first)
+
+    # abort of a job that waits for the cluster
+    long_job = sequence.job(case, 4 * 64, bits=12)
+    sequence.place(case, first, long_job)
+    waiting = sequence.job(case, 100)
+    sequence.place(case, second, waiting, status=bm.ST_ABORTED, partial=True)
+    set_record_cluster(case, second, 0xFF)
+    case.cmd("CFG latency 300")
+    case.doorbell(first)
+    case.cmd(f"WAIT_AR {sequence.kv_base:x} {POOL * 192 * 64} 20000")
+    case.doorbell(second)
+    case.poll(qreg(3, gc.Q_STATUS), QS_BUSY, QS_BUSY, 5000)
+    case.cmd("WAIT 200")
+    drained(case, [])
+    case.write(qreg(3, gc.Q_CTRL), CTRL_ENABLE | CTRL_ABORT)
+    case.poll(qreg(3, gc.Q_STATUS), QS_ABORT_DONE | QS_BUSY, QS_ABORT_DONE, 5000)
+    case.cmd(f"RDRAIN abort {DRAIN_LIMIT}")
+    case.read(qreg(2, gc.Q_CQ_TAIL), 2)
+    case.wait_records(first)
+    case.wait_records(second)
+    finalize(case, sequence)
+    gc.finish(case)
+
+
 def case_quiesce_parked(case):
     """Quiesce and abort of a job parked on its fence while another queue
     runs. The other queue is compared with a calm run."""
@@ -1279,11 +1402,15 @@ for _name, _function, _title in (
     ("top_inv_back_to_back", case_inv_back_to_back, "pending invalidate keeps its range"),
     ("top_inv_all_traffic", case_inv_all_traffic, "invalidate all under read traffic"),
     ("top_inv_after_reset", case_inv_after_reset, "invalidate in the first cycle after reset"),
+    ("top_inv_range_lines", case_inv_range_lines, "invalidate range across two lines"),
+    ("top_inv_then_append", case_inv_then_append, "append through a moved entry"),
     ("top_quiesce_final_plane", case_quiesce_final_plane,
      "quiesce and abort during the final plane"),
     ("top_quiesce_writeback", case_quiesce_writeback, "quiesce during a stalled writeback"),
     ("top_quiesce_many_reads", case_quiesce_many_reads,
      "abort and quiesce with reads in flight and errors"),
+    ("top_stop_before_dispatch", case_stop_before_dispatch,
+     "abort and quiesce before a job reaches the cluster"),
     ("top_quiesce_parked", case_quiesce_parked, "quiesce and abort of a parked job"),
     ("top_abort_other_queues", case_abort_other_queues, "abort while another queue runs"),
 ):
