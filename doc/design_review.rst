@@ -26,9 +26,7 @@ The findings are listed in the following table. A test or run marked planned
 is not yet in the suite or has not yet been run. The two Murphi models of
 append, translation and invalidate ordering were run with ``make model`` and
 pass, the message model over 3,876,628 states and the pipeline model over
-21,350 states. Each counterexample they found is planned as a directed test.
-The append unit and the invalidate command are built. The top-level cases
-that cover their findings are named in the table.
+21,350 states. Each counterexample they found is a directed top-level test.
 
 ====== ============================================== ================ ============================================== ========================================
 ID     Failing case                                   Severity         Fix, or reason for none                        Covered by
@@ -38,8 +36,8 @@ DR-1   Token 4's append packet misses in the          Data corruption  A packet 
        table when a 5-token job's plane-0 run for                      and value run is checked against the table.    header is registered, untranslated, at
        sector 1 passes the check and reads old                         The descriptor's append_fence holds a job      the edge that takes it, and every write
        planes. Later planes are held and read new                      until that many headers have been accepted.    in flight is covered by its translated
-       ones, so the key mixes old and new planes.                      The check was later moved after translation by entry. Planned: top_append_race, a
-                                                                       SR-2.                                          top-level test not yet written.
+       ones, so the key mixes old and new planes.                      The check was later moved after translation by entry. top_append_race and
+                                                                       SR-2.                                          top_append_fence (make test, pass).
 
 DR-2   kv_base = 0x8000_0FC0 is 64-byte aligned, so   Data corruption  kv_base must be 4 KiB aligned, otherwise       top_4k_boundary (make test, passes) and
        the plane-0 burst of page 0 at H = 128 crosses or false         DESC_ERROR. Value runs, query reads and output the 4 KiB assertions of the testbench
@@ -67,12 +65,12 @@ DR-5   The same job has 196 surviving sectors in 160  Performance      Value sta
        run per 120 cycles, about 19,200 cycles for
        2,352 value beats.
 
-DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    make model (run, passes). Translator
-       is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         bench cases test_stale_fill, with the
-       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  SLVERR variant, and test_abort (make
-       and invalidates, which completes at once. Job                   quiesces and fences remove their job's waiting unit-bt_xlate, passes). The invalidate
-       B misses on entry 5 in epoch 1, joins F and                     lookups, so a fill error reaches only jobs     proof (make formal, bounded at 14
-       gets ppn 100. In a variant F returns SLVERR                     still waiting.                                 cycles, passes). Planned: top_stale_fill
+DR-6   Job A misses on entry 5 (ppn 100) and fill F   Data corruption, Fills carry their epoch and a stale fill is    make model (run, passes). top_stale_fill
+       is issued in epoch 0. A is aborted and the     tenant breach    not installed. Its waiting lookups are         and top_stale_fill_error (make test,
+       host remaps entry 5 to ppn 200, frees page 100                  replayed in the current epoch (SR-4). Aborts,  pass).
+       and invalidates, which completes at once. Job                   quiesces and fences remove their job's waiting
+       B misses on entry 5 in epoch 1, joins F and                     lookups, so a fill error reaches only jobs
+       gets ppn 100. In a variant F returns SLVERR                     still waiting.
        and faults another queue's job.
 
 DR-7   A 4-entry fault ring that the host drains      Hang             Fault ring space is counted. A record that     top_fault_ring_full (make test, passes)
@@ -85,8 +83,8 @@ DR-8   Queue 3 is quiesced as its job enters          Requirement      A job tha
        writeback, and write responses take 600        missed           affected and retires with its own record.      cycles with 600-cycle write and record
        cycles. Output rows and the completion record                   Every retired job gets exactly one record,     latency (make test, passes).
        take two round trips, so the quiesce ends                       also when an abort meets a read error or       top_quiesce_abort (make test, passes).
-       about 1,200 cycles after the last read.                         writeback entry. The invalidate bound counts   Planned: top_quiesce_writeback
-                                                                       from the last affected read or append write
+       about 1,200 cycles after the last read.                         writeback entry. The invalidate bound counts   top_quiesce_writeback (make test,
+                                                                       from the last affected read or append write    passes), drain times in make reconfig.
                                                                        response.
 
 DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   make perf (run): 72.8% with the offset
@@ -124,22 +122,22 @@ SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are 
        through A's table is registered under A's                       Every run is held while a registered packet is after a run's translation hold it until
        entry address, and B's job reads the same                       untranslated, and a held run releases its      issue (make unit-fetch_sched, passes).
        sector through B's table. The entry addresses                   translation and repeats the lookup.            Append unit bench (make unit-kv_append,
-       differ, the read is issued and B scores a key                                                                  passes). Planned: top_fork_append.
-       of mixed planes. A table copied by the host
+       differ, the read is issued and B scores a key                                                                  passes). top_fork_append (make test,
+       of mixed planes. A table copied by the host                                                                    passes).
        fails the same way.
 
 SR-3   Queue 2's job has just entered writeback and   Data corruption  QSTATUS.busy stays set until the record's      Command processor bench: busy held until
        the write port is backpressured. The host                       write response, and a queue-idle interrupt     the record lands (make test, passes).
-       quiesces queue 2, sees done with no record,                     reports it clearing. Rings and output buffers  Planned: top_quiesce_writeback
-       and reuses the output buffer or the completion                  may be reused only when busy is clear.
+       quiesces queue 2, sees done with no record,                     reports it clearing. Rings and output buffers  top_quiesce_writeback (make test,
+       and reuses the output buffer or the completion                  may be reused only when busy is clear.         passes).
        ring. The old job then writes its rows and
        record into memory the host has given up.
 
-SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    make model (run, passes). Translator
-       fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     bench cases test_epoch_replay and
-       flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in    test_pending_invalidate, with the epoch
-       stale fill is discarded and serves no lookup,                   its own epoch until it returns.                count check (make unit-bt_xlate,
-       so the lookup waits forever, count 0 stays at                                                                  passes). Planned: top_epoch_replay
+SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale fill replays its waiting lookups as    make model (run, passes).
+       fill. An invalidate marks the fill stale,                       new lookups in the current epoch and moves     top_epoch_replay, top_fill_epoch_count,
+       flips to epoch 1 and waits for count 0. The                     their counts there. Each fill is counted in    top_xlate_pipe_sweeps and
+       stale fill is discarded and serves no lookup,                   its own epoch until it returns.                top_xlate_pipe_steps (make test, pass).
+       so the lookup waits forever, count 0 stays at
        1 and the invalidate and the job hang.
 
 SR-5   Small build. Queue 0's head job waits for      Hang             A job waiting for its fence is parked in its   Command processor bench: parked job with
@@ -148,47 +146,16 @@ SR-5   Small build. Queue 0's head job waits for      Hang             A job wai
        and holds its job until the header arrives,                     does not count as in flight for a settings     unit-kv_append, passes): APPEND_COUNT
        queue 1 is never served and every queue hangs.                  commit.                                        equals the headers taken after every
                                                                                                                       phase, dropped packets included.
-                                                                                                                      Planned: top_fence_park, a top-level
-                                                                                                                      test not yet written.
+                                                                                                                      top_fence_park and top_quiesce_parked
+                                                                                                                      (make test, pass).
 
 SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes). Append unit
        invalid is accepted and registered.                             writes it already issued have responded, at    bench (make unit-kv_append, passes),
        Translation faults and the packet is dropped                    once when it issued none.                      phases malformed packets, dropped during
        with no writes, so its entry, which cleared                                                                    lookup and translation faults: every
        only after 24 write responses, never clears. A                                                                 dropped packet's entry clears and the
-       later job reading that sector is held forever,                                                                 table drains. Planned:
-       and every such fault loses a table entry until                                                                 top_dropped_packet, a top-level test not
-       the stream stalls for good.                                                                                    yet written.
-
-WR-1   gqa profile with 512 slots and issue by plane: Target missed    Oldest tile first stays the main order. The    make sched-model (run): cap 67.1% and
-       plane 0 to 2 runs go first, 16 reads of 16                      schedule model weighed a cap of about 190      71.8%, late runs 78.3% and 89.9%,
-       beats fill the reorder buffer with 16 to 40                     reorder beats for long key and value runs and  against 79.5% and 89.3% without them.
-       IDs busy, then about 900 short reads remain at                  late runs of every open tile in age order.
-       under 0.37 beats a cycle, about 77%.                            Both lost in the model, so neither is built.
-
-WR-2   After the last long key run only short runs    Target missed    Once every tile of the job is open, a          make perf (run): 78.9% gqa, missed and
-       and value reads remain, about four round trips                  lookahead run may have a lookahead run of its  listed in the known issues, and 91.9%
-       with lookahead 1. IDs allow about 520 beats in                  own. A slot gate keeps at most two beats of    scattered. make sched-model (run)
-       960 cycles, so gqa is capped near 88% at any                    one slot in the lanes. Discarded beats are     reports the idle cycles by cause and the
-       slot count.                                                     counted in DISCARD_BEATS.                      ratio without discarded beats.
-
-WR-3   Death planes depend on the issue order,        Method           The schedule model runs the bit-exact pruning  make sched-model (run): 73.1% and 82.0%
-       because tiles are pruned against other tiles'                   with the threshold as it stands when each beat against the first build's 73.5% and
-       partial bounds until older tiles retire.                        is scored, and reports fetched and discarded   84.2% with the same rules.
-       Replaying fixed death planes undercounts slots                  beats per job.
-       and beats.
-
-WR-4   16 open tiles are 64 pages, plus value pages,  Performance,     For the scheduler, none yet. XLATE_LOOKUPS and make sched-model (run, small build):
-       and in the large build four clusters share the large build      XLATE_MISSES count the cache's lookups and     translation waits cost about 250 idle
-       64-entry translation cache. Lookups thrash and                  misses once the translator drives its events.  cycles of the gqa key phase. Planned:
-       every miss is a 220-cycle fill on the critical                                                                 hit rate in the perf runs of both
-       run.                                                                                                           builds.
-
-WR-5   With lookahead a slot freed by death or        Correctness      A run that has a lookahead child neither       Fetch scheduler bench with lookahead and
-       retirement can still receive a beat for its                     releases its dead sectors nor settles its      slot reuse checks every key beat's slots
-       old sector after reallocation.                                  tile, so slots are freed only when the last    against its sector's owner (make
-                                                                       run of a chain completes and no beat of the    unit-fetch_sched, passes). No directed
-                                                                       chain is in flight. Plane 0 takes no score or  case was added, because no beat can
-                                                                       live bit from the scoreboard.                  reach a freed slot.
-====== ============================================== ================ ============================================== ========================================
+       later job reading that sector is held forever,                                                                 table drains. top_dropped_packet (make
+       and every such fault loses a table entry until                                                                 test, passes).
+       the stream stalls for good.
+====== ============================================== ================ ==============================================
 

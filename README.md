@@ -63,6 +63,7 @@ make lint test elab mutants
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make perf` | the bandwidth cases of the test plan (outside CI) |
 | `make top-NAME` | one top-level case; a name ending in `_large` runs on the large build |
+| `make reconfig` | drain times of quiesce, abort and invalidate, and the other queues against a calm rerun (outside CI) |
 | `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI for now) |
