@@ -341,10 +341,6 @@ module bsk_attn_top
     .perf_stopping     (perf_stopping)
   );
 
-  // Translation events, tied off until the translator drives them
-  assign perf_xlate_lookup = 1'b0;
-  assign perf_xlate_miss   = 1'b0;
-
   bsk_bt_xlate #(
     .CLUSTERS(CLUSTERS),
     .RD_PORTS(RD_PORTS)
