@@ -27,19 +27,19 @@ is not yet in the suite or has not yet been run. The two Murphi models of
 append, translation and invalidate ordering were run with ``make model`` and
 pass, the message model over 3,876,628 states and the pipeline model over
 21,350 states. Each counterexample they found is planned as a directed test.
-Those tests are not yet built, because the append unit and the invalidate
-command are not built.
+Those tests are not yet built. The append unit is now built, and the
+invalidate command is not.
 
 ====== ============================================== ================ ============================================== ========================================
 ID     Failing case                                   Severity         Fix, or reason for none                        Covered by
 ====== ============================================== ================ ============================================== ========================================
-DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes). Planned:
-       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key top_append_race, not yet built because
-       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    the append unit is not built.
-       sector 1 passes the check and reads old                         The descriptor's append_fence holds a job
-       planes. Later planes are held and read new                      until that many headers have been accepted.
-       ones, so the key mixes old and new planes.                      The check was later moved after translation by
-                                                                       SR-2.
+DR-1   Token 4's append packet misses in the          Data corruption  A packet is registered in the cycle its header make model (run, passes). Append unit
+       translator, so it is not yet in the in-flight                   is accepted, before translation, and every key bench (make unit-kv_append, passes): a
+       table when a 5-token job's plane-0 run for                      and value run is checked against the table.    header is registered, untranslated, at
+       sector 1 passes the check and reads old                         The descriptor's append_fence holds a job      the edge that takes it, and every write
+       planes. Later planes are held and read new                      until that many headers have been accepted.    in flight is covered by its translated
+       ones, so the key mixes old and new planes.                      The check was later moved after translation by entry. Planned: top_append_race, a
+                                                                       SR-2.                                          top-level test not yet written.
 
 DR-2   kv_base = 0x8000_0FC0 is 64-byte aligned, so   Data corruption  kv_base must be 4 KiB aligned, otherwise       top_4k_boundary (make test, passes) and
        the plane-0 burst of page 0 at H = 128 crosses or false         DESC_ERROR. Value runs, query reads and output the 4 KiB assertions of the testbench
@@ -123,8 +123,8 @@ SR-2   Sequence B is forked from A, so entry 1 of     Data corruption  Runs are 
        both tables holds ppn 7. An append of token 70                  translation, in the cycle AR issue takes them. scheduler bench: packets registered
        through A's table is registered under A's                       Every run is held while a registered packet is after a run's translation hold it until
        entry address, and B's job reads the same                       untranslated, and a held run releases its      issue (make unit-fetch_sched, passes).
-       sector through B's table. The entry addresses                   translation and repeats the lookup.            Planned: top_fork_append, not yet built
-       differ, the read is issued and B scores a key                                                                  because the append unit is not built.
+       sector through B's table. The entry addresses                   translation and repeats the lookup.            Append unit bench (make unit-kv_append,
+       differ, the read is issued and B scores a key                                                                  passes). Planned: top_fork_append.
        of mixed planes. A table copied by the host
        fails the same way.
 
@@ -144,18 +144,21 @@ SR-4   A lookup in epoch 0 misses and waits for its   Hang             A stale f
 
 SR-5   Small build. Queue 0's head job waits for      Hang             A job waiting for its fence is parked in its   Command processor bench: parked job with
        append packet 10, which the output of queue                     own queue and holds neither the arbiter nor a  commit, abort and quiesce (make test,
-       1's job produces. If the arbiter picks queue 0                  cluster. Quiesce and abort remove it, and it   passes). Planned: top_fence_park, once
-       and holds its job until the header arrives,                     does not count as in flight for a settings     the append unit can release a fence
-       queue 1 is never served and every queue hangs.                  commit.
+       1's job produces. If the arbiter picks queue 0                  cluster. Quiesce and abort remove it, and it   passes). Append unit bench (make
+       and holds its job until the header arrives,                     does not count as in flight for a settings     unit-kv_append, passes): APPEND_COUNT
+       queue 1 is never served and every queue hangs.                  commit.                                        equals the headers taken after every
+                                                                                                                      phase, dropped packets included.
+                                                                                                                      Planned: top_fence_park, a top-level
+                                                                                                                      test not yet written.
 
-SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes). Planned:
-       invalid is accepted and registered.                             writes it already issued have responded, at    top_dropped_packet, not yet built
-       Translation faults and the packet is dropped                    once when it issued none.                      because the append unit is not built.
-       with no writes, so its entry, which cleared
-       only after 24 write responses, never clears. A
-       later job reading that sector is held forever,
-       and every such fault loses a table entry until
-       the stream stalls for good.
+SR-6   An append header for a page whose entry is     Hang             A dropped packet's entry clears as soon as the make model (run, passes). Append unit
+       invalid is accepted and registered.                             writes it already issued have responded, at    bench (make unit-kv_append, passes),
+       Translation faults and the packet is dropped                    once when it issued none.                      phases malformed packets, dropped during
+       with no writes, so its entry, which cleared                                                                    lookup and translation faults: every
+       only after 24 write responses, never clears. A                                                                 dropped packet's entry clears and the
+       later job reading that sector is held forever,                                                                 table drains. Planned:
+       and every such fault loses a table entry until                                                                 top_dropped_packet, a top-level test not
+       the stream stalls for good.                                                                                    yet written.
 
 WR-1   gqa profile with 512 slots and issue by plane: Target missed    Oldest tile first stays the main order. The    make sched-model (run): cap 67.1% and
        plane 0 to 2 runs go first, 16 reads of 16                      schedule model weighed a cap of about 190      71.8%, late runs 78.3% and 89.9%,
@@ -176,8 +179,8 @@ WR-3   Death planes depend on the issue order,        Method           The sched
        and beats.
 
 WR-4   16 open tiles are 64 pages, plus value pages,  Performance,     For the scheduler, none yet. XLATE_LOOKUPS and make sched-model (run, small build):
-       and in the large build four clusters share the large build      XLATE_MISSES count the cache's lookups and     translation waits cost about 250 idle
-       64-entry translation cache. Lookups thrash and                  misses once the translator drives its events.  cycles of the gqa key phase. Planned:
+       and in the large build four clusters share the large build      XLATE_MISSES count the translation cache's     translation waits cost about 250 idle
+       64-entry translation cache. Lookups thrash and                  lookups and misses.                            cycles of the gqa key phase. Planned:
        every miss is a 220-cycle fill on the critical                                                                 hit rate in the perf runs of both
        run.                                                                                                           builds.
 
