@@ -92,6 +92,18 @@ The following tests fail and are kept in the suite.
   the proofs can run them at small sizes. The threshold unit still takes its
   sizes from the package.
 
+- The write arbiter between writeback and the append unit runs only in the
+  top-level cases, and none of them sends append packets yet, so bursts of
+  the two sources have not been interleaved in simulation. Its mutants are
+  not drawn, because the append unit bench does not contain it.
+- ``m_axi_bready`` is a function of ``m_axi_bid``, because a response with
+  the append ID waits while an APPEND_WRITE record is pending and other
+  responses do not. AXI4 allows this, but some interconnects expect a ready
+  that does not depend on the payload.
+- The synthesis figures in the README were measured before the append unit,
+  its 64 × 512 packet buffer and the write arbiter were added, and
+  ``make synth`` has not been run since. The macro count of 130 in the
+  microarchitecture is counted from the RAM table, not measured.
 - The writeback rounds every exact tie of acc / den toward zero, also for den =
   1, because the product with the table reciprocal lies just below the tie.
   The datasheet allows either neighbour, so the unit bench checks its directed
