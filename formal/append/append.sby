@@ -4,13 +4,16 @@
 
 [tasks]
 prove
+deep
 cover
 
 [options]
 prove: mode bmc
 prove: depth 24
+deep: mode bmc
+deep: depth 40
 cover: mode cover
-cover: depth 24
+cover: depth 40
 
 [engines]
 smtbmc bitwuzla

@@ -141,18 +141,23 @@ module bsk_kv_append_fv
   end
 
   // ==========================================================================
-  // Memory: a response only for a write whose address was taken
+  // Memory responses
   // ==========================================================================
 
+  // A response comes only after the address and the last data beat of its
+  // burst
   logic [5:0] outstanding;
+  logic [5:0] data_done;
 
-  assign bvalid = bvalid_in && (outstanding != 0);
+  assign bvalid = bvalid_in && (outstanding != 0) && (data_done != 0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
+      data_done   <= '0;
     end else begin
       outstanding <= outstanding + 6'(awvalid && awready_in) - 6'(bvalid && bready);
+      data_done   <= data_done + 6'(wvalid && wready_in && wlast) - 6'(bvalid && bready);
     end
   end
 
@@ -189,6 +194,16 @@ module bsk_kv_append_fv
     end
   end
 
+  logic last_answered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_answered <= 1'b0;
+    end else begin
+      last_answered <= bvalid && bready && (outstanding == 6'd1);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       // Registered, untranslated, at the edge that takes the header
@@ -209,9 +224,11 @@ module bsk_kv_append_fv
         assert ((table_out.valid & table_out.translated) != '0);
       end
 
-      // The bound reaches a registered header and an answered write
+      // The bound reaches a registered header, an answered write and a slot
+      // cleared after the last answer
       cover (expect_entry);
       cover (bvalid && bready);
+      cover (last_answered && table_out.valid == '0);
     end
   end
 
