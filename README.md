@@ -98,12 +98,8 @@ targets are listed unchanged; misses and unbuilt features are in
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.2% branch, 67 of 71 cover points |
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | passes, bounded at depth 14 |
 | Pruning soundness proof, same sizes | proved | `make formal` | undecided, so failed (see known issues) |
-<<<<<<< HEAD
-| Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 24 |
-| Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14 |
-=======
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
->>>>>>> append
+| Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14 |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 30 of 30 killed |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool 2,372 ps; the static report before placement still shows high-fanout nets that are buffered only at placement. Not signed off: `make pnr` has not been run |
 | Small build size | | `make synth` | 1.22 million cells, 211,329 registers, 122 register-file macros, 191,493 um2 |
