@@ -220,7 +220,7 @@ FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
                 fetch_complete:small_cover fetch_complete:large_cover \
                 soundness:loader soundness:threshold soundness:lanes soundness:lanes_narrow \
                 soundness:loader_cover soundness:threshold_cover soundness:lanes_cover \
-                append:prove append:deep append:cover \\
+                append:prove append:deep append:cover \
                 invalidate:bmc invalidate:cover
 
 .PHONY: formal
