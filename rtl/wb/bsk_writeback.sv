@@ -538,12 +538,32 @@ module bsk_writeback
   logic [CLUSTER_IDX_W-1:0]                  done_cluster;
   logic                                      done_take;
 
+  logic [CLUSTER_IDX_W-1:0]                  done_first;
+  logic                                      done_locked;
+  logic [CLUSTER_IDX_W-1:0]                  done_locked_cluster;
+
   always_comb begin
-    done_cluster = '0;
+    done_first = '0;
     for (int c = CLUSTERS - 1; c >= 0; c--) begin
       if (done_pending[c]) begin
-        done_cluster = CLUSTER_IDX_W'(c);
+        done_first = CLUSTER_IDX_W'(c);
       end
+    end
+  end
+
+  // An offered report keeps its cluster until taken, even when a lower
+  // cluster becomes pending meanwhile
+  assign done_cluster = done_locked ? done_locked_cluster : done_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_locked         <= 1'b0;
+      done_locked_cluster <= '0;
+    end else if (done_take) begin
+      done_locked <= 1'b0;
+    end else if (wb_done.valid) begin
+      done_locked         <= 1'b1;
+      done_locked_cluster <= done_cluster;
     end
   end
 
