@@ -25,14 +25,15 @@ module bsk_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // Shallow arrays take fakeregfile_32x46 tiles where that costs less macro
-  // area than fakeregfile_128x64 tiles. Areas are the Liberty figures in
-  // thousandths of a square micron.
+  // Arrays of at most 32 words take fakeregfile_32x46 tiles where that costs
+  // less macro area than fakeregfile_128x64 tiles. Deeper arrays keep the
+  // wide tiles, whose fewer address pins load the address less. Areas are the
+  // Liberty figures in thousandths of a square micron.
   localparam int unsigned WIDE_AREA = 275188;
   localparam int unsigned SHALLOW_AREA = 82413;
   localparam int unsigned WIDE_TILES = ((DEPTH + 127) / 128) * ((WIDTH + 63) / 64);
   localparam int unsigned SHALLOW_TILES = ((DEPTH + 31) / 32) * ((WIDTH + 45) / 46);
-  localparam bit SHALLOW = (SHALLOW_TILES * SHALLOW_AREA) < (WIDE_TILES * WIDE_AREA);
+  localparam bit SHALLOW = (DEPTH <= 32) && (SHALLOW_TILES * SHALLOW_AREA < WIDE_TILES * WIDE_AREA);
 
   if (USE_MACRO) begin : g_macro
 

@@ -131,9 +131,17 @@ module bsk_lane_array
     end
   end
 
-  // Key bits of each lane's token
+  // Key bits of each lane's token. The head size is registered again per
+  // group of lanes to spread its load. The copies lag the query loader by a
+  // cycle, long before the first beat of a job.
+  (* dont_touch = "true" *) logic [STALL_COPIES-1:0] h128_lanes;
+
   logic [PAD_W-1:0]            padded_data;
   logic [LANES-1:0][H_MAX-1:0] key_bits;
+
+  always_ff @(posedge clk) begin
+    h128_lanes <= {STALL_COPIES{query.h128}};
+  end
 
   assign padded_data = PAD_W'(beat_data);
 
@@ -143,7 +151,7 @@ module bsk_lane_array
       for (int index = 0; index < SLOTS_MAX; index++) begin
         if (beat_index == INDEX_W'(index)) begin
           for (int h = 0; h < H_MAX; h++) begin
-            if (query.h128) begin
+            if (h128_lanes[lane/SB_STALL_LANES]) begin
               key_bits[lane][h] = padded_data[(index*TPS+lane/GROUP)*H_MAX+h];
             end else if (h < H_MAX / 2) begin
               key_bits[lane][h] = padded_data[(index*TPS+lane/GROUP)*(H_MAX/2)+h];
@@ -193,12 +201,17 @@ module bsk_lane_array
     end
   end
 
+  // The write slot is a copy of stage 6's slot, so that the scoreboard
+  // macros' address pins do not load the forwarding compares.
+  (* dont_touch = "true" *) logic [SB_SLOT_W-1:0] write_slot;
+
   always_ff @(posedge clk) begin
     if (advance) begin
       stage_item[FIRST_STAGE] <= issue_item;
       for (int stage = FIRST_STAGE + 1; stage <= LAST_STAGE; stage++) begin
         stage_item[stage] <= stage_item[stage-1];
       end
+      write_slot <= stage_item[5].slot;
     end
   end
 
@@ -434,7 +447,7 @@ module bsk_lane_array
   end
 
   assign sb.wr_valid = stage_valid[6] && advance && !job.stop;
-  assign sb.wr_slot  = stage_item[6].slot;
+  assign sb.wr_slot  = write_slot;
   assign sb.wr_live  = live_out_6;
 
   always_comb begin

@@ -118,6 +118,24 @@ module bsk_vu_mac
   endfunction
 
   // ==========================================================================
+  // Head size copies
+  // ==========================================================================
+
+  // The head size selects across the whole datapath, so it is registered
+  // again per plane of the row reassembly, per chunk of MACs and once for
+  // control. The copies lag by a cycle, which is safe because a job start
+  // flushes the MACs and no pair follows in the next cycle.
+  (* dont_touch = "true" *) logic [PLANES-1:0] head128_plane;
+  (* dont_touch = "true" *) logic [CHUNKS-1:0] head128_chunk;
+  (* dont_touch = "true" *) logic              head128_control;
+
+  always_ff @(posedge clk) begin
+    head128_plane   <= {PLANES{head128}};
+    head128_chunk   <= {CHUNKS{head128}};
+    head128_control <= head128;
+  end
+
+  // ==========================================================================
   // Stage R: row reassembly
   // ==========================================================================
 
@@ -140,7 +158,7 @@ module bsk_vu_mac
       logic [DATA_W-1:0] plane;
       logic [  MACS-1:0] row;
       plane = sectors[pair_buffer][k];
-      if (head128) begin
+      if (head128_plane[k]) begin
         row = plane[pair_token_a[1:0]*MACS+:MACS];
       end else begin
         row = {plane[pair_token_b*HALF+:HALF], plane[pair_token_a*HALF+:HALF]};
@@ -161,7 +179,7 @@ module bsk_vu_mac
 
   always_ff @(posedge clk) begin
     if (pair_valid) begin
-      r_second  <= pair_second && !head128;
+      r_second  <= pair_second && !head128_control;
       r_query_a <= pair_query_a;
       r_query_b <= pair_query_b;
       r_mant_a  <= pair_mant_a;
@@ -207,7 +225,7 @@ module bsk_vu_mac
   for (genvar e = 0; e < MACS; e++) begin : g_multiply
     logic [W_MANT_W-1:0] mant;
 
-    assign mant = (head128 || e < HALF) ? r_mant_a : r_mant_b;
+    assign mant = (head128_chunk[e/CHUNK_ELEMS] || e < HALF) ? r_mant_a : r_mant_b;
 
     always_ff @(posedge clk) begin
       m1_product[e] <= PRODUCT_W'($signed({1'b0, mant}) * $signed(r_value[e]));
@@ -246,7 +264,7 @@ module bsk_vu_mac
     logic        [  W_EXP_W-1:0] expo;
     logic signed [CONTRIB_W-1:0] scaled;
 
-    assign expo   = (head128 || e < HALF) ? m1_exp_a : m1_exp_b;
+    assign expo   = (head128_chunk[e/CHUNK_ELEMS] || e < HALF) ? m1_exp_a : m1_exp_b;
     assign scaled = CONTRIB_W'($signed(m1_product[e])) <<< ACC_FRAC_SHIFT;
 
     always_ff @(posedge clk) begin
@@ -271,7 +289,7 @@ module bsk_vu_mac
 
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
-      mac_serves_b[k] = !head128 && (m1_query_a[0] != 1'(k >> 1));
+      mac_serves_b[k] = !head128_control && (m1_query_a[0] != 1'(k >> 1));
       mac_read[k]     = m1_valid && (!mac_serves_b[k] || m1_second);
     end
   end
@@ -308,7 +326,7 @@ module bsk_vu_mac
   logic        [ W_EXP_W-1:0]               rs_operand_exp;
   logic signed [RS_LANES-1:0][   ACC_W-1:0] rs_result;
 
-  assign last_chunk    = head128 ? CHUNK_W'(CHUNKS - 1) : CHUNK_W'(CHUNKS / 2 - 1);
+  assign last_chunk    = head128_control ? CHUNK_W'(CHUNKS - 1) : CHUNK_W'(CHUNKS / 2 - 1);
   assign rs_step       = rs_active && rs_apply[rs_query];
   assign rs_query_done = !rs_apply[rs_query] || (rs_chunk == last_chunk);
 
@@ -377,7 +395,7 @@ module bsk_vu_mac
   assign chunk_read = rs_step || load;
   assign read_query = drain_active ? QUERY_W'(drain_query) : rs_query;
   assign read_chunk = drain_active ? drain_chunk : rs_chunk;
-  assign read_bank  = chunk_bank(head128, read_query[0], read_chunk);
+  assign read_bank  = chunk_bank(head128_control, read_query[0], read_chunk);
   assign den_value  = den[read_query];
 
   always_ff @(posedge clk) begin
@@ -432,7 +450,7 @@ module bsk_vu_mac
   assign rs_write       = rs_valid[RS_LATENCY];
   assign rs_write_query = rs_pipe_query[RS_LATENCY];
   assign rs_write_chunk = rs_pipe_chunk[RS_LATENCY];
-  assign rs_write_bank  = chunk_bank(head128, rs_write_query[0], rs_write_chunk);
+  assign rs_write_bank  = chunk_bank(head128_control, rs_write_query[0], rs_write_chunk);
 
   for (genvar i = 0; i < CHUNK_ELEMS; i++) begin : g_rescale_word
     assign rs_write_data[i] = rs_result[i];
@@ -449,7 +467,7 @@ module bsk_vu_mac
       end else begin
         current = '0;
       end
-      group = head128 ? k : (k & 1) + (m2_serves_b[k] ? 2 : 0);
+      group = head128_chunk[k] ? k : (k & 1) + (m2_serves_b[k] ? 2 : 0);
       for (int i = 0; i < CHUNK_ELEMS; i++) begin
         mac_sum[k][i] = current[i] + ACC_W'($signed(m2_term[group*CHUNK_ELEMS+i]));
       end
