@@ -479,9 +479,8 @@ RAMs are instantiated only through the wrappers ``bsk_ram_1r1w`` and
 ``bsk_ram_1rw``. In synthesis the wrapper maps an array of more than 4,096
 bits onto ASAP7 register-file macros with one read and one write port, and in
 simulation it uses a behavioural model. It takes fakeregfile_128x64 tiles
-(128 words of 64 bits), or fakeregfile_32x46 tiles (32 words of 46 bits)
-where those give less macro area, which is the case for arrays of at most 32
-words. Read data is registered, returns one cycle after the read and holds
+(128 words of 64 bits), and for arrays of at most 32 words fakeregfile_32x46
+tiles (32 words of 46 bits) where those give less macro area. Read data is registered, returns one cycle after the read and holds
 until the next read. The RAMs that map to macros are listed in the following
 table, where the last two columns give the macros of one instance in each
 build.
@@ -500,10 +499,10 @@ Walk slot table         per cluster     1,024 × 32                      8      
 Ready runs              per cluster     256 × 19                        2       2
 Reorder buffer          per read port   256 × 512                       16      16
 Descriptor buffer       1               16 × 512                        12      12
-Writeback beat buffer   1               64 × 512                        24      24
+Writeback beat buffer   1               64 × 512                        8       8
 ======================= =============== =============================== ======= =======
 
-The small build therefore holds 306 macros and the large build 1,132. A
+The small build therefore holds 290 macros and the large build 1,116. A
 scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
 bits. Value staging holds 20 sectors of 12 beats in 240 of its words. A weight
 buffer record holds a 16-bit mantissa, a 6-bit exponent and a keep bit for
@@ -513,9 +512,8 @@ build and 128 in the large build, with their tile start and end marks,
 rounded up to whole rows of 128 words. A tile start record carries the
 rescale factor of query q in lane q. The two slot tables of a run engine give
 the scoreboard slots of every sector of the open tiles, one copy for the beat
-path and one for the release walk. The descriptor buffer, the writeback beat
-buffer and the accumulator banks hold 64 words or fewer and take the 32-word
-tiles.
+path and one for the release walk. The descriptor buffer and the
+accumulator banks hold 16 words or fewer and take the 32-word tiles.
 
 =========
 Storage
