@@ -76,7 +76,50 @@ The following parts of the specification are not in this release.
 - ``rtl/fetch/bsk_fetch_sched.sv`` is about 900 lines, past the 600-line split
   rule, and ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
   ``bsk_bt_xlate.sv`` are just over it.
-- Timing rests on the synthesis tool's layout estimate (``make synth``, 2,372
-  ps for the small build). Its static report before placement still shows
-  negative slack on high-fanout nets that are buffered only at placement, so
-  the clock is not signed off until ``make pnr`` runs.
+- Timing rests on the synthesis tool's layout estimate (``make synth``, met
+  with 44 ps to spare for the small build). Its static report before
+  placement, which times wires by fan-out without buffers, still shows
+  negative slack, so the clock is not signed off until ``make pnr`` runs. The
+  lane stall and the accumulator clear no longer appear there. The worst
+  remaining endpoints by unit are listed below, each with the nets that
+  cause them.
+
+  ================== ============ ==============================================
+  Unit               Worst slack  Cause
+  ================== ============ ==============================================
+  V unit             −5,892 ps    Address, enable and data pins of the 41
+                                  tiles of each accumulator bank, the drain
+                                  and rescale bank select, the forwarding
+                                  compare and the MAC operand registers
+  Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
+                                  the 256-entry ID and index arrays, run
+                                  engine tables
+  Scoreboard         −1,906 ps    Slot pool counters from the fetch
+                                  scheduler's tile allocation index, and the
+                                  score RAM address pins
+  Lane array         −1,690 ps    Write slot into the 32 score RAM tiles, and
+                                  the beat index that selects every lane's
+                                  key bits
+  Command processor  −1,679 ps    Descriptor address from the queue index,
+                                  dispatch and queue control tables
+  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
+                                  write ID table, normalize stages
+  ================== ============ ==============================================
+
+  The fetch scheduler, scoreboard pool path and command processor entries
+  belong to their designers. The V unit, lane array and writeback entries
+  need registered copies of the selects and RAM addresses per group of
+  tiles, which were not made in this release.
+- Large build timing (``make synth-large``): the layout estimate misses the
+  2,604 ps clock. Two runs were made. The first gave 2,839 ps, the best
+  figure, with its latest path inside the fetch scheduler's run engine. The
+  second, after the head-size copies, gave 2,933 ps with its latest path from
+  ``m_axi_arready`` into the fetch scheduler.
+- At H = 64 the V unit pairs only queries of opposite parity, because even and
+  odd queries keep their accumulators in separate RAM banks. A slot whose
+  remaining kept pairs all lie in queries of one parity takes one cycle per
+  pair. The value-phase rate at H = 64 has not been measured since.
+- The accumulator chunk sent to writeback comes from the accumulator RAM's
+  read register through a bank multiplexer, not from a flip-flop.
+- ``formal/soundness/bsk_soundness_fv.sv`` drives the new stall copies of the
+  scoreboard port, but ``make formal`` has not been run since.

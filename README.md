@@ -61,7 +61,9 @@ make lint test elab mutants
 | `make test` | unit and top-level testbenches in the simulator, judged against the known issues |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make perf` | the bandwidth cases of the test plan (outside CI) |
-| `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns |
+| `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns, with cells, registers and area per unit (outside CI) |
+| `make synth-large` | the same for the large build (outside CI) |
+| `make synth-units` | prints the unit table of the last small-build run, running it first if the sources changed |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI for now) |
 | `make formal` | SymbiYosys proofs at small sizes (outside CI while the soundness proof is undecided) |
@@ -90,8 +92,35 @@ targets are listed unchanged; misses and unbuilt features are in
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | passes, bounded at depth 14 |
 | Pruning soundness proof, same sizes | proved | `make formal` | undecided, so failed (see known issues) |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 30 of 30 killed |
-| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool 2,372 ps; the static report before placement still shows high-fanout nets that are buffered only at placement. Not signed off: `make pnr` has not been run |
-| Small build size | | `make synth` | 1.22 million cells, 211,329 registers, 122 register-file macros, 191,493 um2 |
+| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 44 ps to spare (2,560 ps). The static report before placement still shows negative slack on nets that are buffered only at placement (see `doc/known_issues.rst`). Not signed off: `make pnr` has not been run |
+| Small build size | | `make synth` | 960,644 cells, 156,141 registers, 289 register-file macros (the descriptor buffer's last tile, whose bits are never read, is dropped), 168,650 um2 |
+| Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 329 ps (2,933 ps), latest path from `m_axi_arready` into the fetch scheduler. Missed |
+| Large build size | | `make synth-large` | 3.99 million cells, 654,606 registers, 1,116 register-file macros, 684,857 um2 |
+| Peak memory of synthesis, four threads | | `make synth`, `make synth-large` | 3.8 GiB (small), 4.5 GiB (large) |
+
+### Size per unit
+
+The following table gives registers and area per unit, with the unit borders
+kept in synthesis. The small-build columns marked "before" are the same
+target at the start of this release's storage and fan-out changes, when the
+whole small build had 211,698 registers and 195,394 um2.
+
+| Unit | Small registers, before | Small area um2, before | Small registers (`make synth`) | Small area um2 (`make synth`) | Large registers (`make synth-large`) | Large area um2 (`make synth-large`) |
+|---|---:|---:|---:|---:|---:|---:|
+| V unit | 98,153 | 85,251 | 42,547 | 63,537 | 172,608 | 269,744 |
+| Lane array | 23,197 | 32,105 | 23,221 | 28,199 | 97,012 | 116,886 |
+| Fetch scheduler | 26,614 | 22,365 | 26,614 | 22,476 | 73,296 | 65,225 |
+| Writeback | 13,132 | 13,163 | 13,132 | 13,288 | 13,178 | 13,354 |
+| Scoreboard | 5,137 | 11,613 | 5,154 | 11,656 | 23,768 | 48,107 |
+| Threshold | 13,999 | 10,407 | 13,999 | 10,259 | 111,868 | 80,021 |
+| Query loader | 16,876 | 8,854 | 16,884 | 8,998 | 132,000 | 69,067 |
+| Command processor | 7,564 | 6,705 | 7,564 | 5,357 | 10,918 | 6,904 |
+| Softmax | 3,688 | 3,030 | 3,688 | 3,072 | 15,772 | 12,979 |
+| Translator | 3,332 | 1,775 | 3,332 | 1,771 | 4,171 | 2,528 |
+
+Area includes the register-file macros. Cluster units appear four times in
+the large build, and the figures are their sums. `make synth-units` prints
+the table of the last small-build run.
 
 The RTL is about 13,100 lines of SystemVerilog and the testbenches, checkers
 and models about 14,100 lines.
