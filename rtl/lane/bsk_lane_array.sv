@@ -49,7 +49,7 @@ module bsk_lane_array
   localparam int unsigned LAST_PLANE = KBITS - 1;
   localparam int unsigned FIRST_STAGE = 1;
   localparam int unsigned LAST_STAGE = 8;
-  localparam int unsigned STALL_COPIES = LANES / SB_STALL_LANES;
+  localparam int unsigned LANE_GROUPS = LANES / SB_STALL_LANES;
 
   if (TPS != 1 && TPS != 2 && TPS != 4) begin : g_bad_group
     $error("bsk_lane_array: GROUP must give 1, 2 or 4 tokens per slot");
@@ -88,7 +88,7 @@ module bsk_lane_array
   logic [    INDEX_W-1:0]                beat_index;
 
   logic                                  advance;
-  logic [   STALL_COPIES-1:0]            lane_advance;
+  logic [    LANE_GROUPS-1:0]            lane_advance;
   logic                                  shared_advance;
   logic                                  beat_last;
   logic                                  beat_take;
@@ -134,13 +134,13 @@ module bsk_lane_array
   // Key bits of each lane's token. The head size is registered again per
   // group of lanes to spread its load. The copies lag the query loader by a
   // cycle, long before the first beat of a job.
-  (* dont_touch = "true" *) logic [STALL_COPIES-1:0] h128_lanes;
+  (* dont_touch = "true" *) logic [LANE_GROUPS-1:0] h128_lanes;
 
   logic [PAD_W-1:0]            padded_data;
   logic [LANES-1:0][H_MAX-1:0] key_bits;
 
   always_ff @(posedge clk) begin
-    h128_lanes <= {STALL_COPIES{query.h128}};
+    h128_lanes <= {LANE_GROUPS{query.h128}};
   end
 
   assign padded_data = PAD_W'(beat_data);

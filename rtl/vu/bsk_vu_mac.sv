@@ -66,6 +66,10 @@ module bsk_vu_mac
 
   typedef logic signed [CHUNK_ELEMS-1:0][ACC_W-1:0] chunk_t;
 
+  if (BANKS != 4) begin : g_bad_macs
+    $error("bsk_vu_mac: the bank map needs MACS of 4 chunks");
+  end
+
   // ==========================================================================
   // Accumulator banks
   // ==========================================================================
