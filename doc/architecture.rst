@@ -532,7 +532,7 @@ Value staging            131,072             RAM          One beat written and o
 Weight buffer            194,816, 292,224    RAM          First in, first out
 Writeback beat buffer    32,768 (once)       RAM          First in, first out
 V unit accumulators      59,392, 118,784     RAM          One query's row, or two half rows, read and
-                                                          written per cycle; see the V unit
+                                                          written per cycle (see V Unit)
 Accumulator forwarding   7,424               Flip-flops   Compared and read in the cycle after every write
 Query rows               12,288, 24,576      Flip-flops   Every lane reads its query's full row every cycle
 Margin table             6,144, 12,288       Flip-flops   Written a query at a time for all planes, and read
