@@ -599,9 +599,8 @@ RAMs are instantiated only through the wrappers ``bsk_ram_1r1w`` and
 ``bsk_ram_1rw``. In synthesis the wrapper maps an array of more than 4,096
 bits onto ASAP7 register-file macros with one read and one write port, and in
 simulation it uses a behavioural model. It takes fakeregfile_128x64 tiles
-(128 words of 64 bits), or fakeregfile_32x46 tiles (32 words of 46 bits)
-where those give less macro area, which is the case for arrays of at most 32
-words. Read data is registered, returns one cycle after the read and holds
+(128 words of 64 bits), and for arrays of at most 32 words fakeregfile_32x46
+tiles (32 words of 46 bits) where those give less macro area. Read data is registered, returns one cycle after the read and holds
 until the next read. The RAMs that map to macros are listed in the following
 table, where the last two columns give the macros of one instance in each
 build.
@@ -620,11 +619,11 @@ Walk slot table         per cluster     1,024 × 32                      8      
 Ready runs              per cluster     256 × 19                        2       2
 Reorder buffer          per read port   256 × 512                       16      16
 Descriptor buffer       1               16 × 512                        12      12
-Writeback beat buffer   1               64 × 512                        24      24
-Append packet buffer    1               64 × 512                        24      24
+Writeback beat buffer   1               64 × 512                        8       8
+Append packet buffer    1               64 × 512                        8       8
 ======================= =============== =============================== ======= =======
 
-The small build therefore holds 330 macros and the large build 1,156. A
+The small build therefore holds 298 macros and the large build 1,124. A
 scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
 bits. Value staging holds 20 sectors of 12 beats in 240 of its words. A weight
 buffer record holds a 16-bit mantissa, a 6-bit exponent and a keep bit for
@@ -634,9 +633,8 @@ build and 128 in the large build, with their tile start and end marks,
 rounded up to whole rows of 128 words. A tile start record carries the
 rescale factor of query q in lane q. The two slot tables of a run engine give
 the scoreboard slots of every sector of the open tiles, one copy for the beat
-path and one for the release walk. The descriptor buffer, the writeback beat
-buffer and the accumulator banks hold 64 words or fewer and take the 32-word
-tiles.
+path and one for the release walk. The descriptor buffer and the
+accumulator banks hold 16 words or fewer and take the 32-word tiles.
 
 =========
 Storage
@@ -655,7 +653,7 @@ Value staging            131,072             RAM          One beat written and o
 Weight buffer            194,816, 292,224    RAM          First in, first out
 Writeback beat buffer    32,768 (once)       RAM          First in, first out
 V unit accumulators      59,392, 118,784     RAM          One query's row, or two half rows, read and
-                                                          written per cycle; see the V unit
+                                                          written per cycle (see V Unit)
 Accumulator forwarding   7,424               Flip-flops   Compared and read in the cycle after every write
 Query rows               12,288, 24,576      Flip-flops   Every lane reads its query's full row every cycle
 Margin table             6,144, 12,288       Flip-flops   Written a query at a time for all planes, and read
