@@ -92,7 +92,8 @@ The following parts of the specification are not in this release.
   done for cluster 2 is offered and not taken, and in the next cycle the done
   for cluster 1 is offered in its place and taken, before cluster 2 is offered
   again. A valid report must hold its cluster and write_error until it is
-  taken. Seeds 1 and 3 to 6 pass.
+  taken. Seeds 1 and 3 to 6 pass in the simulator. The Verilator run of
+  ``make coverage`` stops on the same assertion at seed 3.
 - ``top-top_reset_stream``. An append header is presented in the first cycle
   after a reset in mid-traffic, together with a register read. The case
   expects the packet to be accepted (APPEND_COUNT 1, one header seen) and the
