@@ -194,11 +194,9 @@ module tb_lane_array_env
     return random_range(-2048, 2047);
   endfunction
 
-  // Reduction levels. In CASE_TREE_MAX row r scores only column tree_column(r)
-  // with weight tree_weight(r), and each slot puts the row's largest bound on
-  // one token and the next largest, one below, on another, so that every
-  // position pair and so every level of the maximum tree decides alone.
-  // Tokens past the row's visible end get the highest key.
+  // Maximum tree: row r scores column tree_column(r) alone, and each slot puts
+  // the row's two largest bounds, one apart, on a different pair of positions,
+  // so every level decides alone. Invisible tokens hold the highest key.
   function automatic int tree_column(int row, int number);
     return (7 * row + number) % head_dim;
   endfunction
@@ -234,9 +232,8 @@ module tb_lane_array_env
     return (tree_weight(row) < 0) ? -value : value;
   endfunction
 
-  // In CASE_TREE_SUM row r alternates the extreme weights in blocks of
-  // 2^(r mod 7) elements, so one level of the adder tree sees its largest
-  // sums of both signs and the next level cancels them
+  // Adder tree: extreme weights of both signs in blocks of 2^(r mod 7)
+  // elements, so one level sees its largest sums and the next cancels them
   function automatic int tree_sum_weight(int row, int h);
     return ((h >> (row % 7)) & 1) ? -2048 : 2047;
   endfunction
