@@ -193,6 +193,11 @@ module tb_bt_xlate_bench
   int          responses;
   logic  [1:0][15:0] ledger;
 
+  int unsigned removed_seen;
+  int unsigned fill_errors_seen;
+  int unsigned stale_returns;
+  int unsigned pending_starts;
+  int unsigned append_served;
   int unsigned job_id     [CLUSTERS];
   bit          job_stopped[CLUSTERS];
   longint      stop_time  [CLUSTERS];
@@ -303,6 +308,7 @@ module tb_bt_xlate_bench
         head          = fills_open.pop_front();
         head.returned = now;
         ledger[head.fill_epoch]--;
+        if (head.accepted <= last_flip) stale_returns++;
         fills_done.push_back(head);
       end
 
@@ -485,6 +491,7 @@ module tb_bt_xlate_bench
       return;
     end
     if (removed) begin
+      removed_seen++;
       if (!(fault_bit && cause == FC_NONE))
         fail($sformatf("port %0d: lookup of a stopped job answered with cause %0d", p, cause));
       return;
@@ -501,6 +508,7 @@ module tb_bt_xlate_bench
       return;
     end
     if (cause == FC_FILL_READ) begin
+      fill_errors_seen++;
       if (!fault_bit || !fill_error_seen(addr >> 6, info.taken, info.first_seen))
         fail($sformatf("port %0d: FILL_READ at %h without a failed fill", p, addr));
       else if (p != APPEND) faulted.push_back('{info.cluster, info.job, cause, addr, info.lpage, 32'd0});
@@ -525,6 +533,7 @@ module tb_bt_xlate_bench
                      expect_cause));
     if (ppn != fields.ppn) fail($sformatf("port %0d: ppn %h for entry %h", p, ppn, entry));
     served_count++;
+    if (p == APPEND) append_served++;
     if (!fields.valid) invalid_served++;
     if (expect_cause != FC_NONE && p != APPEND)
       faulted.push_back('{info.cluster, info.job, expect_cause, addr, info.lpage, entry});
@@ -716,9 +725,11 @@ module tb_bt_xlate_bench
               fail("invalidate done while a response of its old epoch waits");
           end
           // A command pending at completion starts at the same edge
-          if (index + 1 < inv_queue.size() && inv_queue[index+1].issued <= now - 2
-              && epoch == epoch_seen)
-            fail("pending invalidate did not start at the completion of the running one");
+          if (index + 1 < inv_queue.size() && inv_queue[index+1].issued <= now - 2) begin
+            pending_starts++;
+            if (epoch == epoch_seen)
+              fail("pending invalidate did not start at the completion of the running one");
+          end
         end
       end
 
@@ -753,11 +764,14 @@ module tb_bt_xlate_bench
 
   // Counts at rest equal the translations held and the fills in flight. Every
   // update of the edge has been made by the falling edge.
+  int unsigned ledger_checks;
+
   always @(negedge clk) begin
     if (rst_n) begin
       bit quiet;
       quiet = 1'b1;
       for (int p = 0; p < PORTS; p++) if (issued[p].size() != 0) quiet = 1'b0;
+      if (quiet && (held_total() != 0 || fills_open.size() != 0)) ledger_checks++;
       if (quiet && epoch_count != ledger)
         fail($sformatf("epoch counts %0d/%0d, expected %0d/%0d", epoch_count[0], epoch_count[1],
                        ledger[0], ledger[1]));
@@ -1154,6 +1168,12 @@ module tb_bt_xlate_bench
     invalid_served = 0;
     lookup_pulses  = 0;
     miss_pulses    = 0;
+    ledger_checks  = 0;
+    removed_seen     = 0;
+    fill_errors_seen = 0;
+    stale_returns    = 0;
+    pending_starts   = 0;
+    append_served    = 0;
     test_hits_and_misses();
     test_fill_merge();
     test_stale_fill();
@@ -1165,8 +1185,15 @@ module tb_bt_xlate_bench
     test_abort();
     test_random();
     check_events("end");
-    $display("[%s %0d] %0d lookups answered, %0d fills, %0d invalidates", NAME, now, responses,
-             fills_accepted, inv_finished);
+    if (ledger_checks < 300) fail($sformatf("epoch counts compared in only %0d busy cycles", ledger_checks));
+    if (removed_seen == 0 || fill_errors_seen == 0 || stale_returns == 0 || pending_starts == 0
+        || append_served == 0)
+      fail($sformatf("scenario not reached: %0d removed, %0d fill errors, %0d stale fills, %0d pending starts, %0d append lookups",
+                     removed_seen, fill_errors_seen, stale_returns, pending_starts, append_served));
+    $display("[%s %0d] %0d lookups answered, %0d fills, %0d invalidates, counts compared in %0d busy cycles",
+             NAME, now, responses, fills_accepted, inv_finished, ledger_checks);
+    $display("[%s %0d] %0d removed, %0d fill errors, %0d stale fills, %0d pending starts, %0d append lookups",
+             NAME, now, removed_seen, fill_errors_seen, stale_returns, pending_starts, append_served);
     done = 1'b1;
   end
 
