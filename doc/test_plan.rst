@@ -391,7 +391,13 @@ top_append_write_error      SLVERR on the plane-3 key sector write: one
 top_append_full_table       Ten packets with every append write response held:
                             exactly eight headers are accepted until the hold ends.
 top_append_reset            Reset three beats into a packet, then a packet whose
-                            header is offered in the first cycle after reset.
+                            header is offered in the first cycle after reset, then
+                            a reset with a packet's writes outstanding and one more
+                            packet.
+top_append_decode           Three sequences grow by one token a packet while
+                            decode jobs on three queues, each fenced on every packet
+                            so far, read them up to their newest token. Also at 30%
+                            backpressure and a 150-cycle memory.
 top_append_order            Two packets for one token and one for its neighbour in
                             the same sector, the first writes' responses held 400
                             cycles. The later packet's bytes remain, and a job

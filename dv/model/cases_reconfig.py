@@ -575,7 +575,8 @@ def case_append_full_table(case):
 
 def case_append_reset(case):
     """Reset in the middle of a packet, then a packet whose header is
-    offered in the first cycle after reset."""
+    offered in the first cycle after reset, then a reset with a packet's
+    writes outstanding."""
     gc.start(case)
     sequence = Sequence(case, 128, 1)
     header, beats = sequence.append(case, 9, write=False)
@@ -587,6 +588,21 @@ def case_append_reset(case):
     case.cmd("STREAM_PAUSE 1")
     stream(case, sequence.append(case, 30)[1])
     case.cmd("RESET_LAUNCH 3")
+    case.cmd("STREAM_IDLE 20000")
+    case.cmd("HEADERS 1")
+    case.cmd("WAIT 1000")
+    case.read(REG_APPEND_COUNT, 1)
+
+    # reset with a packet's writes outstanding, then one more packet
+    page, size = sequence.page(0)
+    case.cmd(f"HOLD_WR {page:x} {size} 0")
+    header, beats = sequence.append(case, 45, write=False)
+    sequence.unspecified.append((sequence.ppns[0], 45))
+    stream(case, beats)
+    case.cmd(f"WAIT_AW {page:x} {size} 20000")
+    case.cmd("RESET 2")
+    case.cmd("RELEASE_WR")
+    stream(case, sequence.append(case, 52)[1])
     case.cmd("STREAM_IDLE 20000")
     case.cmd("HEADERS 1")
     case.cmd("WAIT 1000")
@@ -694,6 +710,38 @@ def case_append_held_run(case):
     case.wait_records(queue)
     case.read(REG_APPEND_COUNT, 2)
     finalize(case, sequence)
+    gc.finish(case)
+
+
+def case_append_decode(case):
+    """Three sequences grow by one token a packet while fenced decode jobs
+    on three queues read each sequence up to its newest token."""
+    gc.setup_faults(case, 8)
+    rng = case.rng
+    queues = [case.add_queue(q, sq_size=16, cq_size=16) for q in (1, 4, 7)]
+    for queue in queues:
+        case.program_queue(queue)
+    sequences = [Sequence(case, 128, 3), Sequence(case, 64, 3), Sequence(case, 128, 2)]
+    lengths = [int(rng.integers(60, 100)), int(rng.integers(120, 150)), 64 - 6]
+    packets = 0
+    for step in range(18):
+        pick = int(rng.integers(0, 3))
+        sequence, queue = sequences[pick], queues[pick]
+        stream(case, sequence.append(case, lengths[pick])[1])
+        lengths[pick] += 1
+        packets += 1
+        if rng.random() < 0.6 and len(queue.jobs) < 15:
+            job = sequence.job(case, lengths[pick], group_size=int(rng.integers(1, 9)),
+                               bits=float(rng.uniform(6.0, 14.0)))
+            sequence.place(case, queue, job, fence=packets)
+            case.doorbell(queue)
+        case.cmd(f"WAIT 0 {int(rng.integers(50, 600))}")
+    case.cmd("STREAM_IDLE 20000")
+    for queue in queues:
+        case.wait_records(queue)
+    case.read(REG_APPEND_COUNT, packets)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    finalize(case, *sequences)
     gc.finish(case)
 
 
@@ -1387,6 +1435,7 @@ for _name, _function, _title in (
     ("top_append_full_table", case_append_full_table, "in-flight table full, stream held"),
     ("top_append_reset", case_append_reset, "reset mid-packet, beat right after reset"),
     ("top_append_order", case_append_order, "packets for one sector in header order"),
+    ("top_append_decode", case_append_decode, "sequences grow while fenced jobs read them"),
     ("top_append_xlate_faults", case_append_xlate_faults, "append translation faults"),
     ("top_append_held_run", case_append_held_run, "abort and quiesce of a held run"),
     ("top_stale_fill", case_stale_fill, "stale fill after remap and invalidate"),

@@ -24,22 +24,27 @@ module tb_axis_src #(
   bit               keep;
   bit               launch;
   bit               paused;
+  bit               in_reset;
 
   initial begin
-    tvalid = 1'b0;
-    tdata  = '0;
-    tlast  = 1'b0;
-    rng    = 64'd1;
-    sent   = 0;
-    keep   = 0;
-    launch = 0;
-    paused = 0;
+    tvalid   = 1'b0;
+    tdata    = '0;
+    tlast    = 1'b0;
+    rng      = 64'd1;
+    sent     = 0;
+    keep     = 0;
+    launch   = 0;
+    paused   = 0;
+    in_reset = 0;
   end
 
   // With keep set, a reset leaves the queued beats in place. With launch set
   // at the last edge of a reset, the first beat is presented in the first
   // cycle after it, before the source sees rst_n high. A paused source
-  // queues beats without presenting them.
+  // queues beats without presenting them. Only beats queued before the reset
+  // are dropped, because a script that queues beats right after a reset runs
+  // in the same time step as the last reset edge. After a one-cycle reset
+  // that edge is also the first, so beats are queued only after a wait.
   function automatic void push(input logic [DATA_W-1:0] data, input logic last);
     beat_t beat;
     beat.data = data;
@@ -49,7 +54,8 @@ module tb_axis_src #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (!keep) beats.delete();
+      if (!keep && !in_reset) beats.delete();
+      in_reset = 1;
       tvalid <= launch && beats.size() != 0;
       if (launch && beats.size() != 0) begin
         tdata <= beats[0].data;
@@ -57,6 +63,7 @@ module tb_axis_src #(
       end
       rng     = tb_pkg::rng_seed(64'd300);
     end else begin
+      in_reset = 0;
       if (tvalid && tready) begin
         void'(beats.pop_front());
         sent++;
