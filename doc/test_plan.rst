@@ -445,6 +445,10 @@ top_inv_after_reset         An all invalidate written in the first cycle after
 top_inv_range_lines         A range of entries 14 to 17 across two table lines. The
                             moved entry 17 is dropped, and the next job reads only
                             its new page.
+top_inv_cmd_fields          A start with the start byte unstrobed starts nothing.
+                            Both start bits start one invalidate, a range start
+                            makes one pending and a further start is ignored.
+                            invalidate_done raises irq under IRQ_ENABLE.
 top_inv_then_append         A cached entry is moved and invalidated, then a packet
                             through it writes the new page, and neither reads nor
                             writes reach the old one.

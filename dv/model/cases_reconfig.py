@@ -1122,6 +1122,40 @@ def case_inv_then_append(case):
     gc.finish(case)
 
 
+def case_inv_cmd_fields(case):
+    """Both start bits start one invalidate, a start while one is pending is
+    ignored, an unstrobed start byte starts nothing, and completion raises
+    the interrupt."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(0)
+    case.program_queue(queue)
+    sequence = Sequence(case, 64, 2)
+    sequence.place(case, queue, sequence.job(case, 100, bits=10))
+    case.cmd(f"WS {REG_INV_CMD:03x} 00000003 e 0")
+    case.read(REG_INV_CMD, 0)
+    case.write(gc.REG_IRQ_ENABLE, IRQ_INVALIDATE)
+    case.cmd(f"HOLD_RD {sequence.bt_base:x} 64 0")
+    case.doorbell(queue)
+    case.cmd(f"WAIT_AR {sequence.bt_base:x} 64 20000")
+    case.write(REG_INV_CMD, INV_RANGE | INV_ALL)
+    case.read(REG_INV_CMD, INV_BUSY)
+    case.write(REG_INV_CMD, INV_RANGE)
+    case.read(REG_INV_CMD, INV_BUSY | INV_PENDING)
+    case.write(REG_INV_CMD, INV_ALL)
+    case.read(REG_INV_CMD, INV_BUSY | INV_PENDING)
+    case.cmd("IRQ 0")
+    case.cmd("WAIT 300")
+    case.cmd("RELEASE_RD")
+    wait_invalidate(case)
+    case.cmd("IRQ 1")
+    case.read(gc.REG_IRQ_CAUSE, IRQ_INVALIDATE, IRQ_INVALIDATE)
+    case.write(gc.REG_IRQ_CAUSE, IRQ_INVALIDATE)
+    case.cmd("IRQ 0")
+    case.wait_records(queue)
+    finalize(case, sequence)
+    gc.finish(case)
+
+
 # ============================================================================
 # Quiesce and abort
 # ============================================================================
@@ -1452,6 +1486,7 @@ for _name, _function, _title in (
     ("top_inv_all_traffic", case_inv_all_traffic, "invalidate all under read traffic"),
     ("top_inv_after_reset", case_inv_after_reset, "invalidate in the first cycle after reset"),
     ("top_inv_range_lines", case_inv_range_lines, "invalidate range across two lines"),
+    ("top_inv_cmd_fields", case_inv_cmd_fields, "INV_CMD start bits, strobes and interrupt"),
     ("top_inv_then_append", case_inv_then_append, "append through a moved entry"),
     ("top_quiesce_final_plane", case_quiesce_final_plane,
      "quiesce and abort during the final plane"),
