@@ -210,29 +210,27 @@ class Sequence:
                             values[64 * lp:64 * lp + 64])
         lines = {}
         masks = {}
+
+        def touch(addr):
+            line = addr & ~63
+            if line not in lines:
+                lines[line] = bytearray(case.mem.read(line, 64))
+                masks[line] = bytearray([0xFF]) * 64
+            return line, addr - line
+
+        zero = np.zeros(self.head_dim, dtype=np.int64)
         for ppn, token, krow, vrow in self.writes:
             for addr, data in ba.sector_writes(self.kv_base, ppn, self.head_dim, token, krow, vrow):
-                line = addr & ~63
-                if line not in lines:
-                    lines[line] = bytearray(case.mem.read(line, 64))
-                    masks[line] = bytearray([0xFF]) * 64
-                lines[line][addr - line:addr - line + len(data)] = data
+                line, start = touch(addr)
+                lines[line][start:start + len(data)] = data
         for ppn, token in self.unspecified:
-            zero = np.zeros(self.head_dim, dtype=np.int64)
             for addr, data in ba.sector_writes(self.kv_base, ppn, self.head_dim, token, zero, zero):
-                line = addr & ~63
-                if line not in lines:
-                    lines[line] = bytearray(case.mem.read(line, 64))
-                    masks[line] = bytearray([0xFF]) * 64
-                masks[line][addr - line:addr - line + len(data)] = bytes(len(data))
+                line, start = touch(addr)
+                masks[line][start:start + len(data)] = bytes(len(data))
         for token in self.untouched:
-            zero = np.zeros(self.head_dim, dtype=np.int64)
             for ppn in self.ppns:
                 for addr, _ in ba.sector_writes(self.kv_base, ppn, self.head_dim, token, zero, zero):
-                    line = addr & ~63
-                    if line not in lines:
-                        lines[line] = bytearray(case.mem.read(line, 64))
-                        masks[line] = bytearray([0xFF]) * 64
+                    touch(addr)
         for line in sorted(lines):
             case.expect_bytes(line, bytes(lines[line]), bytes(masks[line]))
 
