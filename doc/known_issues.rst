@@ -77,6 +77,12 @@ The following parts of the specification are not in this release.
   by any top-level case. The command processor bench covers ring wrap.
 - ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and ``bsk_bt_xlate.sv`` are
   just over the 600-line split rule.
+- The drain figures of ``make reconfig`` count from the last transfer in
+  the regions an operation affects, as the testbench sees them. Where a job
+  keeps reading the same pages after an invalidate has flipped the epoch, as
+  in top_inv_all_traffic, reads that the invalidate does not wait for count
+  too, so the figure can read low. The block's DRAIN_CYCLES counter is not
+  compared with the bus. ``make reconfig`` runs the small build only.
 - Timing rests on the synthesis tool's layout estimate (``make synth``, 2,372
   ps for the small build). Its static report before placement still shows
   negative slack on high-fanout nets that are buffered only at placement, so
