@@ -237,7 +237,8 @@ The final comparison applies the following rules.
   first REC_TILE_START, so queues may be served in any order.
 * Every job that completes normally must have been seen by the monitor to
   its last tile. A job stopped by an error or an abort may end anywhere, and
-  a quiesced job may start again from tile 0. A stopped job may withdraw a
+  a quiesced job may start again from tile 0, also after its last tile,
+  because a quiesce can stop it before writeback takes its rows. A stopped job may withdraw a
   record it offered, but a record must not change while it is offered. A
   case with expected survivors fails if no monitor is bound.
 * The testbench asserts that every valid and ready output and ``irq`` are low
@@ -473,6 +474,10 @@ top_quiesce_parked          Quiesce and abort of a job parked on its fence while
                             queue 6 runs, compared with a calm run.
 top_abort_other_queues      Abort of a long job of queue 0 while queue 1 waits and
                             runs, compared with a calm run.
+top_reconfig_random         Two sequences grow by one packet at a time while fenced
+                            decode jobs on two queues read them, with invalidates of
+                            every entry and quiesces of either queue at random
+                            points. Also at 30% backpressure and a 150-cycle memory.
 ==========================  =========================================================
 
 Reconfiguration runs

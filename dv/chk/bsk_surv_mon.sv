@@ -141,13 +141,19 @@ module bsk_surv_mon
     if (GROUP != tb_pkg::surv_group)
       fail($sformatf("GROUP %0d, vectors written for %0d", GROUP, tb_pkg::surv_group));
     if (job < 0) begin
-      // claim the first waiting job whose first tile matches
+      // claim the first waiting job whose first tile matches; a job that
+      // may run again is claimed again even after its last tile, because a
+      // quiesce can stop it after that tile and before writeback
       for (int n = 0; n < tb_pkg::surv_jobs.size(); n++) begin
-        if (!tb_pkg::surv_jobs[n].claimed && tb_pkg::surv_jobs[n].tiles > 0 && start_matches(
-                tb_pkg::surv_jobs[n].first_tile, 0
-            )) begin
+        bit rerun;
+        rerun = tb_pkg::surv_jobs[n].done && tb_pkg::surv_jobs[n].may_stop &&
+                tb_pkg::surv_jobs[n].required;
+        if ((!tb_pkg::surv_jobs[n].claimed || rerun) && tb_pkg::surv_jobs[n].tiles > 0 &&
+            start_matches(tb_pkg::surv_jobs[n].first_tile, 0)) begin
+          if (rerun) forget_job(n);
           job = n;
           tb_pkg::surv_jobs[n].claimed = 1;
+          tb_pkg::surv_jobs[n].done    = 0;
           break;
         end
       end

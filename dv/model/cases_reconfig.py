@@ -1451,6 +1451,49 @@ def case_abort_other_queues(case):
     finalize(case, victim, other)
     finish_compared(case)
 
+def case_reconfig_random(case):
+    """Growing sequences read by fenced decode jobs on two queues, with
+    invalidates of every entry and quiesces of either queue at random
+    points. Every job ends with the model's result."""
+    gc.setup_faults(case, 8)
+    rng = case.rng
+    queues = [case.add_queue(q, sq_size=16, cq_size=16) for q in (2, 5)]
+    for queue in queues:
+        case.program_queue(queue)
+    sequences = [Sequence(case, 128, 3), Sequence(case, 64, 2)]
+    lengths = [int(rng.integers(40, 120)), int(rng.integers(20, 100))]
+    packets = 0
+    for step in range(16):
+        pick = int(rng.integers(0, 2))
+        sequence, queue = sequences[pick], queues[pick]
+        stream(case, sequence.append(case, lengths[pick])[1])
+        lengths[pick] += 1
+        packets += 1
+        if rng.random() < 0.7 and len(queue.jobs) < 15:
+            job = sequence.job(case, lengths[pick], group_size=int(rng.integers(1, 9)),
+                               bits=float(rng.uniform(6.0, 14.0)))
+            sequence.place(case, queue, job, fence=packets, restart=True)
+            case.doorbell(queue)
+        case.cmd(f"WAIT 0 {int(rng.integers(100, 900))}")
+        event = rng.random()
+        if event < 0.3:
+            case.write(REG_INV_CMD, INV_ALL)
+            wait_invalidate(case)
+        elif event < 0.6:
+            q = queues[int(rng.integers(0, 2))].index
+            case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_QUIESCE)
+            case.poll(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE, QS_QUIESCE_DONE, 20000)
+            case.write(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE)
+            case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.cmd("STREAM_IDLE 20000")
+    for queue in queues:
+        case.wait_records(queue)
+    case.read(REG_APPEND_COUNT, packets)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    finalize(case, *sequences)
+    gc.finish(case)
+
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -1495,5 +1538,7 @@ for _name, _function, _title in (
      "abort and quiesce before a job reaches the cluster"),
     ("top_quiesce_parked", case_quiesce_parked, "quiesce and abort of a parked job"),
     ("top_abort_other_queues", case_abort_other_queues, "abort while another queue runs"),
+    ("top_reconfig_random", case_reconfig_random,
+     "appends, invalidates and quiesces at random points"),
 ):
     gc.register(_name, _function, _title)
