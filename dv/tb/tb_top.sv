@@ -753,8 +753,8 @@ module tb_top #(
   endfunction
 
   // Commands of the append, invalidate and quiesce cases. A line that starts
-  // with D is a disturbance: it is skipped when the case runs with +calm to
-  // give the reference run of the other queues.
+  // with D is a disturbance, which a +calm run skips to give the reference
+  // run of the other queues.
   task automatic run_reconfig_command(input string op, inout string text, output bit known);
     known = 1;
     case (op)
