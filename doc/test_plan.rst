@@ -446,6 +446,10 @@ top_inv_after_reset         An all invalidate written in the first cycle after
 top_inv_range_lines         A range of entries 14 to 17 across two table lines. The
                             moved entry 17 is dropped, and the next job reads only
                             its new page.
+top_inv_range_random        Six times a random entry of a 20-entry table moves
+                            between two pages of equal content, and a random range
+                            of up to 35 entries around it is invalidated. The next
+                            job reads no old page.
 top_inv_cmd_fields          A start with the start byte unstrobed starts nothing.
                             Both start bits start one invalidate, a range start
                             makes one pending and a further start is ignored.

@@ -1120,6 +1120,48 @@ def case_inv_then_append(case):
     gc.finish(case)
 
 
+def case_inv_range_random(case):
+    """Random entries of a 20-entry table move between two pages of equal
+    content, each followed by an invalidate of a random range around it."""
+    gc.start(case, latency=40)
+    rng = case.rng
+    queue = case.add_queue(0, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    sequence = Sequence(case, 64, 20)
+    twins = {}
+    current = list(sequence.ppns)
+    sequence.place(case, queue, sequence.job(case, 20 * 64, bits=9))
+    case.doorbell(queue)
+    case.wait_records(queue)
+    for step in range(6):
+        lp = int(rng.integers(0, 20))
+        if lp not in twins:
+            twins[lp] = unused_ppn(case, sequence)
+            sequence.ppns.append(twins[lp])
+        old = current[lp]
+        new = twins[lp] if old == sequence.ppns[lp] else sequence.ppns[lp]
+        current[lp] = new
+        first = max(0, lp - int(rng.integers(0, 18)))
+        count = lp - first + 1 + int(rng.integers(0, 18))
+        case.cmd(f"MEMW {sequence.bt_base + 4 * lp:x} {ba.entry_word(new, sequence.tenant):08x}")
+        invalidate(case, sequence.bt_base + 4 * first, count)
+        wait_invalidate(case)
+        case.cmd(f"FORBID_RD {sequence.kv_base + old * 192 * 64:x} {192 * 64}")
+        sequence.place(case, queue, sequence.job(case, 20 * 64, bits=9))
+        case.doorbell(queue)
+        case.wait_records(queue)
+        case.cmd("ALLOW")
+    # the twins are written after the pages they copy
+    for lp, twin in twins.items():
+        sequence.ppns.remove(twin)
+    finalize(case, sequence)
+    keys, values = sequence.initial
+    for lp, twin in twins.items():
+        case.write_page(sequence.kv_base, twin, 64, keys[64 * lp:64 * lp + 64],
+                        values[64 * lp:64 * lp + 64])
+    gc.finish(case)
+
+
 def case_inv_cmd_fields(case):
     """Both start bits start one invalidate, a start while one is pending is
     ignored, an unstrobed start byte starts nothing, and completion raises
@@ -1527,6 +1569,7 @@ for _name, _function, _title in (
     ("top_inv_all_traffic", case_inv_all_traffic, "invalidate all under read traffic"),
     ("top_inv_after_reset", case_inv_after_reset, "invalidate in the first cycle after reset"),
     ("top_inv_range_lines", case_inv_range_lines, "invalidate range across two lines"),
+    ("top_inv_range_random", case_inv_range_random, "random ranges around moved entries"),
     ("top_inv_cmd_fields", case_inv_cmd_fields, "INV_CMD start bits, strobes and interrupt"),
     ("top_inv_then_append", case_inv_then_append, "append through a moved entry"),
     ("top_quiesce_final_plane", case_quiesce_final_plane,
