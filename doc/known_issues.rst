@@ -152,6 +152,12 @@ The following tests fail and are kept in the suite.
   its 64 × 512 packet buffer and the write arbiter were added, and
   ``make synth`` has not been run since. The macro count of 130 in the
   microarchitecture is counted from the RAM table, not measured.
+- The drain figures of ``make reconfig`` count from the last transfer in
+  the regions an operation affects, as the testbench sees them. Where a job
+  keeps reading the same pages after an invalidate has flipped the epoch, as
+  in top_inv_all_traffic, reads that the invalidate does not wait for count
+  too, so the figure can read low. The block's DRAIN_CYCLES counter is not
+  compared with the bus. ``make reconfig`` runs the small build only.
 - The writeback rounds every exact tie of acc / den toward zero, also for den =
   1, because the product with the table reciprocal lies just below the tie.
   The datasheet allows either neighbour, so the unit bench checks its directed

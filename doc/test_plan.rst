@@ -271,7 +271,8 @@ The final comparison applies the following rules.
   first REC_TILE_START, so queues may be served in any order.
 * Every job that completes normally must have been seen by the monitor to
   its last tile. A job stopped by an error or an abort may end anywhere, and
-  a quiesced job may start again from tile 0. A stopped job may withdraw a
+  a quiesced job may start again from tile 0, also after its last tile,
+  because a quiesce can stop it before writeback takes its rows. A stopped job may withdraw a
   record it offered, but a record must not change while it is offered. A
   case with expected survivors fails if no monitor is bound.
 * The testbench asserts that every valid and ready output and ``irq`` are low
@@ -541,7 +542,13 @@ top_append_write_error      SLVERR on the plane-3 key sector write: one
 top_append_full_table       Ten packets with every append write response held:
                             exactly eight headers are accepted until the hold ends.
 top_append_reset            Reset three beats into a packet, then a packet whose
-                            header is offered in the first cycle after reset.
+                            header is offered in the first cycle after reset, then
+                            a reset with a packet's writes outstanding and one more
+                            packet.
+top_append_decode           Three sequences grow by one token a packet while
+                            decode jobs on three queues, each fenced on every packet
+                            so far, read them up to their newest token. Also at 30%
+                            backpressure and a 150-cycle memory.
 top_append_order            Two packets for one token and one for its neighbour in
                             the same sector, the first writes' responses held 400
                             cycles. The later packet's bytes remain, and a job
@@ -589,6 +596,14 @@ top_inv_after_reset         An all invalidate written in the first cycle after
 top_inv_range_lines         A range of entries 14 to 17 across two table lines. The
                             moved entry 17 is dropped, and the next job reads only
                             its new page.
+top_inv_range_random        Six times a random entry of a 20-entry table moves
+                            between two pages of equal content, and a random range
+                            of up to 35 entries around it is invalidated. The next
+                            job reads no old page.
+top_inv_cmd_fields          A start with the start byte unstrobed starts nothing.
+                            Both start bits start one invalidate, a range start
+                            makes one pending and a further start is ignored.
+                            invalidate_done raises irq under IRQ_ENABLE.
 top_inv_then_append         A cached entry is moved and invalidated, then a packet
                             through it writes the new page, and neither reads nor
                             writes reach the old one.
@@ -613,6 +628,10 @@ top_quiesce_parked          Quiesce and abort of a job parked on its fence while
                             queue 6 runs, compared with a calm run.
 top_abort_other_queues      Abort of a long job of queue 0 while queue 1 waits and
                             runs, compared with a calm run.
+top_reconfig_random         Two sequences grow by one packet at a time while fenced
+                            decode jobs on two queues read them, with invalidates of
+                            every entry and quiesces of either queue at random
+                            points. Also at 30% backpressure and a 150-cycle memory.
 ==========================  =========================================================
 
 Reconfiguration runs

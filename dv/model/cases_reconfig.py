@@ -210,29 +210,27 @@ class Sequence:
                             values[64 * lp:64 * lp + 64])
         lines = {}
         masks = {}
+
+        def touch(addr):
+            line = addr & ~63
+            if line not in lines:
+                lines[line] = bytearray(case.mem.read(line, 64))
+                masks[line] = bytearray([0xFF]) * 64
+            return line, addr - line
+
+        zero = np.zeros(self.head_dim, dtype=np.int64)
         for ppn, token, krow, vrow in self.writes:
             for addr, data in ba.sector_writes(self.kv_base, ppn, self.head_dim, token, krow, vrow):
-                line = addr & ~63
-                if line not in lines:
-                    lines[line] = bytearray(case.mem.read(line, 64))
-                    masks[line] = bytearray([0xFF]) * 64
-                lines[line][addr - line:addr - line + len(data)] = data
+                line, start = touch(addr)
+                lines[line][start:start + len(data)] = data
         for ppn, token in self.unspecified:
-            zero = np.zeros(self.head_dim, dtype=np.int64)
             for addr, data in ba.sector_writes(self.kv_base, ppn, self.head_dim, token, zero, zero):
-                line = addr & ~63
-                if line not in lines:
-                    lines[line] = bytearray(case.mem.read(line, 64))
-                    masks[line] = bytearray([0xFF]) * 64
-                masks[line][addr - line:addr - line + len(data)] = bytes(len(data))
+                line, start = touch(addr)
+                masks[line][start:start + len(data)] = bytes(len(data))
         for token in self.untouched:
-            zero = np.zeros(self.head_dim, dtype=np.int64)
             for ppn in self.ppns:
                 for addr, _ in ba.sector_writes(self.kv_base, ppn, self.head_dim, token, zero, zero):
-                    line = addr & ~63
-                    if line not in lines:
-                        lines[line] = bytearray(case.mem.read(line, 64))
-                        masks[line] = bytearray([0xFF]) * 64
+                    touch(addr)
         for line in sorted(lines):
             case.expect_bytes(line, bytes(lines[line]), bytes(masks[line]))
 
@@ -575,7 +573,8 @@ def case_append_full_table(case):
 
 def case_append_reset(case):
     """Reset in the middle of a packet, then a packet whose header is
-    offered in the first cycle after reset."""
+    offered in the first cycle after reset, then a reset with a packet's
+    writes outstanding."""
     gc.start(case)
     sequence = Sequence(case, 128, 1)
     header, beats = sequence.append(case, 9, write=False)
@@ -587,6 +586,21 @@ def case_append_reset(case):
     case.cmd("STREAM_PAUSE 1")
     stream(case, sequence.append(case, 30)[1])
     case.cmd("RESET_LAUNCH 3")
+    case.cmd("STREAM_IDLE 20000")
+    case.cmd("HEADERS 1")
+    case.cmd("WAIT 1000")
+    case.read(REG_APPEND_COUNT, 1)
+
+    # reset with a packet's writes outstanding, then one more packet
+    page, size = sequence.page(0)
+    case.cmd(f"HOLD_WR {page:x} {size} 0")
+    header, beats = sequence.append(case, 45, write=False)
+    sequence.unspecified.append((sequence.ppns[0], 45))
+    stream(case, beats)
+    case.cmd(f"WAIT_AW {page:x} {size} 20000")
+    case.cmd("RESET 2")
+    case.cmd("RELEASE_WR")
+    stream(case, sequence.append(case, 52)[1])
     case.cmd("STREAM_IDLE 20000")
     case.cmd("HEADERS 1")
     case.cmd("WAIT 1000")
@@ -694,6 +708,38 @@ def case_append_held_run(case):
     case.wait_records(queue)
     case.read(REG_APPEND_COUNT, 2)
     finalize(case, sequence)
+    gc.finish(case)
+
+
+def case_append_decode(case):
+    """Three sequences grow by one token a packet while fenced decode jobs
+    on three queues read each sequence up to its newest token."""
+    gc.setup_faults(case, 8)
+    rng = case.rng
+    queues = [case.add_queue(q, sq_size=16, cq_size=16) for q in (1, 4, 7)]
+    for queue in queues:
+        case.program_queue(queue)
+    sequences = [Sequence(case, 128, 3), Sequence(case, 64, 3), Sequence(case, 128, 2)]
+    lengths = [int(rng.integers(60, 100)), int(rng.integers(120, 150)), 64 - 6]
+    packets = 0
+    for step in range(18):
+        pick = int(rng.integers(0, 3))
+        sequence, queue = sequences[pick], queues[pick]
+        stream(case, sequence.append(case, lengths[pick])[1])
+        lengths[pick] += 1
+        packets += 1
+        if rng.random() < 0.6 and len(queue.jobs) < 15:
+            job = sequence.job(case, lengths[pick], group_size=int(rng.integers(1, 9)),
+                               bits=float(rng.uniform(6.0, 14.0)))
+            sequence.place(case, queue, job, fence=packets)
+            case.doorbell(queue)
+        case.cmd(f"WAIT 0 {int(rng.integers(50, 600))}")
+    case.cmd("STREAM_IDLE 20000")
+    for queue in queues:
+        case.wait_records(queue)
+    case.read(REG_APPEND_COUNT, packets)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    finalize(case, *sequences)
     gc.finish(case)
 
 
@@ -1074,6 +1120,82 @@ def case_inv_then_append(case):
     gc.finish(case)
 
 
+def case_inv_range_random(case):
+    """Random entries of a 20-entry table move between two pages of equal
+    content, each followed by an invalidate of a random range around it."""
+    gc.start(case, latency=40)
+    rng = case.rng
+    queue = case.add_queue(0, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    sequence = Sequence(case, 64, 20)
+    twins = {}
+    current = list(sequence.ppns)
+    sequence.place(case, queue, sequence.job(case, 20 * 64, bits=9))
+    case.doorbell(queue)
+    case.wait_records(queue)
+    for step in range(6):
+        lp = int(rng.integers(0, 20))
+        if lp not in twins:
+            twins[lp] = unused_ppn(case, sequence)
+            sequence.ppns.append(twins[lp])
+        old = current[lp]
+        new = twins[lp] if old == sequence.ppns[lp] else sequence.ppns[lp]
+        current[lp] = new
+        first = max(0, lp - int(rng.integers(0, 18)))
+        count = lp - first + 1 + int(rng.integers(0, 18))
+        case.cmd(f"MEMW {sequence.bt_base + 4 * lp:x} {ba.entry_word(new, sequence.tenant):08x}")
+        invalidate(case, sequence.bt_base + 4 * first, count)
+        wait_invalidate(case)
+        case.cmd(f"FORBID_RD {sequence.kv_base + old * 192 * 64:x} {192 * 64}")
+        sequence.place(case, queue, sequence.job(case, 20 * 64, bits=9))
+        case.doorbell(queue)
+        case.wait_records(queue)
+        case.cmd("ALLOW")
+    # the twins are written after the pages they copy
+    for lp, twin in twins.items():
+        sequence.ppns.remove(twin)
+    finalize(case, sequence)
+    keys, values = sequence.initial
+    for lp, twin in twins.items():
+        case.write_page(sequence.kv_base, twin, 64, keys[64 * lp:64 * lp + 64],
+                        values[64 * lp:64 * lp + 64])
+    gc.finish(case)
+
+
+def case_inv_cmd_fields(case):
+    """Both start bits start one invalidate, a start while one is pending is
+    ignored, an unstrobed start byte starts nothing, and completion raises
+    the interrupt."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(0)
+    case.program_queue(queue)
+    sequence = Sequence(case, 64, 2)
+    sequence.place(case, queue, sequence.job(case, 100, bits=10))
+    case.cmd(f"WS {REG_INV_CMD:03x} 00000003 e 0")
+    case.read(REG_INV_CMD, 0)
+    case.write(gc.REG_IRQ_ENABLE, IRQ_INVALIDATE)
+    case.cmd(f"HOLD_RD {sequence.bt_base:x} 64 0")
+    case.doorbell(queue)
+    case.cmd(f"WAIT_AR {sequence.bt_base:x} 64 20000")
+    case.write(REG_INV_CMD, INV_RANGE | INV_ALL)
+    case.read(REG_INV_CMD, INV_BUSY)
+    case.write(REG_INV_CMD, INV_RANGE)
+    case.read(REG_INV_CMD, INV_BUSY | INV_PENDING)
+    case.write(REG_INV_CMD, INV_ALL)
+    case.read(REG_INV_CMD, INV_BUSY | INV_PENDING)
+    case.cmd("IRQ 0")
+    case.cmd("WAIT 300")
+    case.cmd("RELEASE_RD")
+    wait_invalidate(case)
+    case.cmd("IRQ 1")
+    case.read(gc.REG_IRQ_CAUSE, IRQ_INVALIDATE, IRQ_INVALIDATE)
+    case.write(gc.REG_IRQ_CAUSE, IRQ_INVALIDATE)
+    case.cmd("IRQ 0")
+    case.wait_records(queue)
+    finalize(case, sequence)
+    gc.finish(case)
+
+
 # ============================================================================
 # Quiesce and abort
 # ============================================================================
@@ -1371,6 +1493,49 @@ def case_abort_other_queues(case):
     finalize(case, victim, other)
     finish_compared(case)
 
+def case_reconfig_random(case):
+    """Growing sequences read by fenced decode jobs on two queues, with
+    invalidates of every entry and quiesces of either queue at random
+    points. Every job ends with the model's result."""
+    gc.setup_faults(case, 8)
+    rng = case.rng
+    queues = [case.add_queue(q, sq_size=16, cq_size=16) for q in (2, 5)]
+    for queue in queues:
+        case.program_queue(queue)
+    sequences = [Sequence(case, 128, 3), Sequence(case, 64, 2)]
+    lengths = [int(rng.integers(40, 120)), int(rng.integers(20, 100))]
+    packets = 0
+    for step in range(16):
+        pick = int(rng.integers(0, 2))
+        sequence, queue = sequences[pick], queues[pick]
+        stream(case, sequence.append(case, lengths[pick])[1])
+        lengths[pick] += 1
+        packets += 1
+        if rng.random() < 0.7 and len(queue.jobs) < 15:
+            job = sequence.job(case, lengths[pick], group_size=int(rng.integers(1, 9)),
+                               bits=float(rng.uniform(6.0, 14.0)))
+            sequence.place(case, queue, job, fence=packets, restart=True)
+            case.doorbell(queue)
+        case.cmd(f"WAIT 0 {int(rng.integers(100, 900))}")
+        event = rng.random()
+        if event < 0.3:
+            case.write(REG_INV_CMD, INV_ALL)
+            wait_invalidate(case)
+        elif event < 0.6:
+            q = queues[int(rng.integers(0, 2))].index
+            case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_QUIESCE)
+            case.poll(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE, QS_QUIESCE_DONE, 20000)
+            case.write(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE)
+            case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.cmd("STREAM_IDLE 20000")
+    for queue in queues:
+        case.wait_records(queue)
+    case.read(REG_APPEND_COUNT, packets)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    finalize(case, *sequences)
+    gc.finish(case)
+
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -1387,6 +1552,7 @@ for _name, _function, _title in (
     ("top_append_full_table", case_append_full_table, "in-flight table full, stream held"),
     ("top_append_reset", case_append_reset, "reset mid-packet, beat right after reset"),
     ("top_append_order", case_append_order, "packets for one sector in header order"),
+    ("top_append_decode", case_append_decode, "sequences grow while fenced jobs read them"),
     ("top_append_xlate_faults", case_append_xlate_faults, "append translation faults"),
     ("top_append_held_run", case_append_held_run, "abort and quiesce of a held run"),
     ("top_stale_fill", case_stale_fill, "stale fill after remap and invalidate"),
@@ -1403,6 +1569,8 @@ for _name, _function, _title in (
     ("top_inv_all_traffic", case_inv_all_traffic, "invalidate all under read traffic"),
     ("top_inv_after_reset", case_inv_after_reset, "invalidate in the first cycle after reset"),
     ("top_inv_range_lines", case_inv_range_lines, "invalidate range across two lines"),
+    ("top_inv_range_random", case_inv_range_random, "random ranges around moved entries"),
+    ("top_inv_cmd_fields", case_inv_cmd_fields, "INV_CMD start bits, strobes and interrupt"),
     ("top_inv_then_append", case_inv_then_append, "append through a moved entry"),
     ("top_quiesce_final_plane", case_quiesce_final_plane,
      "quiesce and abort during the final plane"),
@@ -1413,5 +1581,7 @@ for _name, _function, _title in (
      "abort and quiesce before a job reaches the cluster"),
     ("top_quiesce_parked", case_quiesce_parked, "quiesce and abort of a parked job"),
     ("top_abort_other_queues", case_abort_other_queues, "abort while another queue runs"),
+    ("top_reconfig_random", case_reconfig_random,
+     "appends, invalidates and quiesces at random points"),
 ):
     gc.register(_name, _function, _title)
