@@ -156,9 +156,10 @@ hexadecimal, counts and responses decimal.
    * - ``ARM_IRQ``
      - record the first cycle in which ``irq`` is high from now on
    * - ``FENCE_DRAIN limit compare``
-     - the cycles from the last watched read beat to the recorded interrupt
-       must not exceed the limit plus one; with ``compare`` 1 DRAIN_CYCLES
-       must also be within two cycles of them
+     - no watched read may be open or return at or after the recorded
+       interrupt, and the cycles from the last watched read beat to it must
+       not exceed the limit plus one; with ``compare`` 1 DRAIN_CYCLES must
+       also be within two cycles of them
    * - ``REC_CLUSTERS mask count addr...``
      - the cluster fields of the records at the addresses must name exactly
        the clusters of the mask
@@ -366,12 +367,15 @@ top_bus_counters, _large      KEY_CYCLES_Pp and KEY_BEATS_Pp of each port,
                               KEY_DATA_BEATS and VALUE_BEATS against the
                               bus, two clusters on each port in the large
                               build
-top_fence_restart_large       fence of cluster 0 mid-job: FENCE_STATUS and
-                              fence_done within 1,000 cycles of the job's
-                              last read beat on port 0, the job runs again
-                              on cluster 1 with output and record (exact
-                              key_beats) as undisturbed; cluster 0 returned
-                              to service takes the next job
+top_fence_restart_large       fence of cluster 0 at a random point of a
+                              job, also at 30% backpressure and a 150-cycle
+                              latency: no read of the stopped job returns
+                              after FENCE_STATUS, fence_done within 1,000
+                              cycles of its last read beat on port 0, the
+                              job runs again on cluster 1 with output and
+                              record (exact key_beats) as undisturbed;
+                              cluster 0 returned to service takes the next
+                              job
 top_fence_all_busy_large      fence of cluster 0 with all four busy: its job
                               waits in its ring, all four records name
                               clusters 1 to 3

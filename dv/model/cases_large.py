@@ -258,6 +258,7 @@ def case_fence_restart(case):
     case.place(queue, after, compare_key_beats=False, cluster=0)
     case.write(qreg(0, gc.Q_SQ_TAIL), 1)
     wait_reads(case, job, beats=600)
+    case.cmd("WAIT 0 4000")
     fence_measured(case, job, 0)
     case.read(REG_FENCE, 0x1)
     case.wait_records(queue, 1)

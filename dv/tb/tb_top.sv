@@ -668,6 +668,17 @@ module tb_top #(
     return beat;
   endfunction
 
+  function automatic int watched_pending();
+    int count;
+    count = 0;
+    for (int id = 0; id < (1 << RD_ID_W); id++) begin
+      for (int n = 0; n < beat_queue[watch_port][id].size(); n++) begin
+        if (watched(watch_port, beat_queue[watch_port][id][n].addr)) count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic bit watched(input int port, input longint unsigned addr);
     if (port != watch_port) return 0;
     foreach (watch_windows[n]) begin
@@ -1016,8 +1027,11 @@ module tb_top #(
         checks++;
         if (!irq_seen) fail("FENCE_DRAIN: no fence_done interrupt seen");
         else if (!watch_seen) fail("FENCE_DRAIN: no read of the fenced job seen on its port");
+        else if (watch_last_beat >= irq_rise || watched_pending() != 0)
+          fail($sformatf("fence done at cycle %0d, a read of the stopped job returned at %0d and %0d beats are still open",
+                         irq_rise, watch_last_beat, watched_pending()));
         else begin
-          drain = (irq_rise > watch_last_beat) ? irq_rise - watch_last_beat : 0;
+          drain = irq_rise - watch_last_beat;
           reg_read(12'h120, counter, resp);
           $display("FENCE drain %0d cycles from the last read beat of the job to the interrupt, DRAIN_CYCLES %0d",
                    drain, counter);

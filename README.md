@@ -87,7 +87,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | Large build, KEY_CYCLES and KEY_BEATS of both ports against the bus, two clusters on each port | equal | `make test`, `make perf` | equal |
 | Large build, KEY_DATA_BEATS and VALUE_BEATS against the bus | every beat | `make test` | low by 23% and 10%, missed (see known issues) |
 | Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 18.5% and 22.2% |
-| Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 14 cycles |
+| Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 9 to 17 cycles |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 153,120 elements, all within 1 ulp |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
