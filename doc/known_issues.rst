@@ -66,8 +66,9 @@ The following tests fail and are kept in the suite.
 - ``top-top_fence_quiesce_large``: DRAIN_CYCLES reads 1 after a fence, where
   the bus shows 9 cycles from the last read beat of the fenced job to the
   fence_done interrupt. In ``top_fence_restart_large`` it also reads 1 where
-  the bus shows 14, and a beat trace of that case (with a 3,000-token job)
-  showed no read beat of any kind on either port in those cycles. The counter must count from the last
+  the bus shows 17 and 9 in its two runs, and a beat trace of an earlier
+  form of that case (a 3,000-token job, 14 cycles) showed no read beat of
+  any kind on either port in those cycles. The counter must count from the last
   affected read's return. The fence itself completes well inside its
   1,000-cycle bound.
 
