@@ -595,7 +595,8 @@ Running
 ``make test`` runs every line of ``dv/tests/tests.txt`` with outcome ``pass``,
 once per seed, with ``dv/tb/tb_top.f`` and the RTL list of the small build,
 or of the large build for a name ending in ``_large``. The coverage runs
-take the small-build cases only. ``make perf`` runs the lines with outcome ``perf``. The
+take the small-build cases only, because their Verilator bench is built for
+the small build. ``make perf`` runs the lines with outcome ``perf``. The
 vectors are written by ``make cases`` or ``python3 dv/model/gen_cases.py``
 (NumPy and ml_dtypes are needed). ``python3 dv/model/bsk_model.py`` runs the model's own
 self-check: the plane bounds bracket the exact score, the two BF16 rounding

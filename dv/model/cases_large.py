@@ -68,10 +68,11 @@ def fence_measured(case, job, cluster):
     case.write(gc.REG_IRQ_ENABLE, ALL_CAUSES)
 
 
-def unfence(case, mask=0):
-    case.write(REG_FENCE, mask)
-    case.read(REG_FENCE, mask)
-    case.read(REG_FENCE_STATUS, 0, 0xF & ~mask)
+def unfence(case):
+    """Return every cluster to service."""
+    case.write(REG_FENCE, 0)
+    case.read(REG_FENCE, 0)
+    case.read(REG_FENCE_STATUS, 0, 0xF)
 
 # ============================================================================
 # Four clusters and two ports
