@@ -600,9 +600,9 @@ module tb_top #(
   } kv_region_t;
 
   typedef struct {
-    int  region;    // -1 outside every job region
-    bit  key;
-    bit  counted;
+    int              region;    // -1 outside every job region
+    bit              key;
+    bit              counted;
     longint unsigned addr;
   } beat_t;
 
@@ -636,11 +636,11 @@ module tb_top #(
   longint unsigned irq_rise;
 
   initial begin
-    bus_on     = 0;
-    watch_seen = 0;
-    watch_port = 0;
-    irq_armed  = 0;
-    irq_seen   = 0;
+    bus_on       = 0;
+    watch_seen   = 0;
+    watch_port   = 0;
+    irq_armed    = 0;
+    irq_seen     = 0;
     count_window = '{base: 0, size: 0};
     aw_window    = '{base: 0, size: 0};
     count_beats  = 0;
@@ -1005,11 +1005,11 @@ module tb_top #(
 
       "WATCH": begin
         window_t window;
-        watch_port   = int'(dec_word(text));
-        window.base  = hex_word(text);
-        window.size  = dec_word(text);
+        watch_port  = int'(dec_word(text));
+        window.base = hex_word(text);
+        window.size = dec_word(text);
         watch_windows.push_back(window);
-        watch_seen   = 0;
+        watch_seen  = 0;
       end
 
       "ARM_IRQ": begin
