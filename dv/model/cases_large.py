@@ -68,10 +68,11 @@ def fence_measured(case, job, cluster):
     case.write(gc.REG_IRQ_ENABLE, ALL_CAUSES)
 
 
-def unfence(case, mask=0):
-    case.write(REG_FENCE, mask)
-    case.read(REG_FENCE, mask)
-    case.read(REG_FENCE_STATUS, 0, 0xF & ~mask)
+def unfence(case):
+    """Return every cluster to service."""
+    case.write(REG_FENCE, 0)
+    case.read(REG_FENCE, 0)
+    case.read(REG_FENCE_STATUS, 0, 0xF)
 
 # ============================================================================
 # Four clusters and two ports
@@ -258,6 +259,7 @@ def case_fence_restart(case):
     case.place(queue, after, compare_key_beats=False, cluster=0)
     case.write(qreg(0, gc.Q_SQ_TAIL), 1)
     wait_reads(case, job, beats=600)
+    case.cmd("WAIT 0 4000")
     fence_measured(case, job, 0)
     case.read(REG_FENCE, 0x1)
     case.wait_records(queue, 1)

@@ -906,9 +906,9 @@ module tb_top #(
   } kv_region_t;
 
   typedef struct {
-    int  region;    // -1 outside every job region
-    bit  key;
-    bit  counted;
+    int              region;    // -1 outside every job region
+    bit              key;
+    bit              counted;
     longint unsigned addr;
   } beat_t;
 
@@ -942,11 +942,11 @@ module tb_top #(
   longint unsigned irq_rise;
 
   initial begin
-    bus_on     = 0;
-    watch_seen = 0;
-    watch_port = 0;
-    irq_armed  = 0;
-    irq_seen   = 0;
+    bus_on       = 0;
+    watch_seen   = 0;
+    watch_port   = 0;
+    irq_armed    = 0;
+    irq_seen     = 0;
     count_window = '{base: 0, size: 0};
     aw_window    = '{base: 0, size: 0};
     count_beats  = 0;
@@ -972,6 +972,17 @@ module tb_top #(
       end
     end
     return beat;
+  endfunction
+
+  function automatic int watched_pending();
+    int count;
+    count = 0;
+    for (int id = 0; id < (1 << RD_ID_W); id++) begin
+      for (int n = 0; n < beat_queue[watch_port][id].size(); n++) begin
+        if (watched(watch_port, beat_queue[watch_port][id][n].addr)) count++;
+      end
+    end
+    return count;
   endfunction
 
   function automatic bit watched(input int port, input longint unsigned addr);
@@ -1301,11 +1312,11 @@ module tb_top #(
 
       "WATCH": begin
         window_t window;
-        watch_port   = int'(dec_word(text));
-        window.base  = hex_word(text);
-        window.size  = dec_word(text);
+        watch_port  = int'(dec_word(text));
+        window.base = hex_word(text);
+        window.size = dec_word(text);
         watch_windows.push_back(window);
-        watch_seen   = 0;
+        watch_seen  = 0;
       end
 
       "ARM_IRQ": begin
@@ -1323,8 +1334,11 @@ module tb_top #(
         checks++;
         if (!irq_seen) fail("FENCE_DRAIN: no fence_done interrupt seen");
         else if (!watch_seen) fail("FENCE_DRAIN: no read of the fenced job seen on its port");
+        else if (watch_last_beat >= irq_rise || watched_pending() != 0)
+          fail($sformatf("fence done at cycle %0d, a read of the stopped job returned at %0d and %0d beats are still open",
+                         irq_rise, watch_last_beat, watched_pending()));
         else begin
-          drain = (irq_rise > watch_last_beat) ? irq_rise - watch_last_beat : 0;
+          drain = irq_rise - watch_last_beat;
           reg_read(12'h120, counter, resp);
           $display("FENCE drain %0d cycles from the last read beat of the job to the interrupt, DRAIN_CYCLES %0d",
                    drain, counter);
