@@ -6,11 +6,12 @@ module bsk_threshold
   import bsk_pkg::BOUND_W;
   import bsk_pkg::OFFSET_W;
   import bsk_pkg::OPEN_TILES;
-  import bsk_pkg::OPEN_TILE_W;
   import bsk_pkg::SCORE_W;
   import bsk_pkg::THR_W;
 #(
-    parameter int unsigned GROUP = 8
+    parameter int unsigned GROUP      = 8,
+    parameter int unsigned TILES      = OPEN_TILES,
+    parameter int unsigned BOUND_BITS = BOUND_W
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -26,9 +27,22 @@ module bsk_threshold
 
   // Maxima carry one extra bit so that minus infinity is the smallest code
   // and every maximum is a plain signed compare.
-  localparam int unsigned MAX_W = BOUND_W + 1;
-  localparam int unsigned COUNT_W = OPEN_TILE_W + 1;
-  localparam logic signed [MAX_W-1:0] MINUS_INF = {1'b1, {BOUND_W{1'b0}}};
+  localparam int unsigned TILE_W = $clog2(TILES);
+  localparam int unsigned MAX_W = BOUND_BITS + 1;
+  localparam int unsigned COUNT_W = TILE_W + 1;
+  localparam logic signed [MAX_W-1:0] MINUS_INF = {1'b1, {BOUND_BITS{1'b0}}};
+
+  if (TILES > OPEN_TILES || TILES != 2 ** TILE_W || BOUND_BITS > BOUND_W) begin : g_bad_size
+    $error("bsk_threshold: TILES must be a power of two up to OPEN_TILES, BOUND_BITS at most BOUND_W");
+  end
+
+  logic [TILE_W-1:0] bus_tile;
+  logic [TILE_W-1:0] open_tile;
+  logic [TILE_W-1:0] commit_tile;
+
+  assign bus_tile    = lb.lb_tile[TILE_W-1:0];
+  assign open_tile   = tile_ctrl.open_tile[TILE_W-1:0];
+  assign commit_tile = tile_ctrl.commit_tile[TILE_W-1:0];
 
   typedef logic signed [MAX_W-1:0] max_t;
 
@@ -61,7 +75,7 @@ module bsk_threshold
   // ==========================================================================
 
   logic                   bound_valid;
-  logic [OPEN_TILE_W-1:0] bound_tile;
+  logic [     TILE_W-1:0] bound_tile;
   logic [      GROUP-1:0] bound_present;
   max_t                   bound_value   [GROUP];
 
@@ -74,10 +88,10 @@ module bsk_threshold
   end
 
   always_ff @(posedge clk) begin
-    bound_tile    <= lb.lb_tile;
+    bound_tile    <= bus_tile;
     bound_present <= lb.lb_present;
     for (int query_index = 0; query_index < GROUP; query_index++) begin
-      bound_value[query_index] <= MAX_W'($signed(lb.lb[query_index]));
+      bound_value[query_index] <= MAX_W'($signed(lb.lb[query_index][BOUND_BITS-1:0]));
     end
   end
 
@@ -85,8 +99,8 @@ module bsk_threshold
   // Open tiles
   // ==========================================================================
 
-  logic [ OPEN_TILES-1:0] open_mask;
-  logic [OPEN_TILE_W-1:0] oldest;
+  logic [          TILES-1:0] open_mask;
+  logic [         TILE_W-1:0] oldest;
   logic [    COUNT_W-1:0] open_count;
   logic                   commit_take;
   logic [    COUNT_W-1:0] count_after_commit;
@@ -100,13 +114,13 @@ module bsk_threshold
       open_count <= '0;
     end else begin
       if (commit_take) begin
-        open_mask[tile_ctrl.commit_tile] <= 1'b0;
+        open_mask[commit_tile] <= 1'b0;
         oldest                           <= oldest + 1'b1;
       end
       if (tile_ctrl.open_valid) begin
-        open_mask[tile_ctrl.open_tile] <= 1'b1;
+        open_mask[open_tile] <= 1'b1;
         if (count_after_commit == '0) begin
-          oldest <= tile_ctrl.open_tile;
+          oldest <= open_tile;
         end
       end
       open_count <= count_after_commit + COUNT_W'(tile_ctrl.open_valid);
@@ -119,7 +133,7 @@ module bsk_threshold
   // Largest lower bound per open tile
   // ==========================================================================
 
-  max_t tile_max[OPEN_TILES][GROUP];
+  max_t tile_max[TILES][GROUP];
   max_t bound_merged[GROUP];
 
   // Addressed tile read, merged and written back
@@ -130,14 +144,14 @@ module bsk_threshold
   end
 
   always_ff @(posedge clk) begin
-    for (int tile = 0; tile < OPEN_TILES; tile++) begin
+    for (int tile = 0; tile < TILES; tile++) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         if (clear) begin
           tile_max[tile][query_index] <= MINUS_INF;
-        end else if (tile_ctrl.open_valid && tile_ctrl.open_tile == OPEN_TILE_W'(tile)) begin
+        end else if (tile_ctrl.open_valid && open_tile == TILE_W'(tile)) begin
           tile_max[tile][query_index] <= MINUS_INF;
         end else if (bound_valid && bound_present[query_index]
-                     && bound_tile == OPEN_TILE_W'(tile)) begin
+                     && bound_tile == TILE_W'(tile)) begin
           tile_max[tile][query_index] <= bound_merged[query_index];
         end
       end
@@ -154,13 +168,13 @@ module bsk_threshold
 
   // A lower bound of the committing tile still in the input register or on
   // the bus would be missed, so the commit waits for it.
-  assign bound_hazard = (bound_valid && bound_tile == tile_ctrl.commit_tile)
-                        || (lb.lb_valid && lb.lb_present != '0 && lb.lb_tile == tile_ctrl.commit_tile);
+  assign bound_hazard = (bound_valid && bound_tile == commit_tile)
+                        || (lb.lb_valid && lb.lb_present != '0 && bus_tile == commit_tile);
   assign commit_take = tile_ctrl.commit_valid && !tile_ctrl.commit_done && !bound_hazard && !clear;
 
   always_comb begin
     for (int query_index = 0; query_index < GROUP; query_index++) begin
-      commit_tile_max[query_index] = tile_max[tile_ctrl.commit_tile][query_index];
+      commit_tile_max[query_index] = tile_max[commit_tile][query_index];
     end
   end
 
@@ -201,14 +215,14 @@ module bsk_threshold
   // oldest), its own tile and its previous value, one hop a cycle. Every
   // value is at or below the exact threshold, so the lag is safe, and the
   // own term keeps a reopened index from falling.
-  max_t ring_max[OPEN_TILES][GROUP];
+  max_t ring_max[TILES][GROUP];
 
   always_ff @(posedge clk) begin
-    for (int tile = 0; tile < OPEN_TILES; tile++) begin
+    for (int tile = 0; tile < TILES; tile++) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         max_t older;
-        older = (OPEN_TILE_W'(tile) == oldest) ? committed[query_index]
-                                               : ring_max[(tile+OPEN_TILES-1)%OPEN_TILES][query_index];
+        older = (TILE_W'(tile) == oldest) ? committed[query_index]
+                                          : ring_max[(tile+TILES-1)%TILES][query_index];
         if (clear) begin
           ring_max[tile][query_index] <= MINUS_INF;
         end else begin
@@ -226,15 +240,16 @@ module bsk_threshold
   // Threshold broadcast
   // ==========================================================================
 
+  // Indices above TILES exist only in a reduced build and stay invalid
   always_ff @(posedge clk) begin
     for (int tile = 0; tile < OPEN_TILES; tile++) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
-        lb.eta[tile][query_index] <= THR_W'(ring_max[tile][query_index])
+        lb.eta[tile][query_index] <= THR_W'(ring_max[tile%TILES][query_index])
                                      - THR_W'({1'b0, job.job.desc.offset[OFFSET_W-1:0]});
-        if (clear) begin
+        if (clear || tile >= TILES) begin
           lb.eta_valid[tile][query_index] <= 1'b0;
         end else begin
-          lb.eta_valid[tile][query_index] <= (ring_max[tile][query_index] != MINUS_INF);
+          lb.eta_valid[tile][query_index] <= (ring_max[tile%TILES][query_index] != MINUS_INF);
         end
       end
     end
