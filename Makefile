@@ -158,8 +158,9 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/
 
 FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
                 fetch_complete:small_cover fetch_complete:large_cover \
-                soundness:loader soundness:threshold soundness:lanes soundness:lanes_narrow \
-                soundness:loader_cover soundness:threshold_cover soundness:lanes_cover
+                soundness:margin soundness:lane0 soundness:lane9 soundness:lane18 soundness:lane27 \
+                soundness:threshold soundness:loader \
+                soundness:lanes_cover soundness:threshold_cover soundness:loader_cover
 
 .PHONY: formal
 
@@ -169,10 +170,11 @@ formal:
 	for run in $(FORMAL_TASKS); do \
 	  proof=$${run%%:*}; task=$${run##*:}; \
 	  log=$(BUILD_DIR)/formal/$${proof}_$$task.log; \
+	  start=$$(date +%s); \
 	  if sby -f -d $(BUILD_DIR)/formal/$${proof}_$$task formal/$$proof/$$proof.sby $$task > $$log 2>&1; then \
-	    echo "formal $$proof $$task PASS"; \
+	    echo "formal $$proof $$task PASS, $$(( $$(date +%s) - start )) s"; \
 	  else \
-	    echo "formal $$proof $$task FAIL"; tail -20 $$log; status=1; \
+	    echo "formal $$proof $$task FAIL, $$(( $$(date +%s) - start )) s"; tail -20 $$log; status=1; \
 	  fi; \
 	done; \
 	exit $$status

@@ -5,6 +5,7 @@
 module bsk_lane_array_chk
   import bsk_pkg::*;
 #(
+    parameter int unsigned GROUP = 8,
     parameter int unsigned KBITS = KEY_BITS,
     parameter int unsigned RUN_W = 6
 ) (
@@ -38,7 +39,12 @@ module bsk_lane_array_chk
     input logic [        8:1]                stage_valid,
     input logic [        8:1][SB_SLOT_W-1:0] stage_slot,
     input logic [PLANE_W-1:0]                write_plane,
-    input logic [  LANES-1:0]                write_live_in
+    input logic [  LANES-1:0]                write_live_in,
+
+    input logic                                   advance,
+    input logic signed [BOUND_W-1:0]              lower_6   [LANES],
+    input logic        [  GROUP-1:0]              lb_present,
+    input logic signed [  GROUP-1:0][BOUND_W-1:0] lb_bound
 );
 
   default clocking cb @(posedge clk);
@@ -156,9 +162,54 @@ module bsk_lane_array_chk
     sb_wr_valid && write_plane != '0 && shadow_known[sb_wr_slot]
       |-> (sb_wr_live & ~shadow_live[sb_wr_slot]) == '0);
 
+  // ==========================================================================
+  // Reported lower bound is the live maximum of stage 6
+  // ==========================================================================
+
+  localparam int unsigned TPS = LANES / GROUP;
+
+  logic signed [BOUND_W-1:0] live_best_6 [GROUP];
+  logic signed [BOUND_W-1:0] live_best_7 [GROUP];
+  logic signed [BOUND_W-1:0] live_best_8 [GROUP];
+  logic        [  GROUP-1:0] live_found_6;
+  logic        [  GROUP-1:0] live_found_7;
+  logic        [  GROUP-1:0] live_found_8;
+
+  always_comb begin
+    for (int query_index = 0; query_index < GROUP; query_index++) begin
+      live_best_6[query_index]  = '0;
+      live_found_6[query_index] = 1'b0;
+      for (int token = 0; token < TPS; token++) begin
+        if (write_live_in[token*GROUP+query_index]
+            && (!live_found_6[query_index]
+                || lower_6[token*GROUP+query_index] > live_best_6[query_index])) begin
+          live_best_6[query_index] = lower_6[token*GROUP+query_index];
+        end
+        live_found_6[query_index] = live_found_6[query_index] || write_live_in[token*GROUP+query_index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      live_best_7  <= live_best_6;
+      live_found_7 <= live_found_6;
+      live_best_8  <= live_best_7;
+      live_found_8 <= live_found_7;
+    end
+  end
+
+  for (genvar query_index = 0; query_index < GROUP; query_index++) begin : g_lb_max
+    a_lb_max :
+    assert property (lb_valid |-> lb_present[query_index] == live_found_8[query_index]
+                     && (!live_found_8[query_index]
+                         || $signed(lb_bound[query_index]) == live_best_8[query_index]));
+  end
+
 endmodule
 
 bind bsk_lane_array bsk_lane_array_chk #(
+    .GROUP(GROUP),
     .KBITS(KBITS),
     .RUN_W(RUN_W)
 ) u_chk (
@@ -197,5 +248,9 @@ bind bsk_lane_array bsk_lane_array_chk #(
       stage_item[1].slot
     }),
     .write_plane(stage_item[6].plane),
-    .write_live_in(live_in_6)
+    .write_live_in(live_in_6),
+    .advance(advance),
+    .lower_6(lower_6),
+    .lb_present(lb.lb_present),
+    .lb_bound(lb.lb)
 );

@@ -3,49 +3,56 @@
 # ============================================================================
 
 [tasks]
-lanes
-lanes_narrow
-threshold
-loader
-lanes_cover      lanes      cover
-threshold_cover  threshold  cover
-loader_cover     loader     cover
+margin           pdr
+lane0            lanes  induction
+lane9            lanes  induction
+lane18           lanes  induction
+lane27           lanes  induction
+lanes_max        maxtree induction
+threshold        thr    induction
+loader           ldr    bounded
+lanes_cover      lanes  cover
+threshold_cover  thr    cover
+loader_cover     ldr    cover
 
 [options]
-lanes: mode bmc
-lanes: depth 16
-lanes_narrow: mode bmc
-lanes_narrow: depth 16
-threshold: mode bmc
-threshold: depth 20
-loader: mode bmc
-loader: depth 20
+pdr: mode prove
+induction: mode prove
+induction: depth 1
+bounded: mode bmc
+bounded: depth 20
 cover: mode cover
 lanes_cover: depth 16
-threshold_cover: depth 20
+threshold_cover: depth 12
 loader_cover: depth 20
 
 [engines]
-lanes: smtbmc yices
-lanes_narrow: smtbmc yices
-threshold: smtbmc bitwuzla
-loader: smtbmc bitwuzla
+pdr: abc pdr
+induction: smtbmc bitwuzla
+bounded: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
-lanes: read_slang --top bsk_soundness_fv bsk_pkg.sv bsk_job_if.sv bsk_query_if.sv bsk_key_beat_if.sv bsk_sb_port_if.sv bsk_lb_if.sv bsk_beat_result_if.sv bsk_lane_tree.sv bsk_lane_array.sv bsk_soundness_fv.sv
-lanes: prep -top bsk_soundness_fv
+margin: read_slang --top bsk_margin_fv bsk_pkg.sv bsk_margin_fv.sv
+margin: prep -top bsk_margin_fv
+lane0: read_slang --top bsk_lane_bound_fv -G LANE=0 bsk_pkg.sv bsk_job_if.sv bsk_query_if.sv bsk_key_beat_if.sv bsk_sb_port_if.sv bsk_lb_if.sv bsk_beat_result_if.sv bsk_lane_tree.sv bsk_lane_array.sv bsk_lane_bound_fv.sv
+lane9: read_slang --top bsk_lane_bound_fv -G LANE=9 bsk_pkg.sv bsk_job_if.sv bsk_query_if.sv bsk_key_beat_if.sv bsk_sb_port_if.sv bsk_lb_if.sv bsk_beat_result_if.sv bsk_lane_tree.sv bsk_lane_array.sv bsk_lane_bound_fv.sv
+lane18: read_slang --top bsk_lane_bound_fv -G LANE=18 bsk_pkg.sv bsk_job_if.sv bsk_query_if.sv bsk_key_beat_if.sv bsk_sb_port_if.sv bsk_lb_if.sv bsk_beat_result_if.sv bsk_lane_tree.sv bsk_lane_array.sv bsk_lane_bound_fv.sv
+lane27: read_slang --top bsk_lane_bound_fv -G LANE=27 bsk_pkg.sv bsk_job_if.sv bsk_query_if.sv bsk_key_beat_if.sv bsk_sb_port_if.sv bsk_lb_if.sv bsk_beat_result_if.sv bsk_lane_tree.sv bsk_lane_array.sv bsk_lane_bound_fv.sv
+lanes_cover: read_slang --top bsk_lane_bound_fv -G LANE=0 bsk_pkg.sv bsk_job_if.sv bsk_query_if.sv bsk_key_beat_if.sv bsk_sb_port_if.sv bsk_lb_if.sv bsk_beat_result_if.sv bsk_lane_tree.sv bsk_lane_array.sv bsk_lane_bound_fv.sv
+lanes: prep -top bsk_lane_bound_fv
 lanes: memory_map
 lanes: opt -fast
-lanes_narrow: read_slang --top bsk_soundness_fv -G Q_RANGE_W=5 bsk_pkg.sv bsk_job_if.sv bsk_query_if.sv bsk_key_beat_if.sv bsk_sb_port_if.sv bsk_lb_if.sv bsk_beat_result_if.sv bsk_lane_tree.sv bsk_lane_array.sv bsk_soundness_fv.sv
-lanes_narrow: prep -top bsk_soundness_fv
-lanes_narrow: memory_map
-lanes_narrow: opt -fast
-threshold: read_slang --top bsk_threshold_fv -G CHECK_ETA=0 bsk_pkg.sv bsk_job_if.sv bsk_lb_if.sv bsk_tile_ctrl_if.sv bsk_threshold.sv bsk_threshold_fv.sv
-threshold: prep -top bsk_threshold_fv
-threshold: memory_map
-threshold: opt -fast
-loader: read_slang --top bsk_query_loader_fv bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_query_if.sv bsk_query_loader.sv bsk_query_loader_fv.sv
-loader: prep -top bsk_query_loader_fv
+maxtree: read_slang --top bsk_lane_max_fv bsk_pkg.sv bsk_job_if.sv bsk_query_if.sv bsk_key_beat_if.sv bsk_sb_port_if.sv bsk_lb_if.sv bsk_beat_result_if.sv bsk_lane_tree.sv bsk_lane_array.sv bsk_lane_max_fv.sv
+maxtree: prep -top bsk_lane_max_fv
+maxtree: memory_map
+maxtree: opt -fast
+thr: read_slang --top bsk_threshold_ind_fv bsk_pkg.sv bsk_job_if.sv bsk_lb_if.sv bsk_tile_ctrl_if.sv bsk_threshold.sv bsk_threshold_ind_fv.sv
+thr: prep -top bsk_threshold_ind_fv
+thr: memory_map
+thr: opt -fast
+ldr: read_slang --top bsk_query_loader_fv bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_query_if.sv bsk_query_loader.sv bsk_query_loader_fv.sv
+ldr: prep -top bsk_query_loader_fv
 
 [files]
 rtl/pkg/bsk_pkg.sv
@@ -61,6 +68,8 @@ rtl/lane/bsk_lane_tree.sv
 rtl/lane/bsk_lane_array.sv
 rtl/lane/bsk_threshold.sv
 rtl/lane/bsk_query_loader.sv
-formal/soundness/bsk_soundness_fv.sv
-formal/soundness/bsk_threshold_fv.sv
+formal/soundness/bsk_margin_fv.sv
+formal/soundness/bsk_lane_bound_fv.sv
+formal/soundness/bsk_lane_max_fv.sv
+formal/soundness/bsk_threshold_ind_fv.sv
 formal/soundness/bsk_query_loader_fv.sv
