@@ -355,6 +355,34 @@ module bsk_cmd_proc_chk
   ))
   else $error("settings changed while a cluster holds a job");
 
+  // A job runs from its start until writeback reports it done, or until its
+  // cluster is idle after a stop
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_job_settings
+    logic      job_running;
+    logic      job_stopping;
+    settings_t started_with;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        job_running  <= 1'b0;
+        job_stopping <= 1'b0;
+      end else if (start[c]) begin
+        job_running  <= 1'b1;
+        job_stopping <= 1'b0;
+        started_with <= settings;
+      end else if ((wb_valid && 32'(wb_cluster) == c) || (job_stopping && cluster_idle[c])) begin
+        job_running  <= 1'b0;
+        job_stopping <= 1'b0;
+      end else if (stop[c]) begin
+        job_stopping <= 1'b1;
+      end
+    end
+
+    a_job_settings :
+    assert property (@(posedge clk) disable iff (!active) job_running |-> settings == started_with)
+    else $error("job of cluster %0d saw a settings change", c);
+  end
+
 endmodule
 
 bind bsk_cmd_proc bsk_cmd_proc_chk #(
