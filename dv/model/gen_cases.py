@@ -229,7 +229,9 @@ class Case:
 
     def commit(self):
         self.write(REG_SET_COMMIT, 1)
-        self.poll(REG_SET_COMMIT, 1, 0, 20000)
+        # A commit waits for the running jobs, which take about twice as long
+        # on one cluster of the large build
+        self.poll(REG_SET_COMMIT, 1, 0, 200000)
         self.read(REG_IRQ_CAUSE, IRQ_COMMIT, IRQ_COMMIT)
         self.write(REG_IRQ_CAUSE, IRQ_COMMIT)
 
@@ -1330,16 +1332,18 @@ def case_registers(case):
         case.read(header[f"REG_{name}"], mask)
     case.write(REG_IRQ_ENABLE, 0)
 
-    # The invalidate command and the append unit, not built in this release,
-    # and the fences, which only the large build has
+    # An invalidate of every entry on an idle block completes at once, no
+    # packet has been taken, and the fences exist in the large build only
     case.write(header["REG_INV_BASE_LO"], 0x12345640)
     case.write(header["REG_INV_BASE_HI"], 0x9)
     case.write(header["REG_INV_COUNT"], 77)
     case.read(header["REG_INV_BASE_LO"], 0x12345640)
     case.read(header["REG_INV_BASE_HI"], 0x9)
     case.read(header["REG_INV_COUNT"], 77)
-    case.write(header["REG_INV_CMD"], header["INV_START_RANGE"] | header["INV_START_ALL"])
-    case.read(header["REG_INV_CMD"], 0)
+    case.write(header["REG_INV_CMD"], header["INV_START_ALL"])
+    case.poll(header["REG_INV_CMD"], header["INV_BUSY"] | header["INV_PENDING"], 0, 2000)
+    case.read(REG_IRQ_CAUSE, header["IRQ_INVALIDATE_DONE"], header["IRQ_INVALIDATE_DONE"])
+    case.write(REG_IRQ_CAUSE, header["IRQ_INVALIDATE_DONE"])
     case.read(header["REG_APPEND_COUNT"], 0)
     case.write(header["REG_FENCE"], header["FENCE_MASK"])
     if large:
