@@ -879,15 +879,12 @@ self-check: the plane bounds bracket the exact score, the two BF16 rounding
 paths agree on random and tie quotients, the survivor set equals the rule of
 the specification, and the output of a random job lies within its bound.
 
-Planned Directed Tests
-======================
+Directed Tests from the Models
+==============================
 
-The cases below are specified but not yet in ``dv/tests/tests.txt``, because
-the append unit and top-level fence traffic are not built in this release and
-the invalidate cases are not yet written. The first five come from the counterexamples of the
-the append unit and the invalidate command are not built in this
-release. The first five come from the counterexamples of the
-Murphi models (``make model``, described in ``formal/murphi/README.rst``).
+The cases below are rows of ``dv/tests/tests.txt`` and run in ``make test``.
+The first five come from the counterexamples of the Murphi models
+(``make model``, described in ``formal/murphi/README.rst``).
 
 =========================  =========================================================
 Case                       Sequence and check
