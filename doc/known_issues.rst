@@ -42,15 +42,28 @@ The following parts of the specification are not in this release.
   last tiles leaves the port idle about half of the last 2,000 cycles. The
   ``make perf`` cases of the two profiles fail on this miss.
 
-- Pruning soundness proof (``make formal``, tasks ``lanes``, ``lanes_narrow``
-  and ``threshold``): undecided, so failed. The lane array task found no
-  counterexample in steps 0 to 10 and did not finish step 11, the first prune
-  decision, in 55 minutes. The threshold task was clean to step 7. The loader
-  part passes to depth 20, and the fetch-completeness proof passes to depth 14
-  in both port configurations. ``make formal`` is therefore not in CI. The
-  same property runs as a bound checker in every simulation. The proofs also
-  need size parameters that the reorder buffer, AR issue and threshold unit
-  take from the package today, so that wrap and progress can be reached.
+- ``make formal`` is not in CI. Its tasks took about 116 minutes one after
+  another on a loaded machine, against a CI budget of half an hour for
+  everything. The figures are in ``formal/README.rst``.
+
+- The fetch-completeness tasks (``make formal``, ``small`` and ``large``)
+  pass bounded at depth 14, which does not reach a wrap of the reorder buffer
+  or the progress assertion, so fetch completeness is not proved. The
+  harness still builds the reorder buffer and AR issue unit at full size, and
+  the invariants for an induction have not been written.
+
+- The query loader task (``make formal``, ``loader``) is bounded at depth 20.
+  No argument is given yet that this depth covers every load, so the margins
+  and visible ends that the pruning soundness proof builds on are proved
+  only for loads that finish within it.
+
+- No proof that a quiesce finishes within a bound exists. The bound depends
+  on the descriptor read latency and on how long a cluster takes to become
+  idle after a stop, and no harness with those limits has been written.
+
+- Not proved: that a slot holding a protected pair is reported live to the
+  scheduler, and the final filter of the scoreboard. The simulations and the
+  soundness checker cover them.
 
 3. Weaknesses
 -------------

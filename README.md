@@ -64,7 +64,7 @@ make lint test elab mutants
 | `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI for now) |
-| `make formal` | SymbiYosys proofs at small sizes (outside CI while the soundness proof is undecided) |
+| `make formal` | SymbiYosys proofs at small sizes (outside CI, because its tasks take longer than the CI budget, see `formal/README.rst`) |
 | `make mutants` | one-line RTL mutants of the units that have joined |
 
 The simulator, synthesis, router and equivalence tools, their versions and
@@ -87,8 +87,10 @@ targets are listed unchanged; misses and unbuilt features are in
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 153,120 elements, all within 1 ulp |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.2% branch, 67 of 71 cover points |
-| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | passes, bounded at depth 14 |
-| Pruning soundness proof, same sizes | proved | `make formal` | undecided, so failed (see known issues) |
+| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | passes bounded at depth 14, which does not reach the reorder wrap, so not proved (see known issues) |
+| Pruning soundness proof, same sizes | proved | `make formal` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum and threshold bound by 1-induction, margin by pdr; the loader lemma passes bounded at depth 20 (see known issues) |
+| No job sees a mix of old and new settings | proved | `make formal` | proved by 1-induction |
+| A quiesce finishes within a bound | proved | `make formal` | no proof written (see known issues) |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 30 of 30 killed |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool 2,372 ps; the static report before placement still shows high-fanout nets that are buffered only at placement. Not signed off: `make pnr` has not been run |
 | Small build size | | `make synth` | 1.22 million cells, 211,329 registers, 122 register-file macros, 191,493 um2 |
