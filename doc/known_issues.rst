@@ -31,6 +31,29 @@ The following parts of the specification are not in this release.
 2. Missed Targets
 -----------------
 
+- ``make formal`` is not in CI. Its tasks took about 116 minutes one after
+  another on a loaded machine, against a CI budget of half an hour for
+  everything. The figures are in ``formal/README.rst``.
+
+- The fetch-completeness tasks (``make formal``, ``small`` and ``large``)
+  pass bounded at depth 14, which does not reach a wrap of the reorder buffer
+  or the progress assertion, so fetch completeness is not proved. The
+  harness still builds the reorder buffer and AR issue unit at full size, and
+  the invariants for an induction have not been written.
+
+- The query loader task (``make formal``, ``loader``) is bounded at depth 20.
+  No argument is given yet that this depth covers every load, so the margins
+  and visible ends that the pruning soundness proof builds on are proved
+  only for loads that finish within it.
+
+- No proof that a quiesce finishes within a bound exists. The bound depends
+  on the descriptor read latency and on how long a cluster takes to become
+  idle after a stop, and no harness with those limits has been written.
+
+- Not proved: that a slot holding a protected pair is reported live to the
+  scheduler, and the final filter of the scoreboard. The simulations and the
+  soundness checker cover them.
+
 - Timing rests on the synthesis tool's layout estimate (``make synth``, met
   with 44 ps to spare for the small build). Its static report before
   placement, which times wires by fan-out without buffers, still shows

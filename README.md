@@ -69,7 +69,7 @@ make lint test elab mutants
 | `make synth-units` | prints the unit table of the last small-build run, running it first if the sources changed |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI for now) |
-| `make formal` | SymbiYosys proofs at small sizes (outside CI while the soundness proof is undecided) |
+| `make formal` | SymbiYosys proofs at small sizes (outside CI, because its tasks take longer than the CI budget, see `formal/README.rst`) |
 | `make mutants` | one-line RTL mutants of the units that have joined |
 
 The simulator, synthesis, router and equivalence tools, their versions and
@@ -100,8 +100,10 @@ targets are listed unchanged; misses and unbuilt features are in
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.2% branch, 68 of 71 cover points |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 57, abort 167, invalidate 245 cycles |
 | Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs of 3 cases |
-| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | passes, bounded at depth 14 |
-| Pruning soundness proof, same sizes | proved | `make formal` | undecided, so failed (see known issues) |
+| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | passes bounded at depth 14, which does not reach the reorder wrap, so not proved (see known issues) |
+| Pruning soundness proof, same sizes | proved | `make formal` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum and threshold bound by 1-induction, margin by pdr; the loader lemma passes bounded at depth 20 (see known issues) |
+| No job sees a mix of old and new settings | proved | `make formal` | proved by 1-induction |
+| A quiesce finishes within a bound | proved | `make formal` | no proof written (see known issues) |
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14 |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 30 of 30 killed |
