@@ -167,10 +167,8 @@ module tb_writeback_env
   int                 job_outstanding[CLUSTERS];
   int                 jobs_done      [CLUSTERS];
   int                 exact_count;
-  int                 ulp_count;
   int                 split_count;
   int                 tie_count      [4];
-  int                 tie_neighbour;
   int                 top_count;
 
   function automatic wide_t pick_acc(input wide_t den);
@@ -488,20 +486,14 @@ module tb_writeback_env
       for (int e = 0; e < ELEMENTS; e++) begin
         logic [15:0] expected;
         logic [15:0] got;
-        int          distance;
         tie_t        tie;
         expected = bf16_quotient(widen(job_data[c][n].values[e]), wide_t'(job_data[c][n].den));
         got = memory[address][e*16+:16];
-        distance = (got[15] == expected[15]) ? int'(got[14:0]) - int'(expected[14:0]) : 99;
-        if (expected == 0 && got == 0) distance = 0;
         tie = tie_class(widen(job_data[c][n].values[e]), wide_t'(job_data[c][n].den));
         tie_count[int'(tie)]++;
-        if (tie != TIE_NONE && distance != 0) tie_neighbour++;
         if (job_data[c][n].den == 1 && expected[14:7] == 8'(127 + 57)) top_count++;
-        if (distance == 0) begin
+        if (got === expected) begin
           exact_count++;
-        end else if (distance == 1 || distance == -1) begin
-          ulp_count++;
         end else begin
           $error("C%0d: beat %0d element %0d: %h / %h gave %h, expected %h", c, n, e,
                  job_data[c][n].values[e], job_data[c][n].den, got, expected);
@@ -642,10 +634,8 @@ module tb_writeback_env
     done          = 1'b0;
     checked       = 0;
     exact_count   = 0;
-    tie_neighbour = 0;
     top_count     = 0;
     tie_count     = '{default: 0};
-    ulp_count     = 0;
     split_count   = 0;
     records_sent  = 0;
     records_done  = 0;
@@ -720,12 +710,11 @@ module tb_writeback_env
       $error("C%0d build: ties %0d even, %0d odd, %0d carry, %0d at 2^57", CLUSTERS,
              tie_count[int'(TIE_EVEN)], tie_count[int'(TIE_ODD)], tie_count[int'(TIE_CARRY)], top_count);
     end
-    $display("CLUSTERS=%0d: ties %0d even, %0d odd, %0d carry, %0d at 2^57, %0d on a neighbour",
-             CLUSTERS, tie_count[int'(TIE_EVEN)], tie_count[int'(TIE_ODD)], tie_count[int'(TIE_CARRY)], top_count,
-             tie_neighbour);
+    $display("CLUSTERS=%0d: ties %0d even, %0d odd, %0d carry, %0d at 2^57", CLUSTERS,
+             tie_count[int'(TIE_EVEN)], tie_count[int'(TIE_ODD)], tie_count[int'(TIE_CARRY)], top_count);
     $display(
-        "CLUSTERS=%0d: %0d exact, %0d within one ulp, %0d page splits, %0d records, %0d faults",
-        CLUSTERS, exact_count, ulp_count, split_count, records_done, faults_seen);
+        "CLUSTERS=%0d: %0d exact, %0d page splits, %0d records, %0d faults",
+        CLUSTERS, exact_count, split_count, records_done, faults_seen);
     done = 1'b1;
   end
 
