@@ -113,6 +113,34 @@ WEIGHT_DELTA_LOW, WEIGHT_DELTA_HIGH = weight_error_range()
 # ============================================================================
 
 
+def quotient_to_bf16_bits(numerator, denominator):
+    """BF16 bits of numerator / denominator, rounded once to nearest even."""
+    if numerator == 0:
+        return 0
+    negative = (numerator < 0) != (denominator < 0)
+    a = abs(numerator)
+    b = abs(denominator)
+
+    # exponent with 2^exp <= a / b < 2^(exp + 1)
+    exp = a.bit_length() - b.bit_length()
+    if (a << max(0, -exp)) < (b << max(0, exp)):
+        exp -= 1
+
+    # eight-bit significand and its exact remainder
+    shift = 7 - exp
+    divisor = b if shift >= 0 else b << -shift
+    significand, remainder = divmod(a << max(0, shift), divisor)
+    if 2 * remainder > divisor or (2 * remainder == divisor and significand & 1):
+        significand += 1
+    if significand == 256:
+        significand = 128
+        exp += 1
+
+    biased = exp + 127
+    assert 1 <= biased <= 254
+    return (int(negative) << 15) | (biased << 7) | (significand & 0x7F)
+
+
 def quotient_to_f64_round_to_odd(numerator, denominator):
     """Round numerator / denominator to float64 with round-to-odd.
 
@@ -140,14 +168,15 @@ def quotient_to_f64_round_to_odd(numerator, denominator):
     return sign * math.ldexp(float(q), -shift)
 
 
-def quotient_to_bf16_bits(numerator, denominator):
+def quotient_to_bf16_bits_f64(numerator, denominator):
+    """Float64 path through ml_dtypes, used to cross-check the integer path."""
     value = quotient_to_f64_round_to_odd(numerator, denominator)
     bits = int(np.array([value], dtype=ml_dtypes.bfloat16).view(np.uint16)[0])
     return 0 if bits == 0x8000 else bits
 
 
 def quotient_to_bf16_bits_direct(numerator, denominator):
-    """Integer-only round-to-nearest-even, used to cross-check the path above."""
+    """Rational round-to-nearest-even, used to cross-check the integer path."""
     if numerator == 0:
         return 0
     negative = (numerator < 0) != (denominator < 0)
@@ -551,13 +580,26 @@ def self_check(seed=1):
     assert partial[-1][0, 0] == 128 * 2048 * 2048
 
     # BF16 rounding paths agree, ties included
+    def rounding_agrees(num, den):
+        bits = quotient_to_bf16_bits(num, den)
+        return bits == quotient_to_bf16_bits_direct(num, den) == quotient_to_bf16_bits_f64(num, den)
+
     for _ in range(20000):
         den = int(rng.integers(1, 1 << 45))
         num = int(rng.integers(-(1 << 56), 1 << 56))
-        assert quotient_to_bf16_bits(num, den) == quotient_to_bf16_bits_direct(num, den)
+        assert rounding_agrees(num, den)
     for mant in range(256, 512):
-        for num, den in ((2 * mant + 1, 2), (-(2 * mant + 1), 2 ** 9)):
-            assert quotient_to_bf16_bits(num, den) == quotient_to_bf16_bits_direct(num, den)
+        for num, den in ((2 * mant + 1, 2), (-(2 * mant + 1), 2 ** 9), (mant * 3 << 40, 6)):
+            assert rounding_agrees(num, den)
+
+    # ties to even, the carry into the exponent and the largest quotient
+    assert quotient_to_bf16_bits(257, 2) == 0x4300
+    assert quotient_to_bf16_bits(259, 2) == 0x4302
+    assert quotient_to_bf16_bits(-511, 2) == 0xC380
+    assert quotient_to_bf16_bits(1 << 57, 1) == 0x5C00
+    assert quotient_to_bf16_bits(-(1 << 57), 1) == 0xDC00
+    assert quotient_to_bf16_bits(0, 7) == 0
+    assert quotient_to_bf16_bits(1, (1 << 46) - 1) == 0x2880
 
     # exp2 endpoints
     assert weight(0, 1, 0)[:2] == (65535, 0)
