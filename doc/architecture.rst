@@ -285,7 +285,11 @@ Writeback
 
 Writeback takes each query's accumulator row in chunks of 32 elements,
 computes the reciprocal of the denominator from a table and one Newton step,
-multiplies, rounds to BF16 to nearest even and writes full 64-byte lines.
+and multiplies to estimate each quotient. The truncated estimate is the
+rounded result or the BF16 value below it, and an exact compare of the
+accumulator against the denominator times the midpoint of the two decides
+between them, ties to even. The normalizer takes one chunk a cycle with a latency of 11 cycles, and
+writeback writes full 64-byte lines.
 A job has entered writeback when its first accumulator chunk is accepted.
 Writeback takes one job at a time and picks the next job's cluster in round
 robin. Normalized lines wait in a 64-beat buffer, and the output of up to two

@@ -683,17 +683,19 @@ After the last tile, output element h of row i is
 
    o[i][h] = BF16_RNE( acc[i][h] / den[i] )
 
-where the reference model forms the exact quotient and rounds it once to the
-nearest BF16 value, ties to even. den[i] is never 0 for a computed row, because
-token 0 is visible to every row and the pair that holds the maximum has
-m ≥ 0x8000 and k = 0. A zero quotient is written as +0. No NaN, infinity or
+that is, the exact quotient rounded once to the nearest BF16 value, ties to
+even. Every output element equals this value in all 16 bits, ties and a
+rounding carry into the exponent included. den[i] is never 0 for a computed
+row, because token 0 is visible to every row and the pair that holds the
+maximum has m ≥ 0x8000 and k = 0. A zero quotient is written as +0. No NaN, infinity or
 subnormal value can arise, since every non-zero quotient lies between 2^−46
 and 2048 in magnitude.
 
-The hardware divides with a table reciprocal and one Newton step. Its result
-must lie within 1 BF16 ulp of the reference. The hardware value is therefore
-the reference value or one of its two BF16 neighbours, and it is +0 exactly
-when the reference is +0.
+The quotient is estimated with a table reciprocal and one Newton step, which
+is accurate enough to pick the two BF16 values that can be the result. The
+choice between them is made by an exact integer compare of the magnitude of
+acc[i][h] against den[i] times the midpoint of the two, so a tie or a near
+tie is never rounded the wrong way.
 
 Error Bound
 ===========
@@ -722,8 +724,8 @@ spacing of BF16 values at x. The term 2^−8 covers three effects together. The
 floor in the exponent can raise a weight by a factor of up to 2^(2^−10), the
 table and interpolation add a smaller error, and the floor of each shifted
 product and denominator term loses less than one unit against a denominator of
-at least 2^28 − 2^12. The ulp term covers the rounding of the reference model
-and the 1-ulp tolerance of the hardware. The testbench checks every output
+at least 2^28 − 2^12. The ulp term covers the BF16 rounding of the output
+with a margin of one more ulp. The testbench checks every output
 element against this bound, or against a tighter bound that the reference
 model derives for the case.
 

@@ -104,15 +104,6 @@ The following tests fail and are kept in the suite.
   its 64 × 512 packet buffer and the write arbiter were added, and
   ``make synth`` has not been run since. The macro count of 130 in the
   microarchitecture is counted from the RAM table, not measured.
-- The writeback rounds every exact tie of acc / den toward zero, also for den =
-  1, because the product with the table reciprocal lies just below the tie.
-  The datasheet allows either neighbour, so the unit bench checks its directed
-  ties (even, odd, carrying and at 2^57) at 1 ulp only. For the same reason a
-  writeback that rounds half up instead of to nearest even cannot be seen at
-  the ports. Mutant 38 is that fault and is waived, because its outputs were
-  identical to the design's on every quotient of the unit bench (seed 1) and
-  on 49,344 probe quotients whose accumulators were 1 to 31 times a power of
-  two.
 - The read-ID request table of AR issue (8,384 bits a port) is kept in
   flip-flops. It is read at three points (reorder-buffer release and the key
   window's AR and R lookups of the kind), so a one-read RAM needs the kind and

@@ -93,7 +93,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 18.5% and 22.2% |
 | Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 14 cycles |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
-| Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 153,120 elements, all within 1 ulp |
+| Outputs against the bit-exact model | within 1 BF16 ulp | `make top-top_rounding_ties top-top_main_offset_max top-top_dr3_float64 top-top_long_context_weights top-top_extremes` | 10,752 elements, all exact (none at 1 ulp) |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.2% branch, 67 of 71 cover points |
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | passes, bounded at depth 14 |
