@@ -36,7 +36,8 @@ module bsk_wb_normalize
   localparam int unsigned ENTRIES = 1 << INDEX_W;
   localparam int unsigned MIDPOINT_W = MANT_W + 1;
   localparam int unsigned PRODUCT_EXACT_W = MIDPOINT_W + DEN_W;
-  localparam int unsigned COMPARE_W = PRODUCT_EXACT_W + 5;
+  localparam int unsigned MIDPOINT_SHIFT_MAX = 5;
+  localparam int unsigned COMPARE_W = PRODUCT_EXACT_W + MIDPOINT_SHIFT_MAX;
 
   // The estimate keeps the quotient from 2^1 down to 2^-9, so bit ONE_BIT
   // has weight 1
@@ -245,22 +246,25 @@ module bsk_wb_normalize
     logic [ESTIMATE_W-1:0] estimate7;
 
     always_ff @(posedge clk) begin
-      sign4 <= sign3;
-      zero4 <= zero3;
-      lead4 <= lead3;
+      sign4   <= sign3;
+      zero4   <= zero3;
+      lead4   <= lead3;
       normal4 <= normal3;
-      sign5 <= sign4;
-      zero5 <= zero4;
-      lead5 <= lead4;
+      sign5   <= sign4;
+      zero5   <= zero4;
+      lead5   <= lead4;
       normal5 <= normal4;
-      sign6 <= sign5;
-      zero6 <= zero5;
-      lead6 <= lead5;
+      sign6   <= sign5;
+      zero6   <= zero5;
+      lead6   <= lead5;
       normal6 <= normal5;
-      sign7 <= sign6;
-      zero7 <= zero6;
-      lead7 <= lead6;
+      sign7   <= sign6;
+      zero7   <= zero6;
+      lead7   <= lead6;
       normal7 <= normal6;
+    end
+
+    always_ff @(posedge clk) begin
       estimate7 <= ESTIMATE_W'((QUOTIENT_W'(normal6[MAG_W-1-:FRAC_W]) * QUOTIENT_W'(recip6))
                                >> (Q_POINT - ONE_BIT));
     end
@@ -319,16 +323,16 @@ module bsk_wb_normalize
     logic        [         MANT_W-1:0] mant9;
     logic        [                1:0] top9;
     logic signed [        SHIFT_W-1:0] exponent9;
-    logic        [PRODUCT_EXACT_W-1:0] midpoint9;
+    logic        [PRODUCT_EXACT_W-1:0] midpoint_product9;
 
     always_ff @(posedge clk) begin
-      sign9     <= sign8;
-      zero9     <= zero8;
-      normal9   <= normal8;
-      mant9     <= mant8;
-      top9      <= top8;
-      exponent9 <= exponent8;
-      midpoint9 <= {mant8, 1'b1} * den_normal8;
+      sign9             <= sign8;
+      zero9             <= zero8;
+      normal9           <= normal8;
+      mant9             <= mant8;
+      top9              <= top8;
+      exponent9         <= exponent8;
+      midpoint_product9 <= {mant8, 1'b1} * den_normal8;
     end
 
     // ------------------------------------------------------------------------
@@ -339,7 +343,7 @@ module bsk_wb_normalize
     // midpoint exactly when normal > midpoint << (top + 2).
     logic [COMPARE_W-1:0] scaled_midpoint;
 
-    assign scaled_midpoint = COMPARE_W'(midpoint9) << (3'(top9) + 3'd2);
+    assign scaled_midpoint = COMPARE_W'(midpoint_product9) << (3'(top9) + 3'd2);
 
     logic                      sign10;
     logic                      zero10;
