@@ -104,6 +104,16 @@ The following tests fail and are kept in the suite.
   its 64 × 512 packet buffer and the write arbiter were added, and
   ``make synth`` has not been run since. The macro count of 130 in the
   microarchitecture is counted from the RAM table, not measured.
+- The top-level testbench still accepts an output element 1 BF16 ulp from the
+  model, although the datasheet requires the correctly rounded value. The
+  writeback unit bench compares every element bit for bit. In the top-level
+  cases top_rounding_ties, top_main_offset_max, top_dr3_float64,
+  top_long_context_weights and top_extremes none of the 10,752 elements was
+  at 1 ulp.
+- The exact rounding added a 9 × 46 multiplier and a 60-bit compare to each
+  of the 32 element lanes of the writeback, and three pipeline stages. The
+  unit was synthesized on its own, not in ``make synth``, which has not been
+  run since.
 - The read-ID request table of AR issue (8,384 bits a port) is kept in
   flip-flops. It is read at three points (reorder-buffer release and the key
   window's AR and R lookups of the kind), so a one-read RAM needs the kind and
