@@ -421,7 +421,8 @@ Bench                Directed stimulus
                      den (even, odd and carrying mantissas) over denominators
                      of 1, powers of two, equal-weight sums and odd values,
                      and the largest accumulators over den = 1. Each class
-                     must occur, and every result is checked at 1 ulp
+                     must occur, and every result must equal the exact
+                     round to nearest even in all 16 bits
 ``unit-lane_array``  CASE_TREE_MAX gives every slot of a row its two largest
                      lower bounds one apart, on each pair of token positions,
                      so each level of the maximum tree decides alone, with
