@@ -176,21 +176,22 @@ The following tests fail and are kept in the suite.
   its 64 × 512 packet buffer and the write arbiter were added, and
   ``make synth`` has not been run since. The macro count of 130 in the
   microarchitecture is counted from the RAM table, not measured.
+- The top-level testbench still accepts an output element 1 BF16 ulp from the
+  model, although the datasheet requires the correctly rounded value. The
+  writeback unit bench compares every element bit for bit. In the top-level
+  cases top_rounding_ties, top_main_offset_max, top_dr3_float64,
+  top_long_context_weights and top_extremes none of the 10,752 elements was
+  at 1 ulp.
+- The exact rounding added a 9 × 46 multiplier and a 60-bit compare to each
+  of the 32 element lanes of the writeback, and three pipeline stages. The
+  unit was synthesized on its own, not in ``make synth``, which has not been
+  run since.
 - The drain figures of ``make reconfig`` count from the last transfer in
   the regions an operation affects, as the testbench sees them. Where a job
   keeps reading the same pages after an invalidate has flipped the epoch, as
   in top_inv_all_traffic, reads that the invalidate does not wait for count
   too, so the figure can read low. The block's DRAIN_CYCLES counter is not
   compared with the bus. ``make reconfig`` runs the small build only.
-- The writeback rounds every exact tie of acc / den toward zero, also for den =
-  1, because the product with the table reciprocal lies just below the tie.
-  The datasheet allows either neighbour, so the unit bench checks its directed
-  ties (even, odd, carrying and at 2^57) at 1 ulp only. For the same reason a
-  writeback that rounds half up instead of to nearest even cannot be seen at
-  the ports. Mutant 38 is that fault and is waived, because its outputs were
-  identical to the design's on every quotient of the unit bench (seed 1) and
-  on 49,344 probe quotients whose accumulators were 1 to 31 times a power of
-  two.
 - The read-ID request table of AR issue (8,384 bits a port) is kept in
   flip-flops. It is read at three points (reorder-buffer release and the key
   window's AR and R lookups of the kind), so a one-read RAM needs the kind and
