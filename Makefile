@@ -219,7 +219,7 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/
 FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
                 fetch_complete:small_cover fetch_complete:large_cover \
                 soundness:margin soundness:lane0 soundness:lane9 soundness:lane18 soundness:lane27 \
-                soundness:threshold soundness:loader \
+                soundness:lanes_max soundness:threshold soundness:loader \
                 soundness:lanes_cover soundness:threshold_cover soundness:loader_cover \
                 settings:commit settings:commit_cover \
                 append:prove append:deep append:cover \
