@@ -258,9 +258,12 @@ The final comparison applies the following rules.
   in cases that run with the offset at its maximum and lookahead off. The
   lpage of a FILL_READ record is masked, because any page of the failing line
   may meet the error first.
-* Every output element must be within 1 BF16 ulp of the model, compared as
-  ordered integers, and within the bound of the float64 value derived in
-  section "Error bound against float64".
+* Every output element must equal the model's BF16 value exactly, because
+  the datasheet specifies the correctly rounded quotient. The report also
+  counts elements 1 ulp away, which the requirements' 1-ulp target would
+  allow. Every element must lie within the bound of the float64 value derived
+  in section "Error bound against float64". A line of the expected file that
+  cannot be read fails the case.
 * Output buffers of jobs that end in DESC_ERROR are filled with ``5A`` and
   must be unchanged.
 * The survivor monitor compares every REC_TILE_START (tile number, M(t),

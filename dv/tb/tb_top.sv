@@ -527,7 +527,10 @@ module tb_top #(
       text = "";
       void'($fgets(text, fd));
       if (text.len() < 2 || text[0] == "/") continue;
-      if ($sscanf(text, "%h %h %f %f", addr, model, reference, bound) != 4) continue;
+      if ($sscanf(text, "%h %h %f %f", addr, model, reference, bound) != 4) begin
+        fail($sformatf("%s: line not understood: %s", path, text));
+        continue;
+      end
       actual = tb_pkg::mem_read16(addr);
       elements++;
       checks++;
@@ -537,7 +540,13 @@ module tb_top #(
         fail($sformatf("output %h: %h, model %h (more than 1 ulp)", addr, actual, model));
         continue;
       end
-      if (actual !== model) off_by_one++;
+
+      // Outputs are rounded exactly, so a neighbour of the model's value is
+      // a fault as well
+      if (actual !== model) begin
+        off_by_one++;
+        fail($sformatf("output %h: %h, model %h (1 ulp)", addr, actual, model));
+      end
       value = bf16_real(actual);
       if (value - reference > bound || reference - value > bound) begin
         bound_fail++;
