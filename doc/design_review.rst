@@ -51,13 +51,13 @@ DR-3   Offset at its maximum, 4,096 tokens, one token Accuracy target  A weight 
        gives 2,047 against about 1,923 in float64,
        124 against a BF16 ulp of 8.
 
-DR-4   4,096-token job, group 8, H = 128, 200-cycle   Target missed    Values are sector-major, up to 16 tiles are    make perf (run): 73.5% with the grouped
-       memory, sector survival by plane 100, 100, 99,                  open, lookahead is on by default, and the      decode profile and 84.2% with the
-       77, 40, 21, 15, 11, 9, 8, 8 and 8%. Late key                    scheduler prefers the longest ready run of the scattered-survivor profile against 90%,
-       runs average 1.3 beats, plane-major values                      oldest tile when read IDs are scarce. The 64   missed and listed in the known issues.
-       cost 12 single-beat reads per isolated                          outstanding reads are kept.                    Profiles were fixed in the test plan
-       survivor, and with 8 open tiles a cycle model                                                                  before the first run
-       gave 48% to 68% port use.
+DR-4   4,096-token job, group 8, H = 128, 200-cycle   Target missed    Values are sector-major, up to 16 tiles are    make perf (run): first build 73.5% and
+       memory, sector survival by plane 100, 100, 99,                  open, lookahead is on by default, and the      84.2%, revised window 78.9% with the
+       77, 40, 21, 15, 11, 9, 8, 8 and 8%. Late key                    scheduler prefers the longest ready run of the grouped decode profile, missed and
+       runs average 1.3 beats, plane-major values                      oldest tile when read IDs are scarce. The 64   listed in the known issues, and 91.9%
+       cost 12 single-beat reads per isolated                          outstanding reads are kept.                    with the scattered-survivor profile.
+       survivor, and with 8 open tiles a cycle model                                                                  Profiles were fixed in the test plan
+       gave 48% to 68% port use.                                                                                      before the first run
 
 DR-5   The same job has 196 surviving sectors in 160  Performance      Value staging is allocated per sector and      planned: make perf, value stall counter
        runs. Staging holds two runs of about 240                       holds 20 sectors. A weight buffer holds two
@@ -87,7 +87,7 @@ DR-8   Queue 3 is quiesced as its job enters          Requirement      A job tha
                                                                        from the last affected read or append write    passes), drain times in make reconfig.
                                                                        response.
 
-DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   make perf (run): 72.8% with the offset
+DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   make perf (run): 73.7% with the offset
        survives, so a tile needs 2,048 MAC cycles                      MACs set this. The bandwidth target is         at its maximum, reported beside the
        against 1,536 port cycles, and port use is at                   measured with the adaptive threshold pruning,  pruning figures
        most 75%.                                                       and the offset-maximum figure is reported
@@ -157,5 +157,35 @@ SR-6   An append header for a page whose entry is     Hang             A dropped
        later job reading that sector is held forever,                                                                 table drains. top_dropped_packet (make
        and every such fault loses a table entry until                                                                 test, passes).
        the stream stalls for good.
-====== ============================================== ================ ==============================================
 
+WR-1   gqa profile with 512 slots and issue by plane: Target missed    Oldest tile first stays the main order. The    make sched-model (run): cap 67.1% and
+       plane 0 to 2 runs go first, 16 reads of 16                      schedule model weighed a cap of about 190      71.8%, late runs 78.3% and 89.9%,
+       beats fill the reorder buffer with 16 to 40                     reorder beats for long key and value runs and  against 79.5% and 89.3% without them.
+       IDs busy, then about 900 short reads remain at                  late runs of every open tile in age order.
+       under 0.37 beats a cycle, about 77%.                            Both lost in the model, so neither is built.
+
+WR-2   After the last long key run only short runs    Target missed    Once every tile of the job is open, a          make perf (run): 78.9% gqa, missed and
+       and value reads remain, about four round trips                  lookahead run may have a lookahead run of its  listed in the known issues, and 91.9%
+       with lookahead 1. IDs allow about 520 beats in                  own. A slot gate keeps at most two beats of    scattered. make sched-model (run)
+       960 cycles, so gqa is capped near 88% at any                    one slot in the lanes. Discarded beats are     reports the idle cycles by cause and the
+       slot count.                                                     counted in DISCARD_BEATS.                      ratio without discarded beats.
+
+WR-3   Death planes depend on the issue order,        Method           The schedule model runs the bit-exact pruning  make sched-model (run): 73.1% and 82.0%
+       because tiles are pruned against other tiles'                   with the threshold as it stands when each beat against the first build's 73.5% and
+       partial bounds until older tiles retire.                        is scored, and reports fetched and discarded   84.2% with the same rules.
+       Replaying fixed death planes undercounts slots                  beats per job.
+       and beats.
+
+WR-4   16 open tiles are 64 pages, plus value pages,  Performance,     For the scheduler, none yet. XLATE_LOOKUPS and make sched-model (run, small build):
+       and in the large build four clusters share the large build      XLATE_MISSES count the translation cache's     translation waits cost about 250 idle
+       64-entry translation cache. Lookups thrash and                  lookups and misses.                            cycles of the gqa key phase. Planned:
+       every miss is a 220-cycle fill on the critical                                                                 hit rate in the perf runs of both
+       run.                                                                                                           builds.
+
+WR-5   With lookahead a slot freed by death or        Correctness      A run that has a lookahead child neither       Fetch scheduler bench with lookahead and
+       retirement can still receive a beat for its                     releases its dead sectors nor settles its      slot reuse checks every key beat's slots
+       old sector after reallocation.                                  tile, so slots are freed only when the last    against its sector's owner (make
+                                                                       run of a chain completes and no beat of the    unit-fetch_sched, passes). No directed
+                                                                       chain is in flight. Plane 0 takes no score or  case was added, because no beat can
+                                                                       live bit from the scoreboard.                  reach a freed slot.
+====== ============================================== ================ ============================================== ========================================

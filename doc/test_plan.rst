@@ -436,6 +436,7 @@ Bench                Directed stimulus
                      blocks of 1 to 64 elements, so one level of the adder
                      tree sees its largest sums and the next cancels them
 ===================  ==========================================================
+
 Large build
 -----------
 
@@ -943,5 +944,6 @@ top_fence_park             Queue 0's job waits on an append fence that queue 1's
                            output produces. Queue 1 runs to completion, and queue 0
                            runs once the packet's header is accepted.
 =========================  =========================================================
+
 ``python3 dv/model/bsk_append.py`` checks the append writes against the page
 layout of the case generator. Both run in ``make model-check``.

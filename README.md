@@ -39,9 +39,12 @@ sections 2, 3 and 5.
 - Bit-serial key pruning with query-sign margins and a tile-ordered adaptive
   threshold, so the survivor set does not depend on memory timing.
 - Softmax weights as a 16-bit mantissa and exponent, integer accumulators,
-  reciprocal normalization and BF16 round to nearest even.
+  and output rows correctly rounded to nearest even in BF16.
+- KV append from a 512-bit stream with strobed plane writes, an in-flight
+  sector table that holds attention reads, and append fences for jobs.
 - Eight submission and completion rings with weighted round robin, fault
-  ring, shadow settings and performance counters.
+  ring, shadow settings, per-queue quiesce and abort, cluster fencing in the
+  large build, and performance counters.
 
 The datasheet is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the design review `doc/design_review.rst`, the test
