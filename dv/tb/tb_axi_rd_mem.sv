@@ -212,7 +212,7 @@ module tb_axi_rd_mem #(
         presenting = 0;
       end
 
-      // next beat, held release_at accepted
+      // next beat, held until accepted
       if (!presenting) begin
         index = -1;
         if (!tb_pkg::rng_percent(rng, tb_pkg::port_bp(PORT))) index = pick_burst();

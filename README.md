@@ -94,11 +94,11 @@ targets are listed unchanged; misses and unbuilt features are in
 | The same two profiles in the schedule model, with and without discarded lookahead beats | reported beside | `make sched-model` | 79.5% and 71.9% (grouped), 89.3% and 79.9% (scattered) |
 | Block counters KEY_CYCLES and KEY_BEATS against the bus | equal | `make perf` | equal on all three cases |
 | Large build, KEY_CYCLES and KEY_BEATS of both ports against the bus, two clusters on each port | equal | `make test`, `make perf` | equal |
-| Large build, KEY_DATA_BEATS and VALUE_BEATS against the bus | every beat | `make test` | low by 23% and 10%, missed (see known issues) |
+| Large build, KEY_DATA_BEATS and VALUE_BEATS against the bus | every beat | `make test` | equal (`top_bus_counters_large`) |
 | Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 18.5% and 22.2% |
 | Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 9 to 17 cycles |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
-| Outputs against the bit-exact model | within 1 BF16 ulp | `make top-top_rounding_ties top-top_main_offset_max top-top_dr3_float64 top-top_long_context_weights top-top_extremes` | 10,752 elements, all exact (none at 1 ulp) |
+| Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 563,328 elements over every top-level case of both builds, all bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.2% branch, 68 of 71 cover points |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 57, abort 167, invalidate 245 cycles |
@@ -109,9 +109,9 @@ targets are listed unchanged; misses and unbuilt features are in
 | A quiesce finishes within a bound | proved | `make formal` | no proof written (see known issues) |
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14 |
-| Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 30 of 30 killed |
+| Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 43 of 43 killed (30 drawn first, 13 added with the append unit, the translator bench, the rounding and reduction tests) |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 44 ps to spare (2,560 ps). The static report before placement still shows negative slack on nets that are buffered only at placement (see `doc/known_issues.rst`). Not signed off: `make pnr` has not been run |
-| Small build size | | `make synth` | 960,644 cells, 156,141 registers, 289 register-file macros (the descriptor buffer's last tile, whose bits are never read, is dropped), 168,650 um2 |
+| Small build size, measured before the exact rounding of the writeback | | `make synth` | 960,644 cells, 156,141 registers, 289 register-file macros (the descriptor buffer's last tile, whose bits are never read, is dropped), 168,650 um2 |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 329 ps (2,933 ps), latest path from `m_axi_arready` into the fetch scheduler. Missed |
 | Large build size | | `make synth-large` | 3.99 million cells, 654,606 registers, 1,116 register-file macros, 684,857 um2 |
 | Peak memory of synthesis, four threads | | `make synth`, `make synth-large` | 3.8 GiB (small), 4.5 GiB (large) |
@@ -140,5 +140,5 @@ Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
 the table of the last small-build run.
 
-The RTL is about 13,100 lines of SystemVerilog and the testbenches, checkers
-and models about 14,100 lines.
+The RTL is about 16,300 lines of SystemVerilog and the testbenches, checkers,
+harnesses and models about 28,500 lines.
