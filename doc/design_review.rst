@@ -52,10 +52,10 @@ DR-3   Offset at its maximum, 4,096 tokens, one token Accuracy target  A weight 
        124 against a BF16 ulp of 8.
 
 DR-4   4,096-token job, group 8, H = 128, 200-cycle   Target missed    Values are sector-major, up to 16 tiles are    make perf (run): first build 73.5% and
-       memory, sector survival by plane 100, 100, 99,                  open, lookahead is on by default, and the      84.2%, revised window 78.9% with the
-       77, 40, 21, 15, 11, 9, 8, 8 and 8%. Late key                    scheduler prefers the longest ready run of the grouped decode profile, missed and
-       runs average 1.3 beats, plane-major values                      oldest tile when read IDs are scarce. The 64   listed in the known issues, and 91.9%
-       cost 12 single-beat reads per isolated                          outstanding reads are kept.                    with the scattered-survivor profile.
+       memory, sector survival by plane 100, 100, 99,                  open, lookahead is on by default, and the      84.2%, revised window 77.2% with the
+       77, 40, 21, 15, 11, 9, 8, 8 and 8%. Late key                    scheduler prefers the longest ready run of the grouped decode profile and 87.6% with
+       runs average 1.3 beats, plane-major values                      oldest tile when read IDs are scarce. The 64   the scattered-survivor profile, both
+       cost 12 single-beat reads per isolated                          outstanding reads are kept.                    missed and listed in the known issues.
        survivor, and with 8 open tiles a cycle model                                                                  Profiles were fixed in the test plan
        gave 48% to 68% port use.                                                                                      before the first run
 
@@ -87,7 +87,7 @@ DR-8   Queue 3 is quiesced as its job enters          Requirement      A job tha
                                                                        from the last affected read or append write    passes), drain times in make reconfig.
                                                                        response.
 
-DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   make perf (run): 73.7% with the offset
+DR-9   With the offset at its maximum every pair      Target case      None to the design, because the required 128   make perf (run): 73.4% with the offset
        survives, so a tile needs 2,048 MAC cycles                      MACs set this. The bandwidth target is         at its maximum, reported beside the
        against 1,536 port cycles, and port use is at                   measured with the adaptive threshold pruning,  pruning figures
        most 75%.                                                       and the offset-maximum figure is reported
@@ -164,9 +164,9 @@ WR-1   gqa profile with 512 slots and issue by plane: Target missed    Oldest ti
        IDs busy, then about 900 short reads remain at                  late runs of every open tile in age order.
        under 0.37 beats a cycle, about 77%.                            Both lost in the model, so neither is built.
 
-WR-2   After the last long key run only short runs    Target missed    Once every tile of the job is open, a          make perf (run): 78.9% gqa, missed and
-       and value reads remain, about four round trips                  lookahead run may have a lookahead run of its  listed in the known issues, and 91.9%
-       with lookahead 1. IDs allow about 520 beats in                  own. A slot gate keeps at most two beats of    scattered. make sched-model (run)
+WR-2   After the last long key run only short runs    Target missed    Once every tile of the job is open, a          make perf (run): 77.2% gqa and 87.6%
+       and value reads remain, about four round trips                  lookahead run may have a lookahead run of its  scattered, both missed and listed in the
+       with lookahead 1. IDs allow about 520 beats in                  own. A slot gate keeps at most two beats of    known issues. make sched-model (run)
        960 cycles, so gqa is capped near 88% at any                    one slot in the lanes. Discarded beats are     reports the idle cycles by cause and the
        slot count.                                                     counted in DISCARD_BEATS.                      ratio without discarded beats.
 

@@ -44,18 +44,26 @@ failing the suite. Such tests are listed in section 3.
 -----------------
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
-  4,096 tokens, group 8, H = 128, 200-cycle memory). The scattered-survivor
-  profile meets it at 91.9%. The grouped decode profile misses it at 78.9%,
-  its best figure, after the first build (71.9%), the slot reservation of the
-  second attempt (73.5%) and the tail lookahead of the revised fetch window.
-  The other rules of the revised window (a reorder-beat cap for long runs,
-  late runs of every open tile by age, earlier tile opening, 192 to 512 slots,
-  8 open tiles) lost in the closed-loop schedule model (``make sched-model``),
-  so they were not built. In the model's grouped job the idle cycles of the
-  key phase are about 700 with no ready run while the last tiles' chains run,
-  350 with a full reorder buffer, 250 waiting for a translation fill and 140
-  with every read ID in use, in a window of about 7,000 cycles. The
-  offset-maximum figure is 73.7%. ``top-top_perf_gqa`` fails on this miss.
+  4,096 tokens, group 8, H = 128, 200-cycle memory), missed by both
+  profiles: 77.2% with the grouped decode profile and 87.6% with the
+  scattered-survivor profile. The same cases run by the simulator with
+  seeds 2 and 3 gave 74.1% and 77.2% (grouped) and 86.8% and 88.9%
+  (scattered), so the figure moves by a few points with the memory's return
+  order. On the scheduler's own branch, before the testbench changes of the
+  append, invalidate and large-build work were merged, the same target gave
+  78.9% and 91.9%. The read memory model's latency and return rules did not
+  change in that merge, and the cause of the difference has not been found.
+  Earlier figures were 71.9% and 76.9% (first build) and 73.5% and 84.2%
+  (second attempt, slot reservation). The revised window added the tail
+  lookahead. Its other rules (a reorder-beat cap for long runs, late runs of
+  every open tile by age, earlier tile opening, 192 to 512 slots, 8 open
+  tiles) lost in the closed-loop schedule model (``make sched-model``), so
+  they were not built. In the model's grouped job the idle cycles of the key
+  phase are about 700 with no ready run while the last tiles' chains run, 350
+  with a full reorder buffer, 250 waiting for a translation fill and 140 with
+  every read ID in use, in a window of about 7,000 cycles. The
+  offset-maximum figure is 73.4%. ``top-top_perf_gqa`` and
+  ``top-top_perf_scattered`` fail on this miss.
 - Small build timing rests on the synthesis tool's layout estimate
   (``make synth``, met with 44 ps to spare). Its static report before
   placement, which times wires by fan-out without buffers, still shows
@@ -95,15 +103,15 @@ failing the suite. Such tests are listed in section 3.
 3. Failing Tests
 ----------------
 
-The following test fails and is kept outside ``make test``.
+The following tests fail and are kept outside ``make test``.
 
-- ``top-top_perf_gqa`` (``make perf``) fails on the bandwidth miss of section
-  2.
+- ``top-top_perf_gqa`` and ``top-top_perf_scattered`` (``make perf``) fail
+  on the bandwidth miss of section 2.
 
 4. Weaknesses
 -------------
 
-- In the large build each read port carried data on only 18.5% and 22.2% of
+- In the large build each read port carried data on only 18.8% and 22.3% of
   the cycles of its key windows (``make perf``, ``top_perf_ports_large``,
   four 4,096-token jobs with a group of 16, two clusters on each port,
   200-cycle memory). No target is set for the large build, and the cause has

@@ -87,15 +87,15 @@ targets are listed unchanged; misses and unbuilt features are in
 
 | Figure | Target | Measured by | Result |
 |---|---|---|---|
-| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 78.9%, missed |
-| The same, scattered-survivor profile | at least 90% | `make perf` | 91.9% |
-| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.7% |
-| The two profiles without discarded lookahead beats | reported beside | `make perf` | 75.0% (grouped), 82.1% (scattered) |
+| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 77.2%, missed |
+| The same, scattered-survivor profile | at least 90% | `make perf` | 87.6%, missed (91.9% on the scheduler's own branch before the final testbench merge, see known issues) |
+| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.4% |
+| The two profiles without discarded lookahead beats | reported beside | `make perf` | 71.6% (grouped), 83.4% (scattered) |
 | The same two profiles in the schedule model, with and without discarded lookahead beats | reported beside | `make sched-model` | 79.5% and 71.9% (grouped), 89.3% and 79.9% (scattered) |
 | Block counters KEY_CYCLES and KEY_BEATS against the bus | equal | `make perf` | equal on all three cases |
 | Large build, KEY_CYCLES and KEY_BEATS of both ports against the bus, two clusters on each port | equal | `make test`, `make perf` | equal |
 | Large build, KEY_DATA_BEATS and VALUE_BEATS against the bus | every beat | `make test` | equal (`top_bus_counters_large`) |
-| Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 18.5% and 22.2% |
+| Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 18.8% and 22.3% |
 | Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 9 to 17 cycles |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 563,328 elements over every top-level case of both builds, all bit-exact |
