@@ -787,15 +787,18 @@ Measured Figures
 The figures measured with the adopted rule are given in the following table.
 The ratio counts every read beat in the key window, as KEY_BEATS_P0 does. The
 figure without discarded beats takes away the discarded lookahead beats that
-the scheduler checker counts over the job.
+the scheduler checker counts over the job. The column for the scheduler's
+branch was measured before the testbench changes of the append, invalidate
+and large-build work were merged. The release column is the merged design
+and testbench, seed 1, and the known issues give the spread over seeds.
 
-=============== ========== ================== ========== ============== ================
-Profile         make perf  Without discarded  Target     Model          First build
-=============== ========== ================== ========== ============== ================
-gqa             78.9%      75.0% (268 beats)  90%        79.5%          73.5%
-scattered       91.9%      82.1% (700 beats)  90%        89.3%          84.2%
-offset_max      73.7%      73.7% (0 beats)    reported   not modelled   72.8%
-=============== ========== ================== ========== ============== ================
+=============== ========== ================== ========== ========== ============== ================
+Profile         make perf  Without discarded  Branch     Target     Model          First build
+=============== ========== ================== ========== ========== ============== ================
+gqa             77.2%      71.6% (394 beats)  78.9%      90%        79.5%          73.5%
+scattered       87.6%      83.4% (300 beats)  91.9%      90%        89.3%          84.2%
+offset_max      73.4%      73.4% (0 beats)    73.7%      reported   not modelled   72.8%
+=============== ========== ================== ========== ========== ============== ================
 
 =========
 Timing
