@@ -1216,6 +1216,17 @@ module tb_top #(
                          addr[11:0], data, resp, value[31:0], mask[31:0], resp_expect));
       end
 
+      "SHOW": begin
+        longint unsigned addr;
+        string           label;
+        addr  = hex_word(text);
+        label = next_word(text);
+        reg_read(addr[11:0], data, resp);
+        checks++;
+        if (resp !== 2'b00) fail($sformatf("register %h: resp %0d", addr[11:0], resp));
+        $display("SHOW %s %0d", label, data);
+      end
+
       "POLL": begin
         longint unsigned addr;
         longint unsigned mask;
