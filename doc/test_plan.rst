@@ -213,6 +213,9 @@ hexadecimal, counts and responses decimal.
      - the host rewrites 32 bits of memory, such as a block-table entry
    * - ``DUMP addr bytes``
      - write the bytes to the file named by ``+dump``
+   * - ``SHOW addr name``
+     - read a register, which must answer OKAY, and print it as
+       ``SHOW name value``
    * - ``D command``
      - a disturbance, skipped in a ``+calm`` run
    * - ``CHECK``
@@ -411,6 +414,30 @@ top_ring_wrap                 all eight queues with submission rings of 2 to 5
                               completion ring is full, so each poll ends on an
                               exact CQ_TAIL. A reused slot runs its
                               descriptor again
+top_slots_full                4,133 tokens at the largest offset with
+                              lookahead on and a 200-cycle latency, so that
+                              1,034 sectors ask for the 256 slots, then 20
+                              tiles at H = 64 in which one sector lives to
+                              plane 11 and every other one dies at plane 1,
+                              to take all 16 open tiles. The scoreboard
+                              checker's whole_pool cover shows the slots run
+                              out; the open-tile count is not seen at the
+                              ports
+top_late_runs                 three jobs of 5 to 8 tiles whose sectors stay
+                              live to the late planes in most or all tiles
+                              (12 and 14 bits of offset, the scattered
+                              profile), 200-cycle latency
+top_lookahead_reuse           three jobs of 2,300 to 3,000 tokens with one
+                              top token, in which every other sector dies at
+                              plane 1, 2 or 3, so slots are freed and taken
+                              again with lookahead beats in flight; 200-cycle
+                              latency and 40% backpressure
+top_die_plane1                a query of ones, one key at 2047 in token 0 and
+                              every other key in [0, 1024) with an offset of
+                              16, so every sector but the top one is fetched
+                              at planes 0 and 1 only (H = 64 and 128)
+top_one_tile                  jobs of exactly 256 and of 257 tokens at
+                              H = 64 and 128
 ============================  ===============================================
 
 Unit bench stimulus
@@ -693,6 +720,12 @@ scattered       queries U[-400, 400), keys U[-600, 600); one sector in 12,
 offset_max      the gqa data with the offset at its maximum; reported only,
                 because the MACs pace this job and cap the port near 75%
 ==============  ==============================================================
+
+``top_perf_long`` runs one 131,072-token job of the gqa profile (2,048
+pages over a pool of 4,096) at a 200-cycle latency and prints XLATE_LOOKUPS
+and XLATE_MISSES with ``SHOW``, from which the translation hit rate is read.
+It has no target, and its outputs, record and survivors are checked as in
+every other case.
 
 ``top_perf_ports_large`` runs four jobs of the gqa profile with a group of
 16 on the large build, two clusters on each read port, and compares the key
