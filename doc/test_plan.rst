@@ -421,7 +421,7 @@ top_slots_full                4,133 tokens at the largest offset with
                               plane 11 and every other one dies at plane 1,
                               to take all 16 open tiles. The scoreboard
                               checker's whole_pool cover shows the slots run
-                              out; the open-tile count is not seen at the
+                              out. The open-tile count is not seen at the
                               ports
 top_late_runs                 three jobs of 5 to 8 tiles whose sectors stay
                               live to the late planes in most or all tiles
