@@ -124,6 +124,14 @@ The following test fails and is kept outside ``make test``.
   tail of a job with lookahead on. In ``make unit-fetch_sched`` it held beats
   twice with seed 1 and never with seeds 2 and 3, and no test forces a hold.
   Without the gate the same bench reported a slot with three beats in flight.
+- On a 131,072-token job of the grouped decode profile (``make
+  top-top_perf_long``, 200-cycle memory) read port 0 carried data on 54.8% of
+  the key-phase cycles, against 77.2% for the 4,096-token job of
+  ``top-top_perf_gqa`` in the same build. The translation cache answered
+  19,997 lookups with 348 misses (98.3% hits), while the job's block table
+  spans 128 lines of 16 entries, so about 220 lines were read more than once.
+  No target is set for long jobs, and the cause of the lower ratio has not
+  been analysed.
 - The value-path stall cycles of the bandwidth job are counted by
   VALUE_STALLS but not reported by ``make perf``.
 - While an APPEND_WRITE record waits to be passed on, responses to output

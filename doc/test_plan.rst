@@ -723,9 +723,10 @@ offset_max      the gqa data with the offset at its maximum; reported only,
 
 ``top_perf_long`` runs one 131,072-token job of the gqa profile (2,048
 pages over a pool of 4,096) at a 200-cycle latency and prints XLATE_LOOKUPS
-and XLATE_MISSES with ``SHOW``, from which the translation hit rate is read.
-It has no target, and its outputs, record and survivors are checked as in
-every other case.
+and XLATE_MISSES with ``SHOW``, from which the translation hit rate is read,
+together with the key-phase ratio of port 0. It has no target, and its
+outputs, record and survivors are checked as in every other case. It runs in
+about two minutes, mostly spent writing its 106 MB of vectors.
 
 ``top_perf_ports_large`` runs four jobs of the gqa profile with a group of
 16 on the large build, two clusters on each read port, and compares the key

@@ -157,11 +157,13 @@ def case_perf_long(case):
     queue = case.add_queue(0)
     case.program_queue(queue)
     job = gc.perf_profile(case, "gqa", ctx=PERF_LONG_TOKENS)
-    pages = PERF_LONG_TOKENS // 64
-    case.place(queue, job, pool=2 * pages)
+    pool = 2 * PERF_LONG_TOKENS // 64
+    case.place(queue, job, pool=pool)
+    case.cmd(f"PERF_KEYS {job.desc['kv_base']:x} {192 * job.head_dim} {96 * job.head_dim} {pool}")
     case.write(gc.REG_PERF_CTRL, 1)
     case.doorbell(queue)
     case.wait_records(queue, limit=400000000)
+    case.cmd("PERF_REPORT 0")
     case.cmd(f"SHOW {gc.REG_PERF_BASE + 4 * XLATE_LOOKUPS:03x} XLATE_LOOKUPS")
     case.cmd(f"SHOW {gc.REG_PERF_BASE + 4 * XLATE_MISSES:03x} XLATE_MISSES")
     fetched, total = bm.sector_survival(job, job.result)
