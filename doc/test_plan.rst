@@ -417,9 +417,9 @@ top_ring_wrap                 all eight queues with submission rings of 2 to 5
 top_slots_full                4,133 tokens at the largest offset with
                               lookahead on and a 200-cycle latency, so that
                               1,034 sectors ask for the 256 slots, then 20
-                              tiles at H = 64 in which one sector lives to
-                              plane 11 and every other one dies at plane 1,
-                              to take all 16 open tiles. The scoreboard
+                              tiles at H = 64 whose only sector past plane 1
+                              is the top one in tile 0, to take all 16 open
+                              tiles while tile 0 waits. The scoreboard
                               checker's whole_pool cover shows the slots run
                               out. The open-tile count is not seen at the
                               ports
@@ -725,8 +725,8 @@ offset_max      the gqa data with the offset at its maximum; reported only,
 pages over a pool of 4,096) at a 200-cycle latency and prints XLATE_LOOKUPS
 and XLATE_MISSES with ``SHOW``, from which the translation hit rate is read,
 together with the key-phase ratio of port 0. It has no target, and its
-outputs, record and survivors are checked as in every other case. It runs in
-about two minutes, mostly spent writing its 106 MB of vectors.
+outputs, record and survivors are checked as in every other case. Its vectors take 106 MB, and a run takes about two
+minutes.
 
 ``top_perf_ports_large`` runs four jobs of the gqa profile with a group of
 16 on the large build, two clusters on each read port, and compares the key

@@ -22,11 +22,11 @@ def run_queue(case, jobs, limit=4000000):
     return queue
 
 
-def slots_needed(job):
+def slots_needed(case, job):
     """Scoreboard slots of the visible sectors of one job."""
     tps = bm.tokens_per_sector(job.head_dim)
-    slots_per_sector = tps // bm.tokens_per_sector(128)
-    return ((job.context_length + tps - 1) // tps) * slots_per_sector
+    tokens_per_slot = 2 if case.large else 4
+    return ((job.context_length + tps - 1) // tps) * tps // tokens_per_slot
 
 
 def ladder_job(case, context, head_dim=128, top_token=0, planes=(1,), offset=16):
@@ -65,16 +65,17 @@ def case_slots_full(case):
 
     # Nothing is pruned at the largest offset, so the slots run out first
     full = gc.random_job(case, 128, 8, 16 * bm.TILE_TOKENS + 37)
-    assert slots_needed(full) > SLOTS_PER_CLUSTER
+    assert slots_needed(case, full) > SLOTS_PER_CLUSTER
 
-    # One live sector per tile keeps the oldest tile open while the rest die
-    # early, so the open tiles run out before the slots do
+    # The top sector of tile 0 needs twelve round trips to retire its tile,
+    # while every other sector dies at plane 1 and frees its slots, so later
+    # tiles keep opening until the open-tile limit holds them
     sparse = ladder_job(case, (OPEN_TILES + 4) * bm.TILE_TOKENS, head_dim=64)
 
     run_queue(case, [full, sparse])
     for job in (full, sparse):
         fetched, total = sectors_by_plane(job)
-        case.notes.append(f"job 0x{job.tag:08x}: {slots_needed(job)} slots at open, "
+        case.notes.append(f"job 0x{job.tag:08x}: {slots_needed(case, job)} slots at open, "
                           f"ideal sectors by plane {fetched} of {total}")
     gc.finish(case)
 
