@@ -223,7 +223,8 @@ FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
                 soundness:lanes_cover soundness:threshold_cover soundness:loader_cover \
                 settings:commit settings:commit_cover \
                 append:prove append:deep append:cover \
-                invalidate:bmc invalidate:cover
+                invalidate:bmc invalidate:cover \
+                quiesce:bound_pdr quiesce:bound quiesce:bound_cover
 
 .PHONY: formal
 

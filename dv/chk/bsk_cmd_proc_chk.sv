@@ -5,7 +5,8 @@
 module bsk_cmd_proc_chk
   import bsk_pkg::*;
 #(
-    parameter int unsigned CLUSTERS = 1
+    parameter int unsigned CLUSTERS      = 1,
+    parameter int unsigned QUIESCE_BOUND = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,6 +57,8 @@ module bsk_cmd_proc_chk
     input logic [           31:0] cq_size    [QUEUES],
     input logic                   fetch_start,
     input logic [    QUEUE_W-1:0] fetch_queue,
+    input logic                   end_valid,
+    input logic [    QUEUE_W-1:0] end_queue,
     input logic [           31:0] fault_tail,
 
     // Fault records and writeback done
@@ -72,6 +75,12 @@ module bsk_cmd_proc_chk
     input logic [CLUSTERS-1:0] stop,
     input job_t                job         [CLUSTERS],
     input logic [CLUSTERS-1:0] cluster_idle,
+    input logic [CLUSTERS-1:0] crec_accept,
+
+    // Quiesce and abort
+    input logic [QUEUES-1:0] quiesce_pend,
+    input logic [QUEUES-1:0] quiesce_done,
+    input logic [QUEUES-1:0] abort_pend,
 
     // Interrupt and settings
     input logic             irq,
@@ -383,6 +392,76 @@ module bsk_cmd_proc_chk
     else $error("job of cluster %0d saw a settings change", c);
   end
 
+  // ==========================================================================
+  // Quiesce bound
+  // ==========================================================================
+
+  // A quiesce waits only on its descriptor read, on the cluster going idle
+  // after the stop, and on the write request of a record already taken from
+  // the cluster. Every other cycle of the wait counts against the bound.
+  logic [  QUEUES-1:0] fetch_open;
+  logic [  QUEUES-1:0] record_wait;
+  logic [  QUEUES-1:0] quiesce_wait;
+  logic [CLUSTERS-1:0] stop_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_open  <= '0;
+      record_wait <= '0;
+      stop_seen   <= '0;
+    end else begin
+      if (end_valid) begin
+        fetch_open[end_queue] <= 1'b0;
+      end
+      if (fetch_start) begin
+        fetch_open[fetch_queue] <= 1'b1;
+      end
+      if (rec_req_valid && rec_req_ready && !rec_req_fault) begin
+        record_wait[rec_req_queue] <= 1'b0;
+      end
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (crec_accept[c]) begin
+          record_wait[job[c].qid] <= 1'b1;
+        end
+        if (start[c] || (stop_seen[c] && cluster_idle[c])) begin
+          stop_seen[c] <= 1'b0;
+        end else if (stop[c]) begin
+          stop_seen[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    quiesce_wait = fetch_open | record_wait | abort_pend;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if ((stop[c] || stop_seen[c]) && !cluster_idle[c]) begin
+        quiesce_wait[job[c].qid] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_quiesce
+    logic [7:0] waited;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !quiesce_pend[q] || quiesce_wait[q]) begin
+        waited <= '0;
+      end else if (waited != 8'hFF) begin
+        waited <= waited + 8'd1;
+      end
+    end
+
+    a_quiesce_bound :
+    assert property (@(posedge clk) disable iff (!active) waited < 8'(QUIESCE_BOUND))
+    else $error("quiesce of queue %0d not done %0d cycles after its last wait", q, QUIESCE_BOUND);
+
+    a_quiesce_done :
+    assert property (@(posedge clk) disable iff (!active) quiesce_pend[q] ##1 !quiesce_pend[q] |->
+                     quiesce_done[q])
+    else $error("quiesce of queue %0d ended without setting quiesce_done", q);
+  end
+
 endmodule
 
 bind bsk_cmd_proc bsk_cmd_proc_chk #(
@@ -429,6 +508,8 @@ bind bsk_cmd_proc bsk_cmd_proc_chk #(
     .cq_size       (u_queue_ctrl.cq_size),
     .fetch_start   (grant_valid),
     .fetch_queue   (grant_queue),
+    .end_valid     (end_valid),
+    .end_queue     (end_queue),
     .fault_tail    (u_fault_ring.tail),
     .fault_valid   (fault.valid),
     .fault_ready   (fault.ready),
@@ -441,6 +522,10 @@ bind bsk_cmd_proc bsk_cmd_proc_chk #(
     .stop          (u_dispatch.stop_reg),
     .job           (u_dispatch.job_reg),
     .cluster_idle  (cluster_idle),
+    .crec_accept   (crec_accept),
+    .quiesce_pend  (quiesce_pend),
+    .quiesce_done  (u_queue_ctrl.quiesce_done),
+    .abort_pend    (abort_pend),
     .irq           (irq),
     .irq_cause     (u_csr.irq_cause),
     .irq_enable    (u_csr.irq_enable),

@@ -1,0 +1,35 @@
+# ============================================================================
+# quiesce.sby : a quiesce finishes within a bound
+# ============================================================================
+
+[tasks]
+bound       bmc
+bound_pdr   pdr
+bound_cover cover
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+pdr: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+bmc: smtbmc bitwuzla
+pdr: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang --top bsk_quiesce_fv bsk_pkg.sv bsk_job_if.sv bsk_job_err_if.sv bsk_wb_done_if.sv bsk_queue_ctrl.sv bsk_dispatch.sv bsk_quiesce_fv.sv
+prep -top bsk_quiesce_fv
+memory_map
+opt -fast
+
+[files]
+rtl/pkg/bsk_pkg.sv
+rtl/if/bsk_job_if.sv
+rtl/if/bsk_job_err_if.sv
+rtl/if/bsk_wb_done_if.sv
+rtl/cmd/bsk_queue_ctrl.sv
+rtl/cmd/bsk_dispatch.sv
+formal/quiesce/bsk_quiesce_fv.sv
