@@ -354,6 +354,7 @@ module bsk_quiesce_fv
     if (!first_cycle && rst_n) begin
       cover (quiesce_pend[watch] && u_dispatch.state[0] == 3'd3 && u_dispatch.reason[0] == 3'd2);
       cover (pend_prev && !quiesce_pend[watch] && waited == 8'(BOUND - 1));
+      cover (quiesce_pend[watch] && record_wait[watch] && u_dispatch.state[0] == 3'd0);
     end
   end
 
