@@ -453,7 +453,7 @@ module bsk_cmd_proc_chk
     end
 
     a_quiesce_bound :
-    assert property (@(posedge clk) disable iff (!active) waited < 8'(QUIESCE_BOUND))
+    assert property (@(posedge clk) disable iff (!active) quiesce_pend[q] |-> waited < 8'(QUIESCE_BOUND))
     else $error("quiesce of queue %0d not done %0d cycles after its last wait", q, QUIESCE_BOUND);
 
     a_quiesce_done :

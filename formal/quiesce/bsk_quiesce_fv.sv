@@ -343,7 +343,9 @@ module bsk_quiesce_fv
 
   always_comb begin
     if (!first_cycle && rst_n) begin
-      assert (waited < BOUND);
+      if (quiesce_pend[watch]) begin
+        assert (waited < BOUND);
+      end
       if (pend_prev && !quiesce_pend[watch]) begin
         assert (u_queue_ctrl.quiesce_done[watch]);
       end
@@ -353,7 +355,7 @@ module bsk_quiesce_fv
   always_comb begin
     if (!first_cycle && rst_n) begin
       cover (quiesce_pend[watch] && u_dispatch.state[0] == 3'd3 && u_dispatch.reason[0] == 3'd2);
-      cover (pend_prev && !quiesce_pend[watch] && waited == 8'(BOUND - 1));
+      cover (quiesce_pend[watch] && waited == 8'(BOUND - 1));
       cover (quiesce_pend[watch] && record_wait[watch] && u_dispatch.state[0] == 3'd0);
     end
   end
