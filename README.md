@@ -106,7 +106,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | passes bounded at depth 14, which does not reach the reorder wrap, so not proved (see known issues) |
 | Pruning soundness proof, same sizes | proved | `make formal` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum and threshold bound by 1-induction, margin by pdr; the loader lemma passes bounded at depth 20 (see known issues) |
 | No job sees a mix of old and new settings | proved | `make formal` | proved by 1-induction |
-| A quiesce finishes within a bound | proved | `make formal` | no proof written (see known issues) |
+| A quiesce finishes within a bound | proved | `make formal` | proved by pdr on queue control and dispatch with 2 clusters: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop, record write request); an abort on the same queue is not covered (see known issues) |
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14 |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 30 of 30 killed |
