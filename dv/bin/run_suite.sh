@@ -39,12 +39,17 @@ done
 wait
 
 failed=0
+passed=0
+expected=0
 for target in "$@"; do
   result=$(cat "$log_dir/$target.result" 2>/dev/null || echo FAIL)
   if [ "$result" = FAIL ] && grep -q "\`\`$target\`\`" "$known"; then
     result=XFAIL
+    expected=$((expected + 1))
   elif [ "$result" = FAIL ]; then
     failed=$((failed + 1))
+  else
+    passed=$((passed + 1))
   fi
   printf '%-6s %s\n' "$result" "$target"
   if [ "$result" = FAIL ]; then
@@ -52,5 +57,6 @@ for target in "$@"; do
   fi
 done
 
-echo "suite: $# targets, $failed unexpected failures"
+echo "suite: $# targets, $expected known failures listed in $known"
+echo "suite: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
