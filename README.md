@@ -98,7 +98,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 18.8% and 22.3% |
 | Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 9 to 17 cycles |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
-| Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 563,328 elements over every top-level case of both builds, all bit-exact |
+| Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 583,296 elements over every top-level case of both builds, all bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.2% branch, 68 of 71 cover points |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 57, abort 167, invalidate 245 cycles |
