@@ -111,6 +111,8 @@ module bsk_kv_append
   logic                                    packet_loaded;
   logic                                    packet_dropped;
   logic        [ ENTRY_W-1:0]              packet_slot;
+  logic                                    loaded_set;
+  logic        [ ENTRY_W-1:0]              loaded_slot;
   logic                                    format_valid;
   logic                                    format_ready;
   fault_rec_t                              format_rec;
@@ -415,6 +417,23 @@ module bsk_kv_append
                && (!requested[head] || answered[head])
                && (dropped[head] || written[head]);
 
+  // The stream handshake reaches the loaded bits one cycle late, to keep
+  // s_axis_tvalid off the slot decode. A loaded slot cannot retire or be
+  // reallocated before its writes issue, so the late set is never lost.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_set <= 1'b0;
+    end else begin
+      loaded_set <= packet_loaded;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (packet_loaded) begin
+      loaded_slot <= packet_slot;
+    end
+  end
+
   assign drop_release = packet_dropped && answered[packet_slot] && !dropped[packet_slot]
                      && !(rsp_take && (rsp_slot == packet_slot));
 
@@ -470,8 +489,8 @@ module bsk_kv_append
       if (a3_valid) begin
         addressed[a3_slot] <= 1'b1;
       end
-      if (packet_loaded) begin
-        loaded[packet_slot] <= 1'b1;
+      if (loaded_set) begin
+        loaded[loaded_slot] <= 1'b1;
       end
       if (packet_dropped) begin
         dropped[packet_slot] <= 1'b1;
