@@ -20,30 +20,29 @@ module bsk_wb_normalize
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned STAGES = 11;
+  localparam int unsigned STAGES = 6;
   localparam int unsigned MAG_W = ACC_W;
   localparam int unsigned MAG_POS_W = $clog2(MAG_W);
   localparam int unsigned DEN_POS_W = $clog2(DEN_W);
-  localparam int unsigned FRAC_W = 24;
   localparam int unsigned INDEX_W = 6;
-  localparam int unsigned SEED_W = 16;
-  localparam int unsigned PRODUCT_W = FRAC_W + SEED_W;
-  localparam int unsigned RECIP_W = 26;
-  localparam int unsigned QUOTIENT_W = FRAC_W + RECIP_W;
-  localparam int unsigned SHIFT_W = 10;
-  localparam int unsigned MANT_W = 8;
-  localparam int unsigned BIAS = 127;
   localparam int unsigned ENTRIES = 1 << INDEX_W;
+  localparam int unsigned SEED_W = 16;
+  localparam int unsigned X_W = 16;
+  localparam int unsigned PRODUCT_W = X_W + SEED_W;
+  localparam int unsigned ERROR_W = 17;
+  localparam int unsigned RECIP_W = 16;
+  localparam int unsigned NUM_W = 16;
+  localparam int unsigned ESTIMATE_W = 10;
+  localparam int unsigned MANT_W = 8;
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned EXP_OFFSET = 125;
   localparam int unsigned MIDPOINT_W = MANT_W + 1;
   localparam int unsigned PRODUCT_EXACT_W = MIDPOINT_W + DEN_W;
-  localparam int unsigned MIDPOINT_SHIFT_MAX = 5;
-  localparam int unsigned COMPARE_W = PRODUCT_EXACT_W + MIDPOINT_SHIFT_MAX;
+  localparam int unsigned COMPARE_W = PRODUCT_EXACT_W + 4;
 
-  // The estimate keeps the quotient from 2^1 down to 2^-9, so bit ONE_BIT
-  // has weight 1
-  localparam int unsigned ESTIMATE_W = MANT_W + 3;
-  localparam int unsigned ONE_BIT = ESTIMATE_W - 2;
-  localparam int unsigned Q_POINT = 48;
+  // Denominator copies, one for each group of elements, to keep fan-out low
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned COPIES = (ELEMENTS + GROUP - 1) / GROUP;
 
   // ==========================================================================
   // Reciprocal seed table
@@ -125,70 +124,49 @@ module bsk_wb_normalize
   // Reciprocal: normalize, seed, one Newton step
   // ==========================================================================
 
-  logic [    DEN_W-1:0] den1;
-  logic [DEN_POS_W-1:0] den_lead1;
-  logic [DEN_POS_W-1:0] den_lead2;
-  logic [    DEN_W-1:0] den_normal2;
-  logic [   FRAC_W-1:0] x3;
-  logic [   SEED_W-1:0] seed3;
-  logic [PRODUCT_W-1:0] product4;
-  logic [   SEED_W-1:0] seed4;
-  logic [   FRAC_W-1:0] error5;
-  logic [   SEED_W-1:0] seed5;
-  logic [  RECIP_W-1:0] recip6;
+  // The 16-bit operands keep the element estimate within 2^-12 of the
+  // quotient, inside the half ulp that the exact compare needs. Keep the
+  // widths in step with scripts/wb_estimate_bound.py, which checks the bound
+  // over every 16-bit denominator prefix.
+  logic [         DEN_W-1:0] den_normal1;
+  logic [     DEN_POS_W-1:0] den_lead1;
+  logic [        SEED_W-1:0] seed2;
+  logic [       ERROR_W-1:0] error2;
+  logic [         DEN_W-1:0] den_normal2;
+  logic [         DEN_W-1:0] den_normal3;
+  logic [           X_W-1:0] x1;
+  logic [        SEED_W-1:0] seed1;
+  logic [     PRODUCT_W-1:0] product1;
+  logic [SEED_W+ERROR_W-1:0] refined2;
 
-  logic [   FRAC_W-1:0] x2;
-  logic [  PRODUCT_W:0] two_minus;
-  logic [PRODUCT_W-1:0] refined;
+  assign x1       = den_normal1[DEN_W-1-:X_W];
+  assign seed1    = SEED[x1[X_W-2-:INDEX_W]];
+  assign product1 = x1 * seed1;
+  assign refined2 = seed2 * error2;
 
-  assign x2        = den_normal2[DEN_W-1-:FRAC_W];
-  assign two_minus = (PRODUCT_W + 1)'(1) << PRODUCT_W;
-  assign refined   = seed5 * error5;
+  // Inverting the product's top bits gives 2 - x * seed one ulp low, which
+  // saves a carry chain and stays inside the bound
 
   always_ff @(posedge clk) begin
-    den1        <= in_den;
     den_lead1   <= lead_denominator(in_den);
-    den_lead2   <= den_lead1;
-    den_normal2 <= den1 << (DEN_POS_W'(DEN_W - 1) - den_lead1);
-    x3          <= x2;
-    seed3       <= SEED[x2[FRAC_W-2-:INDEX_W]];
-    product4    <= x3 * seed3;
-    seed4       <= seed3;
-    error5      <= FRAC_W'((two_minus - (PRODUCT_W + 1)'(product4)) >> SEED_W);
-    seed5       <= seed4;
-    recip6      <= RECIP_W'(refined >> (PRODUCT_W - RECIP_W));
-  end
-
-  // Exponent difference travels with the elements from stage 3
-  logic signed [SHIFT_W-1:0] den_lead3;
-  logic signed [SHIFT_W-1:0] den_lead4;
-  logic signed [SHIFT_W-1:0] den_lead5;
-  logic signed [SHIFT_W-1:0] den_lead6;
-  logic signed [SHIFT_W-1:0] den_lead7;
-
-  always_ff @(posedge clk) begin
-    den_lead3 <= SHIFT_W'(den_lead2);
-    den_lead4 <= den_lead3;
-    den_lead5 <= den_lead4;
-    den_lead6 <= den_lead5;
-    den_lead7 <= den_lead6;
-  end
-
-  // Full normalized denominator for the exact midpoint product
-  logic [DEN_W-1:0] den_normal3;
-  logic [DEN_W-1:0] den_normal4;
-  logic [DEN_W-1:0] den_normal5;
-  logic [DEN_W-1:0] den_normal6;
-  logic [DEN_W-1:0] den_normal7;
-  logic [DEN_W-1:0] den_normal8;
-
-  always_ff @(posedge clk) begin
+    den_normal1 <= in_den << (DEN_POS_W'(DEN_W - 1) - lead_denominator(in_den));
+    seed2       <= seed1;
+    error2      <= ~ERROR_W'(product1 >> (PRODUCT_W - ERROR_W));
+    den_normal2 <= den_normal1;
     den_normal3 <= den_normal2;
-    den_normal4 <= den_normal3;
-    den_normal5 <= den_normal4;
-    den_normal6 <= den_normal5;
-    den_normal7 <= den_normal6;
-    den_normal8 <= den_normal7;
+  end
+
+  // Copies of the values that every element reads
+  logic [COPIES-1:0][  RECIP_W-1:0] recip3;
+  logic [COPIES-1:0][DEN_POS_W-1:0] den_lead_copy2;
+  logic [COPIES-1:0][    DEN_W-1:0] den_normal4;
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    always_ff @(posedge clk) begin
+      den_lead_copy2[copy] <= den_lead1;
+      recip3[copy]         <= RECIP_W'(refined2 >> (SEED_W + ERROR_W - 1 - RECIP_W));
+      den_normal4[copy]    <= den_normal3;
+    end
   end
 
   // ==========================================================================
@@ -196,6 +174,8 @@ module bsk_wb_normalize
   // ==========================================================================
 
   for (genvar e = 0; e < ELEMENTS; e++) begin : g_element
+
+    localparam int unsigned COPY = e / GROUP;
 
     // ------------------------------------------------------------------------
     // Magnitude and normalize
@@ -207,179 +187,110 @@ module bsk_wb_normalize
     logic [    MAG_W-1:0] magnitude2;
     logic [MAG_POS_W-1:0] lead2;
     logic                 sign3;
-    logic                 zero3;
-    logic [MAG_POS_W-1:0] lead3;
     logic [    MAG_W-1:0] normal3;
+    logic [    EXP_W-1:0] exponent_base3;
 
     always_ff @(posedge clk) begin
-      sign1      <= in_acc[e][ACC_W-1];
-      magnitude1 <= in_acc[e][ACC_W-1] ? MAG_W'(-in_acc[e]) : MAG_W'(in_acc[e]);
-      sign2      <= sign1;
-      magnitude2 <= magnitude1;
-      lead2      <= lead_magnitude(magnitude1);
-      sign3      <= sign2;
-      zero3      <= magnitude2 == '0;
-      lead3      <= lead2;
-      normal3    <= magnitude2 << (MAG_POS_W'(MAG_W - 1) - lead2);
+      sign1          <= in_acc[e][ACC_W-1];
+      magnitude1     <= in_acc[e][ACC_W-1] ? MAG_W'(-in_acc[e]) : MAG_W'(in_acc[e]);
+      sign2          <= sign1;
+      magnitude2     <= magnitude1;
+      lead2          <= lead_magnitude(magnitude1);
+      sign3          <= sign2;
+      normal3        <= magnitude2 << (MAG_POS_W'(MAG_W - 1) - lead2);
+      exponent_base3 <= EXP_W'(lead2) - EXP_W'(den_lead_copy2[COPY]) + EXP_W'(EXP_OFFSET);
     end
 
     // ------------------------------------------------------------------------
-    // Quotient estimate
+    // Quotient estimate and candidate mantissa
     // ------------------------------------------------------------------------
 
-    logic                  sign4;
-    logic                  zero4;
-    logic [ MAG_POS_W-1:0] lead4;
-    logic [     MAG_W-1:0] normal4;
-    logic                  sign5;
-    logic                  zero5;
-    logic [ MAG_POS_W-1:0] lead5;
-    logic [     MAG_W-1:0] normal5;
-    logic                  sign6;
-    logic                  zero6;
-    logic [ MAG_POS_W-1:0] lead6;
-    logic [     MAG_W-1:0] normal6;
-    logic                  sign7;
-    logic                  zero7;
-    logic [ MAG_POS_W-1:0] lead7;
-    logic [     MAG_W-1:0] normal7;
-    logic [ESTIMATE_W-1:0] estimate7;
+    // The estimate keeps the quotient from 2^0 down to 2^-9. Its truncated
+    // mantissa is the result or one below it, and the exact compare against
+    // the midpoint above it decides between the two.
+    logic [NUM_W+RECIP_W-1:0] estimate_full;
+    logic [   ESTIMATE_W-1:0] estimate;
+    logic [              1:0] top;
+    logic [       MANT_W-1:0] mant;
 
-    always_ff @(posedge clk) begin
-      sign4   <= sign3;
-      zero4   <= zero3;
-      lead4   <= lead3;
-      normal4 <= normal3;
-      sign5   <= sign4;
-      zero5   <= zero4;
-      lead5   <= lead4;
-      normal5 <= normal4;
-      sign6   <= sign5;
-      zero6   <= zero5;
-      lead6   <= lead5;
-      normal6 <= normal5;
-      sign7   <= sign6;
-      zero7   <= zero6;
-      lead7   <= lead6;
-      normal7 <= normal6;
-    end
-
-    always_ff @(posedge clk) begin
-      estimate7 <= ESTIMATE_W'((QUOTIENT_W'(normal6[MAG_W-1-:FRAC_W]) * QUOTIENT_W'(recip6))
-                               >> (Q_POINT - ONE_BIT));
-    end
-
-    // ------------------------------------------------------------------------
-    // Candidate mantissa
-    // ------------------------------------------------------------------------
-
-    // The estimate is within a small fraction of a BF16 ulp, so its truncated
-    // mantissa mant is the result or one below it. The exact compare against
-    // the midpoint above mant decides between the two.
-    logic [       1:0] top;
-    logic [MANT_W-1:0] mant;
+    assign estimate_full = normal3[MAG_W-1-:NUM_W] * recip3[COPY];
+    assign estimate      = ESTIMATE_W'(estimate_full >> (NUM_W + RECIP_W - ESTIMATE_W));
 
     always_comb begin
-      if (estimate7[ONE_BIT+1]) begin
-        top = 2'd3;
-      end else if (estimate7[ONE_BIT]) begin
-        top = 2'd2;
-      end else if (estimate7[ONE_BIT-1]) begin
-        top = 2'd1;
+      if (estimate[ESTIMATE_W-1]) begin
+        top  = 2'd2;
+        mant = estimate[ESTIMATE_W-1-:MANT_W];
+      end else if (estimate[ESTIMATE_W-2]) begin
+        top  = 2'd1;
+        mant = estimate[ESTIMATE_W-2-:MANT_W];
       end else begin
-        top = 2'd0;
+        top  = 2'd0;
+        mant = estimate[ESTIMATE_W-3-:MANT_W];
       end
-      case (top)
-        2'd3:    mant = estimate7[ESTIMATE_W-1-:MANT_W];
-        2'd2:    mant = estimate7[ESTIMATE_W-2-:MANT_W];
-        2'd1:    mant = estimate7[ESTIMATE_W-3-:MANT_W];
-        default: mant = estimate7[ESTIMATE_W-4-:MANT_W];
-      endcase
     end
 
-    logic                      sign8;
-    logic                      zero8;
-    logic        [  MAG_W-1:0] normal8;
-    logic        [ MANT_W-1:0] mant8;
-    logic        [        1:0] top8;
-    logic signed [SHIFT_W-1:0] exponent8;
+    logic              sign4;
+    logic [ MAG_W-1:0] normal4;
+    logic [MANT_W-1:0] mant4;
+    logic [       1:0] top4;
+    logic [ EXP_W-1:0] exponent4;
 
     always_ff @(posedge clk) begin
-      sign8     <= sign7;
-      zero8     <= zero7;
-      normal8   <= normal7;
-      mant8     <= mant;
-      top8      <= top;
-      exponent8 <= SHIFT_W'(lead7) - den_lead7 + SHIFT_W'(top) - SHIFT_W'(2);
+      sign4     <= sign3;
+      normal4   <= normal3;
+      mant4     <= mant;
+      top4      <= top;
+      exponent4 <= exponent_base3 + EXP_W'(top);
     end
 
     // ------------------------------------------------------------------------
     // Midpoint times denominator
     // ------------------------------------------------------------------------
 
-    logic                              sign9;
-    logic                              zero9;
-    logic        [          MAG_W-1:0] normal9;
-    logic        [         MANT_W-1:0] mant9;
-    logic        [                1:0] top9;
-    logic signed [        SHIFT_W-1:0] exponent9;
-    logic        [PRODUCT_EXACT_W-1:0] midpoint_product9;
+    logic                       sign5;
+    logic [          MAG_W-1:0] normal5;
+    logic [         MANT_W-1:0] mant5;
+    logic [                1:0] top5;
+    logic [          EXP_W-1:0] exponent5;
+    logic [PRODUCT_EXACT_W-1:0] midpoint_product5;
 
     always_ff @(posedge clk) begin
-      sign9             <= sign8;
-      zero9             <= zero8;
-      normal9           <= normal8;
-      mant9             <= mant8;
-      top9              <= top8;
-      exponent9         <= exponent8;
-      midpoint_product9 <= {mant8, 1'b1} * den_normal8;
+      sign5             <= sign4;
+      normal5           <= normal4;
+      mant5             <= mant4;
+      top5              <= top4;
+      exponent5         <= exponent4;
+      midpoint_product5 <= {mant4, 1'b1} * den_normal4[COPY];
     end
 
     // ------------------------------------------------------------------------
-    // Exact compare
+    // Exact compare, round and pack
     // ------------------------------------------------------------------------
 
     // With a = normal / 2^57 and d = den / 2^45, the quotient sits above the
     // midpoint exactly when normal > midpoint << (top + 2).
     logic [COMPARE_W-1:0] scaled_midpoint;
+    logic                 above;
+    logic                 tie;
+    logic                 round_up;
+    logic [     MANT_W:0] rounded;
+    logic [    EXP_W-1:0] biased;
+    logic [   BF16_W-1:0] packed_value;
 
-    assign scaled_midpoint = COMPARE_W'(midpoint_product9) << (3'(top9) + 3'd2);
-
-    logic                      sign10;
-    logic                      zero10;
-    logic        [ MANT_W-1:0] mant10;
-    logic signed [SHIFT_W-1:0] exponent10;
-    logic                      above10;
-    logic                      tie10;
-
-    always_ff @(posedge clk) begin
-      sign10     <= sign9;
-      zero10     <= zero9;
-      mant10     <= mant9;
-      exponent10 <= exponent9;
-      above10    <= COMPARE_W'(normal9) > scaled_midpoint;
-      tie10      <= COMPARE_W'(normal9) == scaled_midpoint;
-    end
-
-    // ------------------------------------------------------------------------
-    // Round and pack
-    // ------------------------------------------------------------------------
-
-    logic              round_up;
-    logic [  MANT_W:0] rounded;
-    logic [       7:0] biased;
-    logic [BF16_W-1:0] packed_value;
+    assign scaled_midpoint = COMPARE_W'(midpoint_product5) << (3'(top5) + 3'd2);
 
     always_comb begin
-      round_up = above10 || (tie10 && mant10[0]);
-      rounded  = {1'b0, mant10} + (MANT_W + 1)'(round_up);
-      biased   = 8'(exponent10 + SHIFT_W'(BIAS) + SHIFT_W'(rounded[MANT_W]));
-      if (zero10) begin
+      above    = COMPARE_W'(normal5) > scaled_midpoint;
+      tie      = COMPARE_W'(normal5) == scaled_midpoint;
+      round_up = above || (tie && mant5[0]);
+      rounded  = {1'b0, mant5} + (MANT_W + 1)'(round_up);
+      biased   = exponent5 + EXP_W'(rounded[MANT_W]);
+      if (!normal5[MAG_W-1]) begin
         packed_value = '0;
       end else if (rounded[MANT_W]) begin
-        packed_value = {sign10, biased, rounded[MANT_W-1:1]};
+        packed_value = {sign5, biased, rounded[MANT_W-1:1]};
       end else begin
-        packed_value = {sign10, biased, rounded[MANT_W-2:0]};
+        packed_value = {sign5, biased, rounded[MANT_W-2:0]};
       end
     end
 
