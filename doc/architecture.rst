@@ -121,6 +121,9 @@ descriptor fetch, dispatch, fault ring and counter modules, and the fetch
 scheduler into run engine, burst translation, burst split, read arbiter and AR
 issue modules, and the translator into its lookup pipeline (bsk_xlate_lookup)
 and invalidate queue (bsk_xlate_inv), to keep each file within its size limit.
+Writeback keeps its normalizer (bsk_wb_normalize), its write ID and response
+logic (bsk_wb_resp) and the register slice of its data channel (bsk_wb_slice)
+in modules of their own.
 
 The append unit is split into intake, writer and response modules, and the
 write arbiter ``bsk_wr_arb`` joins its writes to those of writeback.
@@ -305,12 +308,21 @@ Writeback arbitrates output rows and completion and fault records by burst
 in round robin, and ``bsk_wr_arb`` alternates its bursts with those of the
 append unit. The arbiter keeps an address it has presented until it is
 taken, and a four-entry queue of granted sources passes the data of each
-burst whole and in address order. Responses are routed by ID. Record writes report their response to the command
-processor, and the end of a job's output rows is reported with its write error
-flag. A completion record whose write fails makes writeback emit a
-RECORD_WRITE fault record (source 4). A fault record whose write fails emits
-none, so that a broken fault ring cannot loop, and the fault ring logic puts
-that failure into FAULT_LAST itself.
+burst whole and in address order. Write data leaves writeback through a
+two-entry register slice, so ``m_axi_wready`` reaches only the slice's
+pointer and count flops, and a burst can be granted while the last beats of
+the previous one still wait in the slice.
+
+Responses are routed by ID. Writeback takes every response at once, registers
+its ID and looks up the write ID table a cycle later. Record writes report
+their response to the command processor, and the end of a job's output rows is
+reported with its write error flag. A completion record whose write fails
+makes writeback emit a RECORD_WRITE fault record (source 4). Its write ID
+stays in use and joins a queue of failed IDs, and the fault record is built
+from the ID's table entry when the fault output is free. Writeback therefore
+never holds ``m_axi_bready`` low. A fault record whose write fails emits none,
+so that a broken fault ring cannot loop, and the fault ring logic puts that
+failure into FAULT_LAST itself.
 
 ========================
 Control and Ordering
@@ -588,7 +600,8 @@ Scoreboard slots                scoreboard      256 per cluster    Reserved at t
 Open tiles                      fetch_sched     16 per cluster     At tile open, at retirement
 Value staging sectors           v_unit          20 per cluster     At value run request, when the MACs finish
 Weight buffer tiles             v_unit          2 per cluster      At tile start from the softmax, after accumulation
-Write IDs                       writeback       15                 At AW issue, at the B response
+Write IDs                       writeback       15                 At AW issue, at the B response (for a failed
+                                                                   completion record, when its fault record is built)
 Write ID 15                     kv_append       any number         Shared by every append write, answered in order
 Append packets                  kv_append       8                  At header acceptance, when the entry clears
 Epoch counts                    bt_xlate        one per epoch      At lookup, at the last beat or write response

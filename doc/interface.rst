@@ -176,12 +176,10 @@ so the memory system keeps append writes in issue order and returns their
 responses in that order, as AXI4 requires for one ID. The block relies on this
 order for two packets that write the same sector.
 
-``m_axi_bready`` is high whenever the block is out of reset, with two
-exceptions. It is low while the RECORD_WRITE fault record of a failed
-completion record write waits to enter the command processor's fault buffer,
-and while the APPEND_WRITE record of a failed append write waits to be passed
-on. The command processor takes such a record within a few cycles, because
-its buffer holds four records and drops further ones as for a full ring.
+``m_axi_bready`` is high whenever the block is out of reset, except while
+the APPEND_WRITE record of a failed append write waits to be passed on. The
+command processor takes such a record within a few cycles, because its buffer
+holds four records and drops further ones as for a full ring.
 ``m_axi_bready`` does not depend on ``m_axi_bid``.
 
 A response of OKAY or EXOKAY is a success. SLVERR and DECERR are errors, with

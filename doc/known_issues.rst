@@ -150,9 +150,17 @@ The following tests fail and are kept outside ``make test``.
 - The value-path stall cycles of the bandwidth job are counted by
   VALUE_STALLS but not reported by ``make perf``.
 - While an APPEND_WRITE record waits to be passed on, responses to output
-  and record writes wait as well, and the other way round, because
-  ``m_axi_bready`` is shared. Each wait lasts only until the command
-  processor takes the record.
+  and record writes wait as well, because the write arbiter lowers the shared
+  ``m_axi_bready`` for both sources. This cannot deadlock, because neither
+  the fault merge nor the fault buffer waits for a write response. The merge
+  serves its four sources in rotation and the buffer takes a record in every
+  cycle except one that takes a descriptor fetch fault or a failed fault ring
+  write. The record is therefore taken within six cycles: three for the other
+  sources, one for a descriptor fetch fault, one for a failed fault ring
+  write whose response was taken before the wait began, and its own. This
+  bound was found by reading the RTL and has not been measured. Writeback
+  itself no longer lowers ``m_axi_bready``, so append responses do not wait
+  for its RECORD_WRITE records.
 - A trial fault that leaves a fill sent in the flip cycle of an invalidate
   unmarked as stale was not caught by the translator bench. The bench memory
   reads a line when it accepts the fill, which is after the host's rewrite,
@@ -163,9 +171,8 @@ The following tests fail and are kept outside ``make test``.
   reading the same pages after an invalidate has flipped the epoch, as in
   top_inv_all_traffic, reads that the invalidate does not wait for count too,
   so the figure can read low. ``make reconfig`` runs the small build only.
-- ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv``,
-  ``bsk_cmd_proc.sv`` and ``bsk_writeback.sv`` are just over the 600-line
-  split rule.
+- ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
+  ``bsk_cmd_proc.sv`` are just over the 600-line split rule.
 - The coverage figures of the README were measured before the append unit
   and the invalidate command joined the top-level runs, and ``make coverage``
   has not been run since.

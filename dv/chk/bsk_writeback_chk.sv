@@ -39,7 +39,11 @@ module bsk_writeback_chk
     input logic                                                   grant,
     input logic       [             WR_ID_W-1:0]                  free_id,
     input logic       [            CLUSTERS-1:0][OUT_COUNT_W-1:0] outstanding,
-    input logic       [            CLUSTERS-1:0]                  idle
+    input logic       [            CLUSTERS-1:0]                  idle,
+    input logic       [                     1:0]                  slice_count,
+    input logic       [               WR_ID_W:0]                  fault_count,
+    input logic                                                   fault_load,
+    input logic       [             WR_ID_W-1:0]                  fault_id
 );
 
   default clocking @(posedge clk);
@@ -77,6 +81,19 @@ module bsk_writeback_chk
   id_answer :
   assert property (bvalid && bready |-> id_busy[bid]);
 
+  // Responses are always taken, and a failed record keeps its ID until its
+  // fault record is built
+  always_ready :
+  assert property (rst_n |-> bready);
+  fault_queue_bound :
+  assert property (32'(fault_count) <= WR_IDS);
+  fault_id_held :
+  assert property (fault_load |-> id_busy[fault_id]);
+
+  // Data channel slice
+  slice_bound :
+  assert property (slice_count <= 2'd2);
+
   // A cluster with writes outstanding is not idle
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
     outstanding_bound :
@@ -97,7 +114,7 @@ bind bsk_writeback bsk_writeback_chk #(
     .CLUSTERS   (CLUSTERS),
     .FIFO_BEATS (FIFO_BEATS),
     .COUNT_W    (FIFO_COUNT_W),
-    .OUT_COUNT_W(OUT_COUNT_W)
+    .OUT_COUNT_W($clog2(WR_IDS + 1))
 ) u_writeback_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -124,9 +141,13 @@ bind bsk_writeback bsk_writeback_chk #(
     .credits     (credits),
     .fifo_total  (fifo_total),
     .job_count   (job_count),
-    .id_busy     (id_busy),
+    .id_busy     (u_response.id_busy),
     .grant       (|grant),
     .free_id     (free_id),
-    .outstanding (outstanding),
-    .idle        (idle)
+    .outstanding (u_response.outstanding),
+    .idle        (idle),
+    .slice_count (u_w_slice.count),
+    .fault_count (u_response.fault_count),
+    .fault_load  (u_response.fault_load),
+    .fault_id    (u_response.fault_id)
 );

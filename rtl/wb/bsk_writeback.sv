@@ -49,7 +49,6 @@ module bsk_writeback
   localparam int unsigned JOB_SLOTS = 2;
   localparam int unsigned MAX_WR_BURST = 16;
   localparam int unsigned BURST_W = $clog2(MAX_WR_BURST + 1);
-  localparam int unsigned OUT_COUNT_W = $clog2(WR_IDS + 1);
   localparam int unsigned PAGE_BEATS = 64;
   localparam int unsigned RECORD_W = 256;
   localparam int unsigned RECORD_STRB = RECORD_W / 8;
@@ -70,16 +69,6 @@ module bsk_writeback
     logic [ADDR_W-1:0]        address;
     logic [FIFO_COUNT_W-1:0]  remaining;
   } out_job_t;
-
-  typedef struct packed {
-    logic                     record;
-    logic                     fault_record;
-    logic [CLUSTER_IDX_W-1:0] cluster;
-    logic [QUEUE_W-1:0]       qid;
-    logic [ADDR_W-1:0]        address;
-    logic [31:0]              tag;
-    logic [7:0]               record_cluster;
-  } write_id_t;
 
   // ==========================================================================
   // Cluster ports
@@ -311,7 +300,7 @@ module bsk_writeback
   end
 
   // ==========================================================================
-  // Burst arbitration and write channels
+  // Burst arbitration
   // ==========================================================================
 
   logic [ SOURCES-1:0]              request;
@@ -320,7 +309,6 @@ module bsk_writeback
   logic [ SOURCES-1:0][BURST_W-1:0] source_beats;
   logic [SOURCE_W-1:0]              last_source;
   logic [SOURCE_W-1:0]              grant_source;
-  logic [  WR_IDS-1:0]              id_busy;
   logic [ WR_ID_W-1:0]              free_id;
   logic                             id_available;
   logic                             burst_busy;
@@ -333,7 +321,7 @@ module bsk_writeback
   logic [RECORD_W-1:0]              record_data;
   logic                             record_upper;
   logic                             aw_done;
-  logic                             w_beat;
+  logic                             w_push;
 
   // Burst requests
   assign request[SRC_OUTPUT] = (job_count != '0) && (fifo_total >= FIFO_COUNT_W'(plan_beats));
@@ -342,17 +330,6 @@ module bsk_writeback
   assign request[SRC_RECORD] = rec.req_valid;
   assign source_address[SRC_RECORD] = rec.req_addr;
   assign source_beats[SRC_RECORD] = BURST_W'(1);
-
-  always_comb begin
-    free_id      = '0;
-    id_available = 1'b0;
-    for (int id = WRITE_IDS - 1; id >= 0; id--) begin
-      if (!id_busy[id]) begin
-        free_id      = WR_ID_W'(id);
-        id_available = 1'b1;
-      end
-    end
-  end
 
   // Round robin from the source after the last one granted
   always_comb begin
@@ -376,8 +353,7 @@ module bsk_writeback
   assign grant_output  = grant[SRC_OUTPUT];
   assign rec.req_ready = rst_n && grant[SRC_RECORD];
   assign aw_done       = m_axi_awvalid && m_axi_awready;
-  assign w_beat        = m_axi_wvalid && m_axi_wready;
-  assign head_pop      = w_beat && (burst_source == SOURCE_W'(SRC_OUTPUT));
+  assign head_pop      = w_push && (burst_source == SOURCE_W'(SRC_OUTPUT));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -394,10 +370,10 @@ module bsk_writeback
       if (aw_done) begin
         aw_pending <= 1'b0;
       end
-      if (w_beat) begin
+      if (w_push) begin
         w_left <= w_left - BURST_W'(1);
       end
-      if ((!aw_pending || aw_done) && (w_left == '0 || (w_left == BURST_W'(1) && w_beat))) begin
+      if ((!aw_pending || aw_done) && (w_left == '0 || (w_left == BURST_W'(1) && w_push))) begin
         burst_busy <= 1'b0;
       end
     end
@@ -414,203 +390,109 @@ module bsk_writeback
     end
   end
 
+  // ==========================================================================
+  // Address channel
+  // ==========================================================================
+
   assign m_axi_awvalid = rst_n && burst_busy && aw_pending;
-  assign m_axi_awid = burst_id;
-  assign m_axi_awaddr = burst_address;
-  assign m_axi_awlen = burst_len;
-  assign m_axi_awsize = AXI_SIZE_64;
+  assign m_axi_awid    = burst_id;
+  assign m_axi_awaddr  = burst_address;
+  assign m_axi_awlen   = burst_len;
+  assign m_axi_awsize  = AXI_SIZE_64;
   assign m_axi_awburst = AXI_INCR;
   assign m_axi_awcache = AXI_CACHE;
-  assign m_axi_awprot = AXI_PROT;
+  assign m_axi_awprot  = AXI_PROT;
 
-  assign m_axi_wvalid  = rst_n && burst_busy && (w_left != '0) &&
-                         (burst_source != SOURCE_W'(SRC_OUTPUT) || head_valid);
-  assign m_axi_wlast = w_left == BURST_W'(1);
+  // ==========================================================================
+  // Data channel
+  // ==========================================================================
+
+  // Beats enter a register slice, so m_axi_wready reaches only its pointer
+  // and count flops. Strobes travel as two half-line enables.
+  typedef struct packed {
+    logic [1:0]        halves;
+    logic              last;
+    logic [DATA_W-1:0] data;
+  } w_beat_t;
+
+  logic    w_valid;
+  logic    w_ready;
+  w_beat_t w_in;
+  w_beat_t w_out;
+
+  assign w_valid = burst_busy && (w_left != '0) &&
+                   (burst_source != SOURCE_W'(SRC_OUTPUT) || head_valid);
+  assign w_push = w_valid && w_ready;
+  assign w_in.last = w_left == BURST_W'(1);
 
   always_comb begin
     if (burst_source == SOURCE_W'(SRC_OUTPUT)) begin
-      m_axi_wdata = fifo_data;
-      m_axi_wstrb = '1;
+      w_in.data   = fifo_data;
+      w_in.halves = 2'b11;
     end else if (record_upper) begin
-      m_axi_wdata = {record_data, RECORD_W'(0)};
-      m_axi_wstrb = {{RECORD_STRB{1'b1}}, {RECORD_STRB{1'b0}}};
+      w_in.data   = {record_data, RECORD_W'(0)};
+      w_in.halves = 2'b10;
     end else begin
-      m_axi_wdata = {RECORD_W'(0), record_data};
-      m_axi_wstrb = {{RECORD_STRB{1'b0}}, {RECORD_STRB{1'b1}}};
+      w_in.data   = {RECORD_W'(0), record_data};
+      w_in.halves = 2'b01;
     end
   end
+
+  bsk_wb_slice #(
+      .WIDTH($bits(w_beat_t))
+  ) u_w_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_valid),
+      .in_ready (w_ready),
+      .in_data  (w_in),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data (w_out)
+  );
+
+  assign m_axi_wdata = w_out.data;
+  assign m_axi_wstrb = {{RECORD_STRB{w_out.halves[1]}}, {RECORD_STRB{w_out.halves[0]}}};
+  assign m_axi_wlast = w_out.last;
 
   // ==========================================================================
-  // Write IDs and responses
+  // Write IDs, responses and job completion
   // ==========================================================================
 
-  write_id_t  ids          [WR_IDS];
-  write_id_t  response;
-  logic       b_done;
-  logic       b_error;
-  logic       fault_valid;
-  fault_rec_t fault_record;
-
-  assign m_axi_bready = rst_n && !fault_valid;
-  assign b_done       = m_axi_bvalid && m_axi_bready;
-  assign b_error      = m_axi_bresp != AXI_OKAY;
-  assign response     = ids[m_axi_bid];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      id_busy <= '0;
-    end else begin
-      for (int id = 0; id < WR_IDS; id++) begin
-        if (|grant && free_id == WR_ID_W'(id)) begin
-          id_busy[id] <= 1'b1;
-        end else if (b_done && m_axi_bid == WR_ID_W'(id)) begin
-          id_busy[id] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|grant) begin
-      ids[free_id].record         <= grant[SRC_RECORD];
-      ids[free_id].fault_record   <= rec.req_fault;
-      ids[free_id].cluster        <= plan.cluster;
-      ids[free_id].qid            <= rec.req_queue;
-      ids[free_id].address        <= rec.req_addr;
-      ids[free_id].tag            <= rec.req_data[31:0];
-      ids[free_id].record_cluster <= rec.req_data[55:48];
-    end
-  end
-
-  // Record responses
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rec.rsp_valid <= 1'b0;
-      rec.rsp_fault <= 1'b0;
-      rec.rsp_queue <= '0;
-      rec.rsp_err   <= 1'b0;
-    end else begin
-      rec.rsp_valid <= b_done && response.record;
-      if (b_done) begin
-        rec.rsp_fault <= response.fault_record;
-        rec.rsp_queue <= response.qid;
-        rec.rsp_err   <= b_error;
-      end
-    end
-  end
-
-  // A failed completion record write is reported as a fault record. A failed
-  // fault record write is not, so that a broken fault ring cannot loop.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fault_valid <= 1'b0;
-    end else if (b_done && response.record && !response.fault_record && b_error) begin
-      fault_valid <= 1'b1;
-    end else if (fault.ready) begin
-      fault_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_done) begin
-      fault_record         <= '0;
-      fault_record.tag     <= response.tag;
-      fault_record.cause   <= FC_RECORD_WRITE;
-      fault_record.qid     <= 4'(response.qid);
-      fault_record.source  <= FS_WB;
-      fault_record.cluster <= response.record_cluster;
-      fault_record.address <= response.address;
-    end
-  end
-
-  assign fault.valid = rst_n && fault_valid;
-  assign fault.rec   = fault_record;
-
-  // ==========================================================================
-  // Job completion per cluster
-  // ==========================================================================
-
-  logic [     CLUSTERS-1:0]                  cluster_busy;
-  logic [     CLUSTERS-1:0]                  all_issued;
-  logic [CLUSTER_SLOTS-1:0]                  write_error;
-  logic [     CLUSTERS-1:0][OUT_COUNT_W-1:0] outstanding;
-  logic [     CLUSTERS-1:0]                  done_pending;
-  logic [CLUSTER_IDX_W-1:0]                  done_cluster;
-  logic                                      done_take;
-
-  logic [CLUSTER_IDX_W-1:0]                  done_first;
-  logic                                      done_locked;
-  logic [CLUSTER_IDX_W-1:0]                  done_locked_cluster;
-
-  always_comb begin
-    done_first = '0;
-    for (int c = CLUSTERS - 1; c >= 0; c--) begin
-      if (done_pending[c]) begin
-        done_first = CLUSTER_IDX_W'(c);
-      end
-    end
-  end
-
-  // An offered report keeps its cluster until taken, even when a lower
-  // cluster becomes pending meanwhile
-  assign done_cluster = done_locked ? done_locked_cluster : done_first;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_locked         <= 1'b0;
-      done_locked_cluster <= '0;
-    end else if (done_take) begin
-      done_locked <= 1'b0;
-    end else if (wb_done.valid) begin
-      done_locked         <= 1'b1;
-      done_locked_cluster <= done_cluster;
-    end
-  end
-
-  assign wb_done.valid       = rst_n && (|done_pending);
-  assign wb_done.cluster     = CLUSTER_W'(done_cluster);
-  assign wb_done.write_error = write_error[done_cluster];
-  assign done_take           = wb_done.valid && wb_done.ready;
-
-  for (genvar c = CLUSTERS; c < CLUSTER_SLOTS; c++) begin : g_error_unused
-    assign write_error[c] = 1'b0;
-  end
-
-  for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster_state
-    logic issue_here;
-    logic response_here;
-
-    assign issue_here      = grant_output && (plan.cluster == CLUSTER_IDX_W'(c));
-    assign response_here   = b_done && !response.record && (response.cluster == CLUSTER_IDX_W'(c));
-    assign done_pending[c] = all_issued[c] && (outstanding[c] == '0);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        cluster_busy[c] <= 1'b0;
-        all_issued[c]   <= 1'b0;
-        write_error[c]  <= 1'b0;
-        outstanding[c]  <= '0;
-      end else begin
-        if (take_new && select == CLUSTER_IDX_W'(c)) begin
-          cluster_busy[c] <= 1'b1;
-        end else if (done_take && done_cluster == CLUSTER_IDX_W'(c)) begin
-          cluster_busy[c] <= 1'b0;
-        end
-        if (issue_here && plan_last) begin
-          all_issued[c] <= 1'b1;
-        end else if (done_take && done_cluster == CLUSTER_IDX_W'(c)) begin
-          all_issued[c] <= 1'b0;
-        end
-        if (response_here && b_error) begin
-          write_error[c] <= 1'b1;
-        end else if (done_take && done_cluster == CLUSTER_IDX_W'(c)) begin
-          write_error[c] <= 1'b0;
-        end
-        outstanding[c] <= outstanding[c] + OUT_COUNT_W'(issue_here) - OUT_COUNT_W'(response_here);
-      end
-    end
-
-    assign idle[c] = !cluster_busy[c];
-  end
+  bsk_wb_resp #(
+      .CLUSTERS     (CLUSTERS),
+      .WRITE_IDS    (WRITE_IDS),
+      .CLUSTER_IDX_W(CLUSTER_IDX_W)
+  ) u_response (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .grant               (|grant),
+      .grant_output        (grant_output),
+      .grant_job_last      (plan_last),
+      .grant_cluster       (plan.cluster),
+      .grant_fault_record  (rec.req_fault),
+      .grant_queue         (rec.req_queue),
+      .grant_address       (rec.req_addr),
+      .grant_tag           (rec.req_data[31:0]),
+      .grant_record_cluster(rec.req_data[55:48]),
+      .free_id             (free_id),
+      .id_available        (id_available),
+      .take_new            (take_new),
+      .take_cluster        (select),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (m_axi_bready),
+      .m_axi_bid           (m_axi_bid),
+      .m_axi_bresp         (m_axi_bresp),
+      .rsp_valid           (rec.rsp_valid),
+      .rsp_fault           (rec.rsp_fault),
+      .rsp_queue           (rec.rsp_queue),
+      .rsp_err             (rec.rsp_err),
+      .fault               (fault),
+      .done_valid          (wb_done.valid),
+      .done_ready          (wb_done.ready),
+      .done_cluster        (wb_done.cluster),
+      .done_write_error    (wb_done.write_error),
+      .idle                (idle)
+  );
 
 endmodule

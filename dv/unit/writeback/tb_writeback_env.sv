@@ -14,7 +14,7 @@ module tb_writeback_env
 );
 
   localparam int unsigned ELEMENTS = 32;
-  localparam int unsigned RECORDS = 40;
+  localparam int unsigned RECORDS = 1000;
 
   typedef logic signed [191:0] wide_t;
 
@@ -347,6 +347,7 @@ module tb_writeback_env
   bit                     id_used       [WR_IDS];
   int                     w_count;
   int                     error_percent;
+  int                     record_error_percent;
   int                     aw_percent;
   int                     w_percent;
   logic      [ADDR_W-1:0] record_base;
@@ -432,7 +433,9 @@ module tb_writeback_env
         if (w_count == burst.beats) begin
           response_t response;
           response.id      = burst.id;
-          response.resp    = ($urandom_range(0, 99) < error_percent) ? AXI_SLVERR : AXI_OKAY;
+          response.resp    = ($urandom_range(0, 99) <
+                              (burst.record ? record_error_percent : error_percent)) ?
+                              AXI_SLVERR : AXI_OKAY;
           response.delay   = $urandom_range(0, 40);
           response.cluster = burst.cluster;
           b_pending.push_back(response);
@@ -537,13 +540,25 @@ module tb_writeback_env
   } record_t;
 
   record_t record_wait  [$];
+  int      record_percent;
+  int      fault_percent;
+  int      fault_backlog;
   record_t fault_wait   [$];
   int      records_sent;
   int      records_done;
   int      faults_seen;
 
+  function automatic bit record_waiting(input int queue, input logic [ADDR_W-1:0] address);
+    foreach (record_wait[n]) begin
+      if (record_wait[n].queue == QUEUE_W'(queue) || record_wait[n].address == address) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
-    fault.ready <= $urandom_range(0, 1);
+    fault.ready <= $urandom_range(0, 99) < fault_percent;
     if (!rst_n) begin
       rec.req_valid <= 1'b0;
       record_wait.delete();
@@ -559,16 +574,23 @@ module tb_writeback_env
         records_sent++;
       end
       if (!rec.req_valid || rec.req_ready) begin
-        if (records_sent < RECORDS && record_wait.size() == 0 && !rec.req_valid && $urandom_range(
-                0, 29
-            ) == 0) begin
+        // Up to four records are in flight, each of its own queue, so that a
+        // response names its record and failed ones queue for fault records
+        if (records_sent < RECORDS && record_wait.size() < 4 && !rec.req_valid &&
+            $urandom_range(0, 99) < record_percent) begin
+          int                queue;
+          logic [ADDR_W-1:0] address;
+          do begin
+            queue   = $urandom_range(0, 7);
+            address = record_base + 64'($urandom_range(0, 1023)) * 32;
+          end while (record_waiting(queue, address));
           rec.req_valid <= 1'b1;
-          rec.req_addr <= record_base + 64'($urandom_range(0, 1023)) * 32;
+          rec.req_addr <= address;
           rec.req_data <= {
             $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
           };
           rec.req_fault <= $urandom_range(0, 1);
-          rec.req_queue <= QUEUE_W'($urandom_range(0, 7));
+          rec.req_queue <= QUEUE_W'(queue);
         end else begin
           rec.req_valid <= 1'b0;
         end
@@ -597,6 +619,7 @@ module tb_writeback_env
             end
           end else if (!r.fault_record) begin
             fault_wait.push_back(r);
+            if (fault_wait.size() > fault_backlog) fault_backlog = fault_wait.size();
           end
           records_done++;
         end
@@ -640,11 +663,15 @@ module tb_writeback_env
     records_sent  = 0;
     records_done  = 0;
     faults_seen   = 0;
+    fault_backlog = 0;
+    record_percent = 1;
+    fault_percent = 50;
     rst_n         = 1'b0;
     acc_percent   = 70;
     aw_percent    = 60;
     w_percent     = 70;
     error_percent = 0;
+    record_error_percent = 0;
     record_base   = 64'h0000_0020_0000_0000;
     rec.req_valid = 1'b0;
     fault.ready   = 1'b0;
@@ -664,6 +691,9 @@ module tb_writeback_env
     for (int round = 0; round < JOBS; round++) begin
       int cycles;
       error_percent = (round % 4 == 3) ? 20 : 0;
+      record_error_percent = (round % 4 == 3) ? 50 : 0;
+      record_percent = (round % 4 == 3) ? 40 : 2;
+      fault_percent = (round % 4 == 3) ? 2 : 100;
       acc_percent   = $urandom_range(30, 100);
       aw_percent    = $urandom_range(20, 100);
       w_percent     = $urandom_range(20, 100);
@@ -700,8 +730,25 @@ module tb_writeback_env
       if (idle !== '1) $error("not idle after the jobs: %b", idle);
     end
 
+    // Every record write fails while the fault port stalls, so that failed
+    // records hold their write IDs and queue for fault records
     error_percent = 0;
+    record_error_percent = 100;
+    record_percent = 100;
+    fault_percent = 0;
+    repeat (400) @(posedge clk);
+    record_error_percent = 0;
+    record_percent = 0;
+    fault_percent = 50;
     repeat (3000) @(posedge clk);
+    if (record_wait.size() != 0 || fault_wait.size() != 0) begin
+      $error("C%0d build: %0d records unanswered, %0d fault records missing", CLUSTERS,
+             record_wait.size(), fault_wait.size());
+    end
+    if (fault_backlog < 8) begin
+      $error("C%0d build: at most %0d failed records waited for a fault record", CLUSTERS,
+             fault_backlog);
+    end
     if (exact_count == 0 || split_count == 0) begin
       $error("C%0d build: %0d exact results, %0d split bursts", CLUSTERS, exact_count, split_count);
     end
@@ -713,8 +760,8 @@ module tb_writeback_env
     $display("CLUSTERS=%0d: ties %0d even, %0d odd, %0d carry, %0d at 2^57", CLUSTERS,
              tie_count[int'(TIE_EVEN)], tie_count[int'(TIE_ODD)], tie_count[int'(TIE_CARRY)], top_count);
     $display(
-        "CLUSTERS=%0d: %0d exact, %0d page splits, %0d records, %0d faults",
-        CLUSTERS, exact_count, split_count, records_done, faults_seen);
+        "CLUSTERS=%0d: %0d exact, %0d page splits, %0d records, %0d faults, backlog %0d",
+        CLUSTERS, exact_count, split_count, records_done, faults_seen, fault_backlog);
     done = 1'b1;
   end
 
