@@ -454,7 +454,11 @@ Bench                Directed stimulus
                      of 1, powers of two, equal-weight sums and odd values,
                      and the largest accumulators over den = 1. Each class
                      must occur, and every result must equal the exact
-                     round to nearest even in all 16 bits
+                     round to nearest even in all 16 bits. At the end, every
+                     record write fails for 400 cycles while the fault port
+                     is stalled, so that at least 8 failed records wait for
+                     their fault records, which must then all arrive in
+                     response order
 ``unit-lane_array``  CASE_TREE_MAX gives every slot of a row its two largest
                      lower bounds one apart, on each pair of token positions,
                      so each level of the maximum tree decides alone, with

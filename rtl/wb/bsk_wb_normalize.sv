@@ -22,7 +22,8 @@ module bsk_wb_normalize
 
   localparam int unsigned STAGES = 6;
   localparam int unsigned MAG_W = ACC_W;
-  localparam int unsigned MAG_POS_W = $clog2(MAG_W);
+  localparam int unsigned BYTES = (MAG_W + 7) / 8;
+  localparam int unsigned BYTE_POS_W = $clog2(BYTES);
   localparam int unsigned DEN_POS_W = $clog2(DEN_W);
   localparam int unsigned INDEX_W = 6;
   localparam int unsigned ENTRIES = 1 << INDEX_W;
@@ -35,7 +36,8 @@ module bsk_wb_normalize
   localparam int unsigned ESTIMATE_W = 10;
   localparam int unsigned MANT_W = 8;
   localparam int unsigned EXP_W = 8;
-  localparam int unsigned EXP_OFFSET = 125;
+  localparam int unsigned BIAS = 127;
+  localparam int unsigned EXP_TOP = MAG_W - 1 + BIAS - 2;
   localparam int unsigned MIDPOINT_W = MANT_W + 1;
   localparam int unsigned PRODUCT_EXACT_W = MIDPOINT_W + DEN_W;
   localparam int unsigned COMPARE_W = PRODUCT_EXACT_W + 4;
@@ -81,18 +83,32 @@ module bsk_wb_normalize
 
   localparam logic [ENTRIES-1:0][SEED_W-1:0] SEED = seed_table();
 
-  // Leading one positions
-  function automatic logic [MAG_POS_W-1:0] lead_magnitude(input logic [MAG_W-1:0] value);
-    logic [MAG_POS_W-1:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < MAG_W; bit_index++) begin
-      if (value[bit_index]) begin
-        position = MAG_POS_W'(bit_index);
+  // Leading zero bytes, and leading zeros of the top byte
+  function automatic logic [BYTE_POS_W-1:0] zero_bytes(input logic [MAG_W-1:0] value);
+    logic [BYTES*8-1:0]    padded;
+    logic [BYTE_POS_W-1:0] count;
+    padded = {value, (BYTES * 8 - MAG_W)'(0)};
+    count  = BYTE_POS_W'(BYTES - 1);
+    for (int byte_index = BYTES - 1; byte_index >= 0; byte_index--) begin
+      if (padded[BYTES*8-1-8*byte_index-:8] != '0) begin
+        count = BYTE_POS_W'(byte_index);
       end
     end
-    return position;
+    return count;
   endfunction
 
+  function automatic logic [2:0] zero_bits(input logic [7:0] value);
+    logic [2:0] count;
+    count = 3'd7;
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      if (value[bit_index]) begin
+        count = 3'(7 - bit_index);
+      end
+    end
+    return count;
+  endfunction
+
+  // Leading one position of the denominator
   function automatic logic [DEN_POS_W-1:0] lead_denominator(input logic [DEN_W-1:0] value);
     logic [DEN_POS_W-1:0] position;
     position = '0;
@@ -156,15 +172,21 @@ module bsk_wb_normalize
     den_normal3 <= den_normal2;
   end
 
-  // Copies of the values that every element reads
-  logic [COPIES-1:0][  RECIP_W-1:0] recip3;
-  logic [COPIES-1:0][DEN_POS_W-1:0] den_lead_copy2;
-  logic [COPIES-1:0][    DEN_W-1:0] den_normal4;
+  logic [RECIP_W-1:0] recip3;
+
+  always_ff @(posedge clk) begin
+    recip3 <= RECIP_W'(refined2 >> (SEED_W + ERROR_W - 1 - RECIP_W));
+  end
+
+  // Copies of the denominator fields that every element reads. They load
+  // straight from one register, and dont_touch keeps synthesis from merging
+  // them back into it.
+  (* dont_touch = "true" *) logic [COPIES-1:0][DEN_POS_W-1:0] den_lead_copy2;
+  (* dont_touch = "true" *) logic [COPIES-1:0][    DEN_W-1:0] den_normal4;
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     always_ff @(posedge clk) begin
       den_lead_copy2[copy] <= den_lead1;
-      recip3[copy]         <= RECIP_W'(refined2 >> (SEED_W + ERROR_W - 1 - RECIP_W));
       den_normal4[copy]    <= den_normal3;
     end
   end
@@ -181,24 +203,33 @@ module bsk_wb_normalize
     // Magnitude and normalize
     // ------------------------------------------------------------------------
 
-    logic                 sign1;
-    logic [    MAG_W-1:0] magnitude1;
-    logic                 sign2;
-    logic [    MAG_W-1:0] magnitude2;
-    logic [MAG_POS_W-1:0] lead2;
-    logic                 sign3;
-    logic [    MAG_W-1:0] normal3;
-    logic [    EXP_W-1:0] exponent_base3;
+    // The shift is split into whole bytes and the bits within the top byte,
+    // so that each of the two stages holds half of its levels.
+    logic                  sign1;
+    logic [     MAG_W-1:0] magnitude1;
+    logic [BYTE_POS_W-1:0] zero_bytes1;
+    logic                  sign2;
+    logic [     MAG_W-1:0] coarse2;
+    logic [BYTE_POS_W-1:0] zero_bytes2;
+    logic [           2:0] zero_bits2;
+    logic                  sign3;
+    logic [     MAG_W-1:0] normal3;
+    logic [           5:0] zero_count2;
+    logic [     EXP_W-1:0] exponent_base3;
+
+    assign zero_bytes1 = zero_bytes(magnitude1);
+    assign zero_bits2  = zero_bits(coarse2[MAG_W-1-:8]);
+    assign zero_count2 = {zero_bytes2, zero_bits2};
 
     always_ff @(posedge clk) begin
       sign1          <= in_acc[e][ACC_W-1];
       magnitude1     <= in_acc[e][ACC_W-1] ? MAG_W'(-in_acc[e]) : MAG_W'(in_acc[e]);
       sign2          <= sign1;
-      magnitude2     <= magnitude1;
-      lead2          <= lead_magnitude(magnitude1);
+      coarse2        <= magnitude1 << {zero_bytes1, 3'd0};
+      zero_bytes2    <= zero_bytes1;
       sign3          <= sign2;
-      normal3        <= magnitude2 << (MAG_POS_W'(MAG_W - 1) - lead2);
-      exponent_base3 <= EXP_W'(lead2) - EXP_W'(den_lead_copy2[COPY]) + EXP_W'(EXP_OFFSET);
+      normal3        <= coarse2 << zero_bits2;
+      exponent_base3 <= EXP_W'(EXP_TOP) - EXP_W'(zero_count2) - EXP_W'(den_lead_copy2[COPY]);
     end
 
     // ------------------------------------------------------------------------
@@ -213,7 +244,7 @@ module bsk_wb_normalize
     logic [              1:0] top;
     logic [       MANT_W-1:0] mant;
 
-    assign estimate_full = normal3[MAG_W-1-:NUM_W] * recip3[COPY];
+    assign estimate_full = normal3[MAG_W-1-:NUM_W] * recip3;
     assign estimate      = ESTIMATE_W'(estimate_full >> (NUM_W + RECIP_W - ESTIMATE_W));
 
     always_comb begin
@@ -252,7 +283,13 @@ module bsk_wb_normalize
     logic [         MANT_W-1:0] mant5;
     logic [                1:0] top5;
     logic [          EXP_W-1:0] exponent5;
+    logic [PRODUCT_EXACT_W-1:0] midpoint_product;
     logic [PRODUCT_EXACT_W-1:0] midpoint_product5;
+
+    // The midpoint {mant, 1} times d is 2 * mant * d + d, which leaves the
+    // multiplier an 8-bit operand
+    assign midpoint_product = ((PRODUCT_EXACT_W'(mant4) * PRODUCT_EXACT_W'(den_normal4[COPY])) << 1) +
+                              PRODUCT_EXACT_W'(den_normal4[COPY]);
 
     always_ff @(posedge clk) begin
       sign5             <= sign4;
@@ -260,7 +297,7 @@ module bsk_wb_normalize
       mant5             <= mant4;
       top5              <= top4;
       exponent5         <= exponent4;
-      midpoint_product5 <= {mant4, 1'b1} * den_normal4[COPY];
+      midpoint_product5 <= midpoint_product;
     end
 
     // ------------------------------------------------------------------------

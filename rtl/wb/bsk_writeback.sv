@@ -205,6 +205,7 @@ module bsk_writeback
   logic                    head_valid;
   logic                    fifo_read;
   logic [      DATA_W-1:0] fifo_data;
+  logic                    beat_written;
 
   assign fifo_read = (fifo_unread != '0) && (!head_valid || head_pop);
 
@@ -228,6 +229,7 @@ module bsk_writeback
       fifo_total     <= '0;
       fifo_unread    <= '0;
       head_valid     <= 1'b0;
+      beat_written   <= 1'b0;
     end else begin
       if (norm_valid) begin
         fifo_write_ptr <= fifo_write_ptr + FIFO_PTR_W'(1);
@@ -238,8 +240,11 @@ module bsk_writeback
       end else if (head_pop) begin
         head_valid <= 1'b0;
       end
-      fifo_total  <= fifo_total + FIFO_COUNT_W'(norm_valid) - FIFO_COUNT_W'(head_pop);
-      fifo_unread <= fifo_unread + FIFO_COUNT_W'(norm_valid) - FIFO_COUNT_W'(fifo_read);
+      // The counters see a written beat a cycle late, which keeps the
+      // normalizer's valid flop off their adders and the RAM enables
+      beat_written <= norm_valid;
+      fifo_total   <= fifo_total + FIFO_COUNT_W'(beat_written) - FIFO_COUNT_W'(head_pop);
+      fifo_unread  <= fifo_unread + FIFO_COUNT_W'(beat_written) - FIFO_COUNT_W'(fifo_read);
     end
   end
 
