@@ -345,6 +345,7 @@ module tb_writeback_env
   response_t              b_pending     [     $];
   logic      [DATA_W-1:0] memory        [logic    [ADDR_W-1:0]];
   bit                     id_used       [WR_IDS];
+  logic      [WR_IDS-1:0] id_seen;
   int                     w_count;
   int                     error_percent;
   int                     record_error_percent;
@@ -406,6 +407,7 @@ module tb_writeback_env
         end
         if (!burst.record) job_outstanding[burst.cluster]++;
         id_used[m_axi_awid] = 1'b1;
+        id_seen[m_axi_awid] = 1'b1;
         aw_queue.push_back(burst);
       end
 
@@ -663,6 +665,7 @@ module tb_writeback_env
     records_sent  = 0;
     records_done  = 0;
     faults_seen   = 0;
+    id_seen       = '0;
     fault_backlog = 0;
     record_percent = 1;
     fault_percent = 50;
@@ -744,6 +747,10 @@ module tb_writeback_env
     if (record_wait.size() != 0 || fault_wait.size() != 0) begin
       $error("C%0d build: %0d records unanswered, %0d fault records missing", CLUSTERS,
              record_wait.size(), fault_wait.size());
+    end
+    // The failed records of the last phase hold every write ID at once
+    if (id_seen != '1) begin
+      $error("C%0d build: write IDs %b were never issued", CLUSTERS, ~id_seen);
     end
     if (fault_backlog < 8) begin
       $error("C%0d build: at most %0d failed records waited for a fault record", CLUSTERS,
