@@ -458,7 +458,7 @@ Bench                Directed stimulus
                      record write fails for 400 cycles while the fault port
                      is stalled, so that at least 8 failed records wait for
                      their fault records, which must then all arrive in
-                     response order
+                     response order. Every write ID must have been issued
 ``unit-lane_array``  CASE_TREE_MAX gives every slot of a row its two largest
                      lower bounds one apart, on each pair of token positions,
                      so each level of the maximum tree decides alone, with

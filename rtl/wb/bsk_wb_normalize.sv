@@ -283,13 +283,7 @@ module bsk_wb_normalize
     logic [         MANT_W-1:0] mant5;
     logic [                1:0] top5;
     logic [          EXP_W-1:0] exponent5;
-    logic [PRODUCT_EXACT_W-1:0] midpoint_product;
     logic [PRODUCT_EXACT_W-1:0] midpoint_product5;
-
-    // The midpoint {mant, 1} times d is 2 * mant * d + d, which leaves the
-    // multiplier an 8-bit operand
-    assign midpoint_product = ((PRODUCT_EXACT_W'(mant4) * PRODUCT_EXACT_W'(den_normal4[COPY])) << 1) +
-                              PRODUCT_EXACT_W'(den_normal4[COPY]);
 
     always_ff @(posedge clk) begin
       sign5             <= sign4;
@@ -297,7 +291,7 @@ module bsk_wb_normalize
       mant5             <= mant4;
       top5              <= top4;
       exponent5         <= exponent4;
-      midpoint_product5 <= midpoint_product;
+      midpoint_product5 <= {mant4, 1'b1} * den_normal4[COPY];
     end
 
     // ------------------------------------------------------------------------

@@ -326,7 +326,11 @@ module bsk_writeback
   logic [RECORD_W-1:0]              record_data;
   logic                             record_upper;
   logic                             aw_done;
-  logic                             w_push;
+
+  // The slice loads every data bit on its own copy of this handshake. This
+  // one drives only the burst and beat buffer control, and dont_touch keeps
+  // synthesis from merging the two.
+  (* dont_touch = "true" *) logic w_push;
 
   // Burst requests
   assign request[SRC_OUTPUT] = (job_count != '0) && (fifo_total >= FIFO_COUNT_W'(plan_beats));
