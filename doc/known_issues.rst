@@ -43,9 +43,9 @@ failing the suite. Such tests are listed in section 3.
   another on a loaded machine. The proofs were run on their own branch before
   the final merge of the other units, and ``make formal`` has not been run as
   a whole on this release since.
-- ``make synth`` has not been run since the writeback was changed to round
-  exactly. A synthesis of the normalizer alone gave 23,340 registers against
-  10,711 before, and 18,282 against 10,521 um2.
+- ``make synth-large`` has not been run since the writeback was changed to
+  round exactly, so the large-build writeback figures of the README predate
+  that change.
 
 2. Missed Targets
 -----------------
@@ -95,12 +95,11 @@ failing the suite. Such tests are listed in section 3.
                                   key bits
   Command processor  −1,679 ps    Descriptor address from the queue index,
                                   dispatch and queue control tables
-  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
-                                  write ID table, normalize stages
   ================== ============ ==============================================
 
   These need registered copies of the selects and RAM addresses per group of
-  tiles, which were not made in this release.
+  tiles, which were not made in this release. Writeback has no negative slack
+  in that report (``make synth``, worst endpoint 96 ps).
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
   its latest path inside the fetch scheduler's run engine. The second gave
