@@ -43,9 +43,9 @@ failing the suite. Such tests are listed in section 3.
   another on a loaded machine. The proofs were run on their own branch before
   the final merge of the other units, and ``make formal`` has not been run as
   a whole on this release since.
-- ``make synth`` has not been run since the writeback was changed to round
-  exactly. A synthesis of the normalizer alone gave 23,340 registers against
-  10,711 before, and 18,282 against 10,521 um2.
+- ``make synth-large`` has not been run since the writeback was changed to
+  round exactly, so the large-build writeback figures of the README predate
+  that change.
 
 2. Missed Targets
 -----------------
@@ -95,12 +95,11 @@ failing the suite. Such tests are listed in section 3.
                                   key bits
   Command processor  −1,679 ps    Descriptor address from the queue index,
                                   dispatch and queue control tables
-  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
-                                  write ID table, normalize stages
   ================== ============ ==============================================
 
   These need registered copies of the selects and RAM addresses per group of
-  tiles, which were not made in this release.
+  tiles, which were not made in this release. Writeback has no negative slack
+  in that report (``make synth``, worst endpoint 96 ps).
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
   its latest path inside the fetch scheduler's run engine. The second gave
@@ -150,9 +149,17 @@ The following tests fail and are kept outside ``make test``.
 - The value-path stall cycles of the bandwidth job are counted by
   VALUE_STALLS but not reported by ``make perf``.
 - While an APPEND_WRITE record waits to be passed on, responses to output
-  and record writes wait as well, and the other way round, because
-  ``m_axi_bready`` is shared. Each wait lasts only until the command
-  processor takes the record.
+  and record writes wait as well, because the write arbiter lowers the shared
+  ``m_axi_bready`` for both sources. This cannot deadlock, because neither
+  the fault merge nor the fault buffer waits for a write response. The merge
+  serves its four sources in rotation and the buffer takes a record in every
+  cycle except one that takes a descriptor fetch fault or a failed fault ring
+  write. The record is therefore taken within six cycles: three for the other
+  sources, one for a descriptor fetch fault, one for a failed fault ring
+  write whose response was taken before the wait began, and its own. This
+  bound was found by reading the RTL and has not been measured. Writeback
+  itself no longer lowers ``m_axi_bready``, so append responses do not wait
+  for its RECORD_WRITE records.
 - A trial fault that leaves a fill sent in the flip cycle of an invalidate
   unmarked as stale was not caught by the translator bench. The bench memory
   reads a line when it accepts the fill, which is after the host's rewrite,
@@ -163,9 +170,8 @@ The following tests fail and are kept outside ``make test``.
   reading the same pages after an invalidate has flipped the epoch, as in
   top_inv_all_traffic, reads that the invalidate does not wait for count too,
   so the figure can read low. ``make reconfig`` runs the small build only.
-- ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv``,
-  ``bsk_cmd_proc.sv`` and ``bsk_writeback.sv`` are just over the 600-line
-  split rule.
+- ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
+  ``bsk_cmd_proc.sv`` are just over the 600-line split rule.
 - The coverage figures of the README were measured before the append unit
   and the invalidate command joined the top-level runs, and ``make coverage``
   has not been run since.
