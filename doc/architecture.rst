@@ -273,12 +273,40 @@ The accumulators are held in four RAM banks of 32 elements (one chunk) per
 word and one word per query. At H = 128 bank k holds chunk k of every query.
 At H = 64 query q holds its two chunks in banks 2·(q mod 2) and
 2·(q mod 2) + 1, so a pair is formed only from two queries of opposite parity.
-The MACs read a query's chunks in the multiply stage and write the sums back
-in the shift stage. A read that meets the write of the previous pair to the
-same word takes the written sum from a forwarding register. One valid bit per
-bank and query stands for the clear at job start, and an unwritten word reads
-as zero. The rescale and the drain read one chunk a cycle, and the bank's read
-register is the drain output.
+The lower 64 MACs feed banks 0 and 1 and the upper 64 feed banks 2 and 3. At
+H = 64 the even query of a pair takes the lower half, so MAC chunk k always
+feeds bank k and no multiplexer sits between the MACs and the banks.
+
+Each bank is built from three RAMs of 11, 11 and 10 elements, 41 register-file
+tiles in all. Every RAM has its own registered copy of the read and write
+address and enable, and its write data comes from a register, so no RAM pin
+is driven by logic. Three is the largest split that keeps each RAM above the
+wrapper's macro threshold at 8 words. The pipeline is given in the following
+table, counted from the cycle in which issue registers the pair.
+
+=========== ================================================================
+Cycle       Step
+=========== ================================================================
+1           Row reassembly from the sector buffers, weight copies per 8 MACs
+2           Multiply, bank read address and enable registered
+3           Exponent shift, read at the RAM pins, forwarding compare
+4           Sum of the stored word and the term, write data registered
+5           Write at the RAM pins
+=========== ================================================================
+
+A word is therefore written two cycles after its read, and the two pairs
+ahead of a read can hold newer sums than the RAM. The write data register
+and a copy of it one cycle later serve as forwarding registers, the nearer
+taking precedence. The address compare is made in the pin cycle and
+registered as one select per element. One valid bit per bank and query stands
+for the clear at job start, and an unwritten word reads as zero.
+
+The rescale and the drain read one chunk a cycle through the same registered
+ports. A chunk waits in the bank's read register until the chunk register
+takes it, and the chunk register is both the rescale operand and the output
+to writeback. A rescaled chunk is written six cycles after its read. The
+drain reads only while at most one chunk is held past the current cycle, so
+with writeback always ready it sends two chunks every three cycles.
 
 Writeback
 =========
@@ -614,7 +642,8 @@ RAM                     Instances       Words × bits                    Small  
 ======================= =============== =============================== ======= =======
 Scoreboard              2 per cluster   128 × 1,024                     16      16
 Accumulator banks       4 per cluster   8 × 1,856 (small),              41      41
-                                        16 × 1,856 (large)
+                                        16 × 1,856 (large), in three
+                                        RAMs of 638, 638 and 580 bits
 Value staging           per cluster     256 × 512                       16      16
 Weight buffer           per cluster     256 × 761 (small),              24      36
                                         384 × 761 (large)
@@ -658,7 +687,8 @@ Weight buffer            194,816, 292,224    RAM          First in, first out
 Writeback beat buffer    32,768 (once)       RAM          First in, first out
 V unit accumulators      59,392, 118,784     RAM          One query's row, or two half rows, read and
                                                           written per cycle (see V Unit)
-Accumulator forwarding   7,424               Flip-flops   Compared and read in the cycle after every write
+Accumulator forwarding   14,848              Flip-flops   Two sums per bank held until their writes reach
+                                                          the RAM, read in the cycle after the compare
 Query rows               12,288, 24,576      Flip-flops   Every lane reads its query's full row every cycle
 Margin table             6,144, 12,288       Flip-flops   Written a query at a time for all planes, and read
                                                           a plane at a time for all queries

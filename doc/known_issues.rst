@@ -127,8 +127,11 @@ The following tests fail and are kept outside ``make test``.
   odd queries keep their accumulators in separate RAM banks. A slot whose
   remaining kept pairs all lie in queries of one parity takes one cycle per
   pair. The value-phase rate at H = 64 has not been measured since.
-- The accumulator chunk sent to writeback comes from the accumulator RAM's
-  read register through a bank multiplexer, not from a flip-flop.
+- The V unit's drain sends at most two accumulator chunks every three cycles,
+  because a chunk read is committed at the registered RAM pins a cycle before
+  the chunk register can tell whether writeback will take its chunk. A job of
+  group 8 at H = 128 drains its 32 chunks in about 48 cycles instead of 32.
+  This follows from the design and was not measured.
 - The threshold unit's per-tile bound table (4,352 bits in the small build,
   8,704 in the large) is above 4,096 bits and is kept in flip-flops.
 - The read-ID request table of AR issue (8,384 bits a port) is kept in

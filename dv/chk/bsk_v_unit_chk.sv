@@ -38,7 +38,12 @@ module bsk_v_unit_chk
     input logic      [                STAGE_W-1:0] beat_stage,
     input logic      [bsk_vu_pkg::STAGE_CODES-1:0] stage_complete,
     input logic                                    mac_write,
-    input logic                                    rescale_write
+    input logic                                    rescale_write,
+    input logic                                    head128,
+    input logic                                    pair_issue,
+    input logic                                    pair_second,
+    input logic                                    value_stall,
+    input logic                                    drain_done
 );
 
   default clocking @(posedge clk);
@@ -98,6 +103,39 @@ module bsk_v_unit_chk
   reset_quiet :
   assert property (disable iff (1'b0) !rst_n |-> !weight_ready && !req_valid && !acc_valid);
 
+  // ==========================================================================
+  // Value phase rate
+  // ==========================================================================
+
+  // Printed for every job at the end of its drain. Slot cycles are those with
+  // a slot record at the head of the weight buffer, whether it issues, waits
+  // for values or waits for a rescale.
+  int unsigned kept_pairs;
+  int unsigned issue_cycles;
+  int unsigned slot_cycles;
+  int unsigned stall_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      kept_pairs   <= 0;
+      issue_cycles <= 0;
+      slot_cycles  <= 0;
+      stall_cycles <= 0;
+    end else begin
+      kept_pairs   <= kept_pairs + (pair_issue ? 1 + 32'(pair_second) : 0);
+      issue_cycles <= issue_cycles + 32'(pair_issue);
+      slot_cycles  <= slot_cycles + 32'(issue_slot);
+      stall_cycles <= stall_cycles + 32'(value_stall);
+      if (drain_done) begin
+        $display(
+            "%m: value phase H = %0d, %0d kept pairs, %0d issue cycles (%.3f a pair), %0d slot cycles (%.3f a pair), %0d of them waiting for values",
+            head128 ? 128 : 64, kept_pairs, issue_cycles,
+            real'(issue_cycles) / real'(kept_pairs == 0 ? 1 : kept_pairs), slot_cycles,
+            real'(slot_cycles) / real'(kept_pairs == 0 ? 1 : kept_pairs), stall_cycles);
+      end
+    end
+  end
+
 endmodule
 
 bind bsk_v_unit bsk_v_unit_chk #(
@@ -133,5 +171,10 @@ bind bsk_v_unit bsk_v_unit_chk #(
     .beat_stage       (vrun.beat_stage),
     .stage_complete   (u_stage.complete),
     .mac_write        (u_mac.m2_valid),
-    .rescale_write    (u_mac.rs_write)
+    .rescale_write    (u_mac.rs_write),
+    .head128          (head128),
+    .pair_issue       (u_issue.issue),
+    .pair_second      (u_issue.second),
+    .value_stall      (value_stall),
+    .drain_done       (drain_done)
 );

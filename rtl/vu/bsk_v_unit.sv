@@ -32,6 +32,7 @@ module bsk_v_unit
   localparam int unsigned RAM_ROW = 128;
   localparam int unsigned WBUF_DEPTH = (2 * SLOTS_PER_TILE + 4 + RAM_ROW - 1) / RAM_ROW * RAM_ROW;
   localparam int unsigned QUERY_W = $clog2(GROUP);
+  localparam int unsigned PICKS = 2 * HALF_SLICES;
 
   // ==========================================================================
   // Job control
@@ -150,61 +151,61 @@ module bsk_v_unit
   // Issue and MAC array
   // ==========================================================================
 
-  logic                                 mac_busy;
-  logic                                 rescale_busy;
-  logic                                 rescale_start;
-  logic [      GROUP-1:0][W_MANT_W-1:0] rescale_mant;
-  logic [      GROUP-1:0][ W_EXP_W-1:0] rescale_exp;
-  logic [      GROUP-1:0]               rescale_apply;
-  logic                                 drain_start;
-  logic                                 pair_valid;
-  logic                                 pair_buffer;
-  logic                                 pair_second;
-  logic [TOKEN_IDX_W-1:0]               pair_token_a;
-  logic [TOKEN_IDX_W-1:0]               pair_token_b;
-  logic [    QUERY_W-1:0]               pair_query_a;
-  logic [    QUERY_W-1:0]               pair_query_b;
-  logic [   W_MANT_W-1:0]               pair_mant_a;
-  logic [   W_MANT_W-1:0]               pair_mant_b;
-  logic [    W_EXP_W-1:0]               pair_exp_a;
-  logic [    W_EXP_W-1:0]               pair_exp_b;
+  logic                              mac_busy;
+  logic                              rescale_busy;
+  logic                              rescale_start;
+  logic [   GROUP-1:0][W_MANT_W-1:0] rescale_mant;
+  logic [   GROUP-1:0][ W_EXP_W-1:0] rescale_exp;
+  logic [   GROUP-1:0]               rescale_apply;
+  logic                              drain_start;
+  logic                              pair_valid;
+  logic [  PLANES-1:0][   PICKS-1:0] pair_pick_low;
+  logic [  PLANES-1:0][   PICKS-1:0] pair_pick_high;
+  logic                              pair_use_low;
+  logic                              pair_use_high;
+  logic [ QUERY_W-1:0]               pair_query_low;
+  logic [ QUERY_W-1:0]               pair_query_high;
+  logic [W_MANT_W-1:0]               pair_mant_low;
+  logic [W_MANT_W-1:0]               pair_mant_high;
+  logic [ W_EXP_W-1:0]               pair_exp_low;
+  logic [ W_EXP_W-1:0]               pair_exp_high;
 
   bsk_vu_issue #(
       .GROUP(GROUP)
   ) u_issue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .head128      (head128),
-      .head_valid   (head_valid),
-      .head         (head),
-      .head_pop     (head_pop),
-      .buf_valid    (buf_valid),
-      .buf_stage    (buf_stage),
-      .buf_index    (buf_index),
-      .buf_pop      (buf_pop),
-      .mac_busy     (mac_busy),
-      .rescale_busy (rescale_busy),
-      .rescale_start(rescale_start),
-      .rescale_mant (rescale_mant),
-      .rescale_exp  (rescale_exp),
-      .rescale_apply(rescale_apply),
-      .drain_start  (drain_start),
-      .drain_done   (drain_done),
-      .pair_valid   (pair_valid),
-      .pair_buffer  (pair_buffer),
-      .pair_second  (pair_second),
-      .pair_token_a (pair_token_a),
-      .pair_token_b (pair_token_b),
-      .pair_query_a (pair_query_a),
-      .pair_query_b (pair_query_b),
-      .pair_mant_a  (pair_mant_a),
-      .pair_mant_b  (pair_mant_b),
-      .pair_exp_a   (pair_exp_a),
-      .pair_exp_b   (pair_exp_b),
-      .wait_valid   (wait_valid),
-      .wait_stage   (wait_stage),
-      .value_stall  (value_stall)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .head128        (head128),
+      .head_valid     (head_valid),
+      .head           (head),
+      .head_pop       (head_pop),
+      .buf_valid      (buf_valid),
+      .buf_stage      (buf_stage),
+      .buf_index      (buf_index),
+      .buf_pop        (buf_pop),
+      .mac_busy       (mac_busy),
+      .rescale_busy   (rescale_busy),
+      .rescale_start  (rescale_start),
+      .rescale_mant   (rescale_mant),
+      .rescale_exp    (rescale_exp),
+      .rescale_apply  (rescale_apply),
+      .drain_start    (drain_start),
+      .drain_done     (drain_done),
+      .pair_valid     (pair_valid),
+      .pair_pick_low  (pair_pick_low),
+      .pair_pick_high (pair_pick_high),
+      .pair_use_low   (pair_use_low),
+      .pair_use_high  (pair_use_high),
+      .pair_query_low (pair_query_low),
+      .pair_query_high(pair_query_high),
+      .pair_mant_low  (pair_mant_low),
+      .pair_mant_high (pair_mant_high),
+      .pair_exp_low   (pair_exp_low),
+      .pair_exp_high  (pair_exp_high),
+      .wait_valid     (wait_valid),
+      .wait_stage     (wait_stage),
+      .value_stall    (value_stall)
   );
 
   logic acc_valid;
@@ -213,39 +214,39 @@ module bsk_v_unit
       .GROUP(GROUP),
       .MACS (H_MAX)
   ) u_mac (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .clear        (job.start),
-      .head128      (head128),
-      .last_query   (last_query),
-      .sectors      (sectors),
-      .pair_valid   (pair_valid),
-      .pair_buffer  (pair_buffer),
-      .pair_second  (pair_second),
-      .pair_token_a (pair_token_a),
-      .pair_token_b (pair_token_b),
-      .pair_query_a (pair_query_a),
-      .pair_query_b (pair_query_b),
-      .pair_mant_a  (pair_mant_a),
-      .pair_mant_b  (pair_mant_b),
-      .pair_exp_a   (pair_exp_a),
-      .pair_exp_b   (pair_exp_b),
-      .mac_busy     (mac_busy),
-      .rescale_start(rescale_start),
-      .rescale_mant (rescale_mant),
-      .rescale_exp  (rescale_exp),
-      .rescale_apply(rescale_apply),
-      .rescale_busy (rescale_busy),
-      .drain_start  (drain_start),
-      .drain_done   (drain_done),
-      .acc_valid    (acc_valid),
-      .acc_ready    (acc.ready),
-      .acc_query    (acc.query),
-      .acc_chunk    (acc.chunk),
-      .acc_data     (acc.acc),
-      .acc_den      (acc.den),
-      .acc_last     (acc.last)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .clear          (job.start),
+      .head128        (head128),
+      .last_query     (last_query),
+      .sectors        (sectors),
+      .pair_valid     (pair_valid),
+      .pair_pick_low  (pair_pick_low),
+      .pair_pick_high (pair_pick_high),
+      .pair_use_low   (pair_use_low),
+      .pair_use_high  (pair_use_high),
+      .pair_query_low (pair_query_low),
+      .pair_query_high(pair_query_high),
+      .pair_mant_low  (pair_mant_low),
+      .pair_mant_high (pair_mant_high),
+      .pair_exp_low   (pair_exp_low),
+      .pair_exp_high  (pair_exp_high),
+      .mac_busy       (mac_busy),
+      .rescale_start  (rescale_start),
+      .rescale_mant   (rescale_mant),
+      .rescale_exp    (rescale_exp),
+      .rescale_apply  (rescale_apply),
+      .rescale_busy   (rescale_busy),
+      .drain_start    (drain_start),
+      .drain_done     (drain_done),
+      .acc_valid      (acc_valid),
+      .acc_ready      (acc.ready),
+      .acc_query      (acc.query),
+      .acc_chunk      (acc.chunk),
+      .acc_data       (acc.acc),
+      .acc_den        (acc.den),
+      .acc_last       (acc.last)
   );
 
   assign acc.valid = rst_n && acc_valid;

@@ -7,7 +7,8 @@ module bsk_vu_issue
   import bsk_vu_pkg::*;
 #(
     parameter int unsigned GROUP   = 8,
-    parameter int unsigned QUERY_W = $clog2(GROUP)
+    parameter int unsigned QUERY_W = $clog2(GROUP),
+    parameter int unsigned PICKS   = 2 * HALF_SLICES
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,25 +27,25 @@ module bsk_vu_issue
     output logic               buf_pop,
 
     // MAC array
-    input  logic                                 mac_busy,
-    input  logic                                 rescale_busy,
-    output logic                                 rescale_start,
-    output logic [      GROUP-1:0][W_MANT_W-1:0] rescale_mant,
-    output logic [      GROUP-1:0][ W_EXP_W-1:0] rescale_exp,
-    output logic [      GROUP-1:0]               rescale_apply,
-    output logic                                 drain_start,
-    input  logic                                 drain_done,
-    output logic                                 pair_valid,
-    output logic                                 pair_buffer,
-    output logic                                 pair_second,
-    output logic [TOKEN_IDX_W-1:0]               pair_token_a,
-    output logic [TOKEN_IDX_W-1:0]               pair_token_b,
-    output logic [    QUERY_W-1:0]               pair_query_a,
-    output logic [    QUERY_W-1:0]               pair_query_b,
-    output logic [   W_MANT_W-1:0]               pair_mant_a,
-    output logic [   W_MANT_W-1:0]               pair_mant_b,
-    output logic [    W_EXP_W-1:0]               pair_exp_a,
-    output logic [    W_EXP_W-1:0]               pair_exp_b,
+    input  logic                              mac_busy,
+    input  logic                              rescale_busy,
+    output logic                              rescale_start,
+    output logic [   GROUP-1:0][W_MANT_W-1:0] rescale_mant,
+    output logic [   GROUP-1:0][ W_EXP_W-1:0] rescale_exp,
+    output logic [   GROUP-1:0]               rescale_apply,
+    output logic                              drain_start,
+    input  logic                              drain_done,
+    output logic                              pair_valid,
+    output logic [  PLANES-1:0][   PICKS-1:0] pair_pick_low,
+    output logic [  PLANES-1:0][   PICKS-1:0] pair_pick_high,
+    output logic                              pair_use_low,
+    output logic                              pair_use_high,
+    output logic [ QUERY_W-1:0]               pair_query_low,
+    output logic [ QUERY_W-1:0]               pair_query_high,
+    output logic [W_MANT_W-1:0]               pair_mant_low,
+    output logic [W_MANT_W-1:0]               pair_mant_high,
+    output logic [ W_EXP_W-1:0]               pair_exp_low,
+    output logic [ W_EXP_W-1:0]               pair_exp_high,
 
     // Status
     output logic               wait_valid,
@@ -117,6 +118,65 @@ module bsk_vu_issue
   assign issue = is_slot && have_buf && !rescale_busy;
   assign token_offset = head128 ? {1'b0, head.token_base[1:0]} : head.token_base[2:0];
 
+  // ==========================================================================
+  // Half rows
+  // ==========================================================================
+
+  // The lower 64 MACs serve banks 0 and 1 and the upper 64 banks 2 and 3. At
+  // H = 128 both halves take query A. At H = 64 the even query of the pair
+  // takes the lower half and the odd one the upper half, so that MAC chunk k
+  // always feeds bank k.
+  logic                   a_odd;
+  logic [TOKEN_IDX_W-1:0] token_a;
+  logic [TOKEN_IDX_W-1:0] token_b;
+  logic [     LANE_W-1:0] lane_low;
+  logic [     LANE_W-1:0] lane_high;
+  logic [TOKEN_IDX_W-1:0] slice_low;
+  logic [TOKEN_IDX_W-1:0] slice_high;
+  logic                   use_low;
+  logic                   use_high;
+
+  assign a_odd   = !head128 && lane_a[0];
+  assign token_a = token_offset + TOKEN_IDX_W'(lane_a >> QUERY_W);
+  assign token_b = token_offset + TOKEN_IDX_W'(lane_b >> QUERY_W);
+
+  always_comb begin
+    if (head128) begin
+      lane_low   = lane_a;
+      lane_high  = lane_a;
+      slice_low  = {token_a[1:0], 1'b0};
+      slice_high = {token_a[1:0], 1'b1};
+      use_low    = 1'b1;
+      use_high   = 1'b1;
+    end else if (a_odd) begin
+      lane_low   = lane_b;
+      lane_high  = lane_a;
+      slice_low  = token_b;
+      slice_high = token_a;
+      use_low    = second;
+      use_high   = 1'b1;
+    end else begin
+      lane_low   = lane_a;
+      lane_high  = lane_b;
+      slice_low  = token_a;
+      slice_high = token_b;
+      use_low    = 1'b1;
+      use_high   = second;
+    end
+  end
+
+  // The half-row picks are one-hot over both sector buffers and registered
+  // once per plane, so that no select drives more than one plane's muxes.
+  // dont_touch keeps synthesis from merging the copies.
+  logic [PICKS-1:0] pick_low;
+  logic [PICKS-1:0] pick_high;
+
+  (* dont_touch = "true" *) logic [PLANES-1:0][PICKS-1:0] pick_low_q;
+  (* dont_touch = "true" *) logic [PLANES-1:0][PICKS-1:0] pick_high_q;
+
+  assign pick_low  = PICKS'(1) << {buf_index, slice_low};
+  assign pick_high = PICKS'(1) << {buf_index, slice_high};
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       pair_valid <= 1'b0;
@@ -125,19 +185,24 @@ module bsk_vu_issue
     end
   end
 
+  // Pair fields load every cycle and count only with pair_valid
   always_ff @(posedge clk) begin
-    if (issue) begin
-      pair_buffer  <= buf_index;
-      pair_second  <= second;
-      pair_token_a <= token_offset + TOKEN_IDX_W'(lane_a >> QUERY_W);
-      pair_token_b <= token_offset + TOKEN_IDX_W'(lane_b >> QUERY_W);
-      pair_query_a <= lane_a[QUERY_W-1:0];
-      pair_query_b <= lane_b[QUERY_W-1:0];
-      pair_mant_a  <= head.mant[lane_a];
-      pair_mant_b  <= head.mant[lane_b];
-      pair_exp_a   <= head.expo[lane_a];
-      pair_exp_b   <= head.expo[lane_b];
-    end
+    pick_low_q  <= {PLANES{pick_low}};
+    pick_high_q <= {PLANES{pick_high}};
+  end
+
+  assign pair_pick_low  = pick_low_q;
+  assign pair_pick_high = pick_high_q;
+
+  always_ff @(posedge clk) begin
+    pair_use_low    <= use_low;
+    pair_use_high   <= use_high;
+    pair_query_low  <= lane_low[QUERY_W-1:0];
+    pair_query_high <= lane_high[QUERY_W-1:0];
+    pair_mant_low   <= head.mant[lane_low];
+    pair_mant_high  <= head.mant[lane_high];
+    pair_exp_low    <= head.expo[lane_low];
+    pair_exp_high   <= head.expo[lane_high];
   end
 
   // ==========================================================================
