@@ -126,7 +126,12 @@ The following tests fail and are kept outside ``make test``.
 - At H = 64 the V unit pairs only queries of opposite parity, because even and
   odd queries keep their accumulators in separate RAM banks. A slot whose
   remaining kept pairs all lie in queries of one parity takes one cycle per
-  pair. The value-phase rate at H = 64 has not been measured since.
+  pair. In ``make top-top_head_dims`` the two H = 64 jobs (group 8 with 300
+  tokens, group 5 with 517 tokens) took 0.560 and 0.600 MAC issue cycles per
+  kept pair, against 0.5 for two pairs every cycle. Counting every cycle with
+  a slot record at the head of the weight buffer, waits for values included,
+  both took 0.70 to 0.71 cycles per kept pair on seeds 1 and 2. The V unit
+  checker prints these figures at the end of each job's drain.
 - The V unit's drain sends at most two accumulator chunks every three cycles,
   because a chunk read is committed at the registered RAM pins a cycle before
   the chunk register can tell whether writeback will take its chunk. A job of

@@ -60,10 +60,10 @@ module bsk_vu_acc
 
   // Copies per slice drive the RAM pins. dont_touch keeps synthesis from
   // merging them.
-  (* dont_touch = "true" *) logic [  BANKS-1:0][ SLICES-1:0]              read_enable_q;
-  (* dont_touch = "true" *) logic [  BANKS-1:0][ SLICES-1:0][QUERY_W-1:0] read_addr_q;
-  (* dont_touch = "true" *) logic [  BANKS-1:0][ SLICES-1:0]              write_enable_q;
-  (* dont_touch = "true" *) logic [  BANKS-1:0][ SLICES-1:0][QUERY_W-1:0] write_addr_q;
+  (* dont_touch = "true" *) logic [BANKS-1:0][SLICES-1:0]              read_enable_q;
+  (* dont_touch = "true" *) logic [BANKS-1:0][SLICES-1:0][QUERY_W-1:0] read_addr_q;
+  (* dont_touch = "true" *) logic [BANKS-1:0][SLICES-1:0]              write_enable_q;
+  (* dont_touch = "true" *) logic [BANKS-1:0][SLICES-1:0][QUERY_W-1:0] write_addr_q;
 
   logic [  BANKS-1:0]                           bank_read;
   logic [  BANKS-1:0][QUERY_W-1:0]              bank_read_addr;

@@ -121,8 +121,8 @@ module bsk_vu_mac
   logic        [QUERY_W-1:0]               r_query_high;
   logic signed [   MACS-1:0][KEY_BITS-1:0] r_value;
 
-  (* dont_touch = "true" *) logic        [ COPIES-1:0][W_MANT_W-1:0] r_mant;
-  (* dont_touch = "true" *) logic        [ COPIES-1:0][ W_EXP_W-1:0] r_exp;
+  (* dont_touch = "true" *) logic [COPIES-1:0][W_MANT_W-1:0] r_mant;
+  (* dont_touch = "true" *) logic [COPIES-1:0][W_EXP_W-1:0] r_exp;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -159,7 +159,7 @@ module bsk_vu_mac
   logic        [ W_EXP_W-1:0]                m1_exp_high;
   logic signed [    MACS-1:0][PRODUCT_W-1:0] m1_product;
 
-  (* dont_touch = "true" *) logic        [  COPIES-1:0][  W_EXP_W-1:0] m1_exp;
+  (* dont_touch = "true" *) logic [COPIES-1:0][W_EXP_W-1:0] m1_exp;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -423,8 +423,8 @@ module bsk_vu_mac
 
   // Copies of the move terms per element, so that the load enable of each
   // element is a gate away from acc_ready
-  (* dont_touch = "true" *) logic       [CHUNK_ELEMS-1:0] held_valid_copy;
-  (* dont_touch = "true" *) logic       [CHUNK_ELEMS-1:0] acc_valid_copy;
+  (* dont_touch = "true" *) logic [CHUNK_ELEMS-1:0] held_valid_copy;
+  (* dont_touch = "true" *) logic [CHUNK_ELEMS-1:0] acc_valid_copy;
 
   assign handshake = acc_valid && acc_ready;
   assign move      = held_valid && (!acc_valid || acc_ready);
@@ -482,7 +482,7 @@ module bsk_vu_mac
   logic signed [RS_LANES-1:0][   ACC_W-1:0] rs_operand;
 
   (* dont_touch = "true" *) logic [RS_LANES-1:0][W_MANT_W-1:0] rs_lane_mant;
-  (* dont_touch = "true" *) logic [RS_LANES-1:0][ W_EXP_W-1:0] rs_lane_exp;
+  (* dont_touch = "true" *) logic [RS_LANES-1:0][W_EXP_W-1:0] rs_lane_exp;
 
   assign rs_operand = {ACC_W'(chunk_den), chunk_q};
 
