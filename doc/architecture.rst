@@ -301,6 +301,13 @@ taking precedence. The address compare is made in the pin cycle and
 registered as one select per element. One valid bit per bank and query stands
 for the clear at job start, and an unwritten word reads as zero.
 
+The value staging RAM is written a cycle after a beat arrives and read a
+cycle after the loader decides, both from registers. The weight buffer is
+split by width into four RAMs, each with its own read and write pointers, so
+no pointer drives more than a quarter of the tiles. A slot record's last
+pair is told from its keep mask alone, so the weight buffer's read enable does
+not wait for the two lane searches of the pair.
+
 The rescale and the drain read one chunk a cycle through the same registered
 ports. A chunk waits in the bank's read register until the chunk register
 takes it, and the chunk register is both the rescale operand and the output
@@ -646,7 +653,9 @@ Accumulator banks       4 per cluster   8 × 1,856 (small),              41     
                                         RAMs of 638, 638 and 580 bits
 Value staging           per cluster     256 × 512                       16      16
 Weight buffer           per cluster     256 × 761 (small),              24      36
-                                        384 × 761 (large)
+                                        384 × 761 (large), in four
+                                        RAMs of 192, 192, 192 and
+                                        185 bits
 Beat slot table         per cluster     1,024 × 32                      8       8
 Walk slot table         per cluster     1,024 × 32                      8       8
 Ready runs              per cluster     256 × 19                        2       2

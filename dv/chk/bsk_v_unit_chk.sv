@@ -43,7 +43,9 @@ module bsk_v_unit_chk
     input logic                                    pair_issue,
     input logic                                    pair_second,
     input logic                                    value_stall,
-    input logic                                    drain_done
+    input logic                                    drain_done,
+    input logic                                    last_pair,
+    input logic                                    mask_empty
 );
 
   default clocking @(posedge clk);
@@ -90,6 +92,10 @@ module bsk_v_unit_chk
   // A staged sector is not written again before the loader releases it
   stage_no_overwrite :
   assert property (beat_write |-> !stage_complete[beat_stage]);
+
+  // The early last-pair test agrees with the mask left after the pair
+  last_pair_match :
+  assert property (pair_issue |-> last_pair == mask_empty);
 
   // A rescale never meets a pair on the accumulators
   rescale_alone :
@@ -176,5 +182,7 @@ bind bsk_v_unit bsk_v_unit_chk #(
     .pair_issue       (u_issue.issue),
     .pair_second      (u_issue.second),
     .value_stall      (value_stall),
-    .drain_done       (drain_done)
+    .drain_done       (drain_done),
+    .last_pair        (u_issue.last_pair),
+    .mask_empty       (u_issue.mask_next == '0)
 );

@@ -65,13 +65,15 @@ module bsk_vu_acc
   (* dont_touch = "true" *) logic [BANKS-1:0][SLICES-1:0]              write_enable_q;
   (* dont_touch = "true" *) logic [BANKS-1:0][SLICES-1:0][QUERY_W-1:0] write_addr_q;
 
-  logic [  BANKS-1:0]                           bank_read;
-  logic [  BANKS-1:0][QUERY_W-1:0]              bank_read_addr;
-  logic [  BANKS-1:0]                           pin_mac;
-  logic [  BANKS-1:0][QUERY_W-1:0]              pin_addr;
-  logic                                         pin_chunk_read;
-  logic [ BANK_W-1:0]                           pin_chunk_bank;
-  logic [QUERY_W-1:0]                           pin_chunk_query;
+  // The compare keeps its own copy of the MAC read, apart from the pin copies
+  (* dont_touch = "true" *) logic [BANKS-1:0]              pin_mac;
+  (* dont_touch = "true" *) logic [BANKS-1:0][QUERY_W-1:0] pin_addr;
+
+  logic [  BANKS-1:0]              bank_read;
+  logic [  BANKS-1:0][QUERY_W-1:0] bank_read_addr;
+  logic                            pin_chunk_read;
+  logic [ BANK_W-1:0]              pin_chunk_bank;
+  logic [QUERY_W-1:0]              pin_chunk_query;
 
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
@@ -153,9 +155,10 @@ module bsk_vu_acc
 
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
-      take_near[k] = sum_valid[k] && sum_addr[k] == pin_addr[k];
-      take_far[k]  = !take_near[k] && near_valid[k] && near_addr[k] == pin_addr[k];
-      take_ram[k]  = !take_near[k] && !take_far[k] && written[k][pin_addr[k]];
+      take_near[k] = pin_mac[k] && sum_valid[k] && sum_addr[k] == pin_addr[k];
+      take_far[k] = pin_mac[k] && !take_near[k] && near_valid[k]
+          && near_addr[k] == pin_addr[k];
+      take_ram[k] = pin_mac[k] && !take_near[k] && !take_far[k] && written[k][pin_addr[k]];
     end
   end
 
@@ -204,14 +207,19 @@ module bsk_vu_acc
     rescale_addr <= rescale_query;
   end
 
+  // A rescaled chunk enters the sum beside the stored word, with the term
+  // held at zero, so that no multiplexer follows the adder
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
       for (int e = 0; e < CHUNK_ELEMS; e++) begin
         logic signed [ACC_W-1:0] current;
+        logic signed [ACC_W-1:0] term;
         current = (near_data[k][e] & {ACC_W{select_near[k][e]}})
                 | (far_data[k][e] & {ACC_W{select_far[k][e]}})
-                | (bank_data[k][e] & {ACC_W{select_ram[k][e]}});
-        sum[k][e] = current + ACC_W'($signed(mac_term[k][e]));
+                | (bank_data[k][e] & {ACC_W{select_ram[k][e]}})
+                | (rescale_data[e] & {ACC_W{select_rescale[k][e]}});
+        term = ACC_W'($signed(mac_term[k][e])) & {ACC_W{!select_rescale[k][e]}};
+        sum[k][e] = current + term;
       end
     end
   end
@@ -221,10 +229,8 @@ module bsk_vu_acc
   // valid bits tell which cycles count.
   always_ff @(posedge clk) begin
     for (int k = 0; k < BANKS; k++) begin
-      for (int e = 0; e < CHUNK_ELEMS; e++) begin
-        near_data[k][e] <= select_rescale[k][e] ? rescale_data[e] : sum[k][e];
-      end
-      far_data[k] <= near_data[k];
+      near_data[k] <= sum[k];
+      far_data[k]  <= near_data[k];
     end
   end
 

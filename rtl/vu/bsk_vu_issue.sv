@@ -113,6 +113,21 @@ module bsk_vu_issue
   end
 
   assign lane_b = first_lane(partners);
+
+  // The record's last pair is told from the mask alone, away from the two
+  // lane searches, because the pop reaches the weight buffer's read enable.
+  // It is the last when at most one lane is left, or at H = 64 when exactly
+  // one even and one odd lane are left.
+  logic [LANES/2-1:0] even_lanes;
+  logic [LANES/2-1:0] odd_lanes;
+  logic               last_pair;
+
+  for (genvar lane = 0; lane < LANES / 2; lane++) begin : g_parity
+    assign even_lanes[lane] = mask[2*lane];
+    assign odd_lanes[lane]  = mask[2*lane+1];
+  end
+
+  assign last_pair = $onehot0(mask) || (!head128 && $onehot(even_lanes) && $onehot(odd_lanes));
   assign second = !head128 && (partners != '0) && (lane_a[QUERY_W-1:0] != lane_b[QUERY_W-1:0]);
   assign mask_next = second ? (mask_after_a & ~(LANES'(1) << lane_b)) : mask_after_a;
   assign issue = is_slot && have_buf && !rescale_busy;
@@ -215,7 +230,7 @@ module bsk_vu_issue
   assign start_done    = is_start && quiet;
   assign end_done      = is_end && !using_buf && (!head.job_last || quiet);
 
-  assign head_pop      = start_done || end_done || (issue && mask_next == '0);
+  assign head_pop      = start_done || end_done || (issue && last_pair);
   assign buf_pop       = (is_slot && need_pop) || (is_end && using_buf);
   assign rescale_start = start_done && (|rescale_apply);
   assign drain_start   = end_done && head.job_last;

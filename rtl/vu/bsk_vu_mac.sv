@@ -410,7 +410,6 @@ module bsk_vu_mac
   logic       [    QUERY_W-1:0] pin_query;
   logic       [    CHUNK_W-1:0] pin_chunk;
   logic                         pin_last;
-  logic                         held_valid;
   logic                         held_drain;
   logic       [    QUERY_W-1:0] held_query;
   logic       [    CHUNK_W-1:0] held_chunk;
@@ -423,6 +422,7 @@ module bsk_vu_mac
 
   // Copies of the move terms per element, so that the load enable of each
   // element is a gate away from acc_ready
+  (* dont_touch = "true" *) logic                   held_valid;
   (* dont_touch = "true" *) logic [CHUNK_ELEMS-1:0] held_valid_copy;
   (* dont_touch = "true" *) logic [CHUNK_ELEMS-1:0] acc_valid_copy;
 

@@ -36,24 +36,55 @@ module bsk_vu_stage
   // Staging RAM and arrival
   // ==========================================================================
 
+  // Both RAM ports are driven from registers. A beat is written a cycle after
+  // it arrives, and a read leaves a cycle after the loader decides it.
   logic                   write;
+  logic                   write_q;
+  logic [     DATA_W-1:0] write_data_q;
+  logic [    STAGE_W-1:0] write_stage_q;
+  logic                   write_last_q;
   logic                   read;
+  logic                   read_q;
   logic [     WORD_W-1:0] read_address;
   logic [     DATA_W-1:0] read_data;
   logic [STAGE_CODES-1:0] complete;
 
+  // dont_touch keeps the address registers apart from the loader's own
+  // registers of equal bits, which would load them
+  (* dont_touch = "true" *) logic [ WORD_W-1:0] write_address_q;
+  (* dont_touch = "true" *) logic [ WORD_W-1:0] read_address_q;
+  (* dont_touch = "true" *) logic [PLANE_W-1:0] pin_plane;
+
   assign write = active && beat_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      write_q <= 1'b0;
+      read_q  <= 1'b0;
+    end else begin
+      write_q <= write;
+      read_q  <= read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_address_q <= word_address(beat_stage, beat_plane);
+    write_data_q    <= beat_data;
+    write_stage_q   <= beat_stage;
+    write_last_q    <= beat_plane == LAST_PLANE;
+    read_address_q  <= read_address;
+  end
 
   bsk_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(RAM_WORDS)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (write),
-      .wr_addr(word_address(beat_stage, beat_plane)),
-      .wr_data(beat_data),
-      .rd_en  (read),
-      .rd_addr(read_address),
+      .wr_en  (write_q),
+      .wr_addr(write_address_q),
+      .wr_data(write_data_q),
+      .rd_en  (read_q),
+      .rd_addr(read_address_q),
       .rd_data(read_data)
   );
 
@@ -69,8 +100,13 @@ module bsk_vu_stage
   logic                            buf_head;
   logic                            start;
   logic [PLANE_W-1:0]              read_plane;
+  logic                            read_last;
+  logic                            read_buf;
+  logic [STAGE_W-1:0]              pin_stage;
+  logic                            pin_last;
+  logic                            pin_buf;
   logic                            fill_valid;
-  logic [PLANE_W-1:0]              fill_plane;
+  logic                            fill_last;
   logic                            fill_buf;
   logic [BUFFERS-1:0]              full;
   logic [BUFFERS-1:0][STAGE_W-1:0] stage_of;
@@ -79,7 +115,11 @@ module bsk_vu_stage
   assign read          = start || loading;
   assign read_plane    = loading ? load_plane : '0;
   assign read_address  = word_address(load_stage, read_plane);
-  assign stage_release = read && (read_plane == LAST_PLANE);
+  assign read_last     = read && (read_plane == LAST_PLANE);
+  assign read_buf      = loading ? !buf_tail : buf_tail;
+
+  // The sector returns to the intake when its last plane leaves the pins
+  assign stage_release = read_q && pin_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -88,7 +128,7 @@ module bsk_vu_stage
       load_stage <= '0;
       complete   <= '0;
     end else begin
-      if (stage_release) begin
+      if (read_last) begin
         loading <= 1'b0;
         load_plane <= '0;
         load_stage <= (load_stage == STAGE_W'(V_STAGE_SECTORS - 1)) ? '0 : load_stage + STAGE_W'(1);
@@ -97,28 +137,48 @@ module bsk_vu_stage
         load_plane <= read_plane + PLANE_W'(1);
       end
       for (int s = 0; s < V_STAGE_SECTORS; s++) begin
-        if (stage_release && load_stage == STAGE_W'(s)) begin
+        if (stage_release && pin_stage == STAGE_W'(s)) begin
           complete[s] <= 1'b0;
-        end else if (write && beat_plane == LAST_PLANE && beat_stage == STAGE_W'(s)) begin
+        end else if (write_q && write_last_q && write_stage_q == STAGE_W'(s)) begin
           complete[s] <= 1'b1;
         end
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    pin_stage <= load_stage;
+    pin_last  <= read_last;
+    pin_buf   <= read_buf;
+    pin_plane <= read_plane;
+  end
+
   // ==========================================================================
   // Sector buffers
   // ==========================================================================
 
+  // One registered enable per buffer, plane and quarter of a plane, so that no
+  // enable drives more than 128 flops
+  localparam int unsigned QUARTERS = 4;
+  localparam int unsigned QUARTER_W = DATA_W / QUARTERS;
+
+  (* dont_touch = "true" *) logic [BUFFERS-1:0][PLANES-1:0][QUARTERS-1:0] fill_enable;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      fill_valid <= 1'b0;
-      buf_count  <= '0;
-      buf_tail   <= 1'b0;
-      buf_head   <= 1'b0;
-      full       <= '0;
+      fill_valid  <= 1'b0;
+      fill_enable <= '0;
+      buf_count   <= '0;
+      buf_tail    <= 1'b0;
+      buf_head    <= 1'b0;
+      full        <= '0;
     end else begin
-      fill_valid <= read;
+      fill_valid <= read_q;
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int k = 0; k < PLANES; k++) begin
+          fill_enable[b][k] <= {QUARTERS{read_q && pin_buf == 1'(b) && pin_plane == PLANE_W'(k)}};
+        end
+      end
       if (start) begin
         buf_tail <= !buf_tail;
       end
@@ -129,7 +189,7 @@ module bsk_vu_stage
       for (int b = 0; b < BUFFERS; b++) begin
         if (buf_pop && buf_head == 1'(b)) begin
           full[b] <= 1'b0;
-        end else if (fill_valid && fill_plane == LAST_PLANE && fill_buf == 1'(b)) begin
+        end else if (fill_valid && fill_last && fill_buf == 1'(b)) begin
           full[b] <= 1'b1;
         end
       end
@@ -137,15 +197,22 @@ module bsk_vu_stage
   end
 
   always_ff @(posedge clk) begin
-    if (read) begin
-      fill_plane <= read_plane;
-      fill_buf   <= loading ? !buf_tail : buf_tail;
-    end
+    fill_last <= pin_last;
+    fill_buf  <= pin_buf;
     if (start) begin
       stage_of[buf_tail] <= load_stage;
     end
-    if (fill_valid) begin
-      sectors[fill_buf][fill_plane] <= read_data;
+  end
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
+    for (genvar k = 0; k < PLANES; k++) begin : g_plane
+      for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter
+        always_ff @(posedge clk) begin
+          if (fill_enable[b][k][q]) begin
+            sectors[b][k][q*QUARTER_W+:QUARTER_W] <= read_data[q*QUARTER_W+:QUARTER_W];
+          end
+        end
+      end
     end
   end
 

@@ -20,8 +20,16 @@ module bsk_vu_wbuf #(
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  logic [  PTR_W-1:0] write_ptr;
-  logic [  PTR_W-1:0] read_ptr;
+  // The RAM is split by width into slices of whole 64-bit tiles, each with its
+  // own read and write pointer, so that no pointer drives more than one
+  // slice's address pins.
+  localparam int unsigned TILE_W = 64;
+  localparam int unsigned SLICE_W = ((WIDTH + 3) / 4 + TILE_W - 1) / TILE_W * TILE_W;
+  localparam int unsigned SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+
+  (* dont_touch = "true" *) logic [SLICES-1:0][PTR_W-1:0] write_ptr;
+  (* dont_touch = "true" *) logic [SLICES-1:0][PTR_W-1:0] read_ptr;
+
   logic [COUNT_W-1:0] total;
   logic [COUNT_W-1:0] unread;
   logic               read;
@@ -31,18 +39,23 @@ module bsk_vu_wbuf #(
   assign read  = (unread != '0) && (!head_valid || pop);
   assign space = total < COUNT_W'(DEPTH);
 
-  bsk_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (push),
-      .wr_addr(write_ptr),
-      .wr_data(push_data),
-      .rd_en  (read),
-      .rd_addr(read_ptr),
-      .rd_data(head_data)
-  );
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    localparam int unsigned FIRST = slice * SLICE_W;
+    localparam int unsigned COUNT = (slice == SLICES - 1) ? WIDTH - FIRST : SLICE_W;
+
+    bsk_ram_1r1w #(
+        .WIDTH(COUNT),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (push),
+        .wr_addr(write_ptr[slice]),
+        .wr_data(push_data[FIRST+:COUNT]),
+        .rd_en  (read),
+        .rd_addr(read_ptr[slice]),
+        .rd_data(head_data[FIRST+:COUNT])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -52,11 +65,15 @@ module bsk_vu_wbuf #(
       unread     <= '0;
       head_valid <= 1'b0;
     end else begin
-      if (push) begin
-        write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + PTR_W'(1);
-      end
-      if (read) begin
-        read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + PTR_W'(1);
+      for (int slice = 0; slice < SLICES; slice++) begin
+        if (push) begin
+          write_ptr[slice] <= (write_ptr[slice] == PTR_W'(DEPTH - 1)) ? '0 :
+              write_ptr[slice] + PTR_W'(1);
+        end
+        if (read) begin
+          read_ptr[slice] <= (read_ptr[slice] == PTR_W'(DEPTH - 1)) ? '0 :
+              read_ptr[slice] + PTR_W'(1);
+        end
       end
       if (read) begin
         head_valid <= 1'b1;
