@@ -162,18 +162,21 @@ module bsk_vu_acc
     end
   end
 
-  // One copy of each select per element
-  (* dont_touch = "true" *) logic [BANKS-1:0][CHUNK_ELEMS-1:0] select_near;
-  (* dont_touch = "true" *) logic [BANKS-1:0][CHUNK_ELEMS-1:0] select_far;
-  (* dont_touch = "true" *) logic [BANKS-1:0][CHUNK_ELEMS-1:0] select_ram;
-  (* dont_touch = "true" *) logic [BANKS-1:0][CHUNK_ELEMS-1:0] select_rescale;
+  // One copy of each select per half element, 29 bits
+  localparam int unsigned PARTS = 2;
+  localparam int unsigned PART_W = ACC_W / PARTS;
+
+  (* dont_touch = "true" *) logic [BANKS-1:0][CHUNK_ELEMS-1:0][PARTS-1:0] select_near;
+  (* dont_touch = "true" *) logic [BANKS-1:0][CHUNK_ELEMS-1:0][PARTS-1:0] select_far;
+  (* dont_touch = "true" *) logic [BANKS-1:0][CHUNK_ELEMS-1:0][PARTS-1:0] select_ram;
+  (* dont_touch = "true" *) logic [BANKS-1:0][CHUNK_ELEMS-1:0][PARTS-1:0] select_rescale;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < BANKS; k++) begin
-      select_near[k]    <= {CHUNK_ELEMS{take_near[k]}};
-      select_far[k]     <= {CHUNK_ELEMS{take_far[k]}};
-      select_ram[k]     <= {CHUNK_ELEMS{take_ram[k]}};
-      select_rescale[k] <= {CHUNK_ELEMS{rescale_next && rescale_bank == BANK_W'(k)}};
+      select_near[k]    <= {(CHUNK_ELEMS * PARTS) {take_near[k]}};
+      select_far[k]     <= {(CHUNK_ELEMS * PARTS) {take_far[k]}};
+      select_ram[k]     <= {(CHUNK_ELEMS * PARTS) {take_ram[k]}};
+      select_rescale[k] <= {(CHUNK_ELEMS * PARTS) {rescale_next && rescale_bank == BANK_W'(k)}};
     end
   end
 
@@ -214,11 +217,15 @@ module bsk_vu_acc
       for (int e = 0; e < CHUNK_ELEMS; e++) begin
         logic signed [ACC_W-1:0] current;
         logic signed [ACC_W-1:0] term;
-        current = (near_data[k][e] & {ACC_W{select_near[k][e]}})
-                | (far_data[k][e] & {ACC_W{select_far[k][e]}})
-                | (bank_data[k][e] & {ACC_W{select_ram[k][e]}})
-                | (rescale_data[e] & {ACC_W{select_rescale[k][e]}});
-        term = ACC_W'($signed(mac_term[k][e])) & {ACC_W{!select_rescale[k][e]}};
+        term = ACC_W'($signed(mac_term[k][e]));
+        for (int p = 0; p < PARTS; p++) begin
+          current[p*PART_W+:PART_W] =
+              (near_data[k][e][p*PART_W+:PART_W] & {PART_W{select_near[k][e][p]}})
+            | (far_data[k][e][p*PART_W+:PART_W] & {PART_W{select_far[k][e][p]}})
+            | (bank_data[k][e][p*PART_W+:PART_W] & {PART_W{select_ram[k][e][p]}})
+            | (rescale_data[e][p*PART_W+:PART_W] & {PART_W{select_rescale[k][e][p]}});
+          term[p*PART_W+:PART_W] = term[p*PART_W+:PART_W] & {PART_W{!select_rescale[k][e][p]}};
+        end
         sum[k][e] = current + term;
       end
     end
