@@ -298,8 +298,8 @@ A word is therefore written two cycles after its read, and the two pairs
 ahead of a read can hold newer sums than the RAM. The write data register
 and a copy of it one cycle later serve as forwarding registers, the nearer
 taking precedence. The address compare is made in the pin cycle and
-registered as one select per element. One valid bit per bank and query stands
-for the clear at job start, and an unwritten word reads as zero.
+registered as one select per half element. One valid bit per bank and query
+stands for the clear at job start, and an unwritten word reads as zero.
 
 The value staging RAM is written a cycle after a beat arrives and read a
 cycle after the loader decides, both from registers. The weight buffer is

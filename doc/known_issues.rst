@@ -80,10 +80,6 @@ failing the suite. Such tests are listed in section 3.
   ================== ============ ==============================================
   Unit               Worst slack  Cause
   ================== ============ ==============================================
-  V unit             −5,892 ps    Address, enable and data pins of the 41
-                                  tiles of each accumulator bank, the drain
-                                  and rescale bank select, the forwarding
-                                  compare and the MAC operand registers
   Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
                                   the 256-entry ID and index arrays, run
                                   engine tables
@@ -97,10 +93,19 @@ failing the suite. Such tests are listed in section 3.
                                   dispatch and queue control tables
   Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
                                   write ID table, normalize stages
+  V unit             −202 ps      Final shift of the rescale lanes, the 16-bit
+                                  rescale multiplies and the MAC multiplies
   ================== ============ ==============================================
 
-  These need registered copies of the selects and RAM addresses per group of
-  tiles, which were not made in this release.
+  The other units need registered copies of the selects and RAM addresses
+  per group of tiles, which were not made in this release. The V unit has
+  them. A run of ``make synth`` before that change gave the V unit a worst
+  slack of −5,605 ps with 1,778 failing endpoints, 42,547 registers and
+  65,212 um2. Two runs after it gave −215 ps with 28 failing endpoints,
+  55,374 registers and 67,294 um2, and then −202 ps with 137 failing
+  endpoints, 55,886 registers and 69,264 um2, the second with the forwarding
+  selects copied per half element. The V unit row gives the better figure,
+  and no third run was made.
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
   its latest path inside the fetch scheduler's run engine. The second gave
