@@ -80,6 +80,41 @@ failing the suite. Such tests are listed in section 3.
   ================== ============ ==============================================
   Unit               Worst slack  Cause
   ================== ============ ==============================================
+  Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
+                                  the 256-entry ID and index arrays, run
+                                  engine tables
+  Scoreboard         −1,906 ps    Slot pool counters from the fetch
+                                  scheduler's tile allocation index, and the
+                                  score RAM address pins
+  Lane array         −1,690 ps    Write slot into the 32 score RAM tiles, and
+                                  the beat index that selects every lane's
+                                  key bits
+  Command processor  −1,679 ps    Descriptor address from the queue index,
+                                  dispatch and queue control tables
+  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
+                                  write ID table, normalize stages
+  V unit             −202 ps      Final shift of the rescale lanes, the 16-bit
+                                  rescale multiplies and the MAC multiplies
+  ================== ============ ==============================================
+
+  The other units need registered copies of the selects and RAM addresses
+  per group of tiles, which were not made in this release. The V unit has
+  them. A run of ``make synth`` before that change gave the V unit a worst
+  slack of −5,605 ps with 1,778 failing endpoints, 42,547 registers and
+  65,212 um2. Two runs after it gave −215 ps with 28 failing endpoints,
+  55,374 registers and 67,294 um2, and then −202 ps with 137 failing
+  endpoints, 55,886 registers and 69,264 um2, the second with the forwarding
+  selects copied per half element. The V unit row gives the better figure,
+  and no third run was made.
+- Small build timing rests on the synthesis tool's layout estimate
+  (``make synth``, met with 44 ps to spare). Its static report before
+  placement, which times wires by fan-out without buffers, still shows
+  negative slack. The worst endpoints by unit are given in the following
+  table.
+
+  ================== ============ ==============================================
+  Unit               Worst slack  Cause
+  ================== ============ ==============================================
   V unit             −5,892 ps    Address, enable and data pins of the 41
                                   tiles of each accumulator bank, the drain
                                   and rescale bank select, the forwarding
@@ -125,9 +160,17 @@ The following tests fail and are kept outside ``make test``.
 - At H = 64 the V unit pairs only queries of opposite parity, because even and
   odd queries keep their accumulators in separate RAM banks. A slot whose
   remaining kept pairs all lie in queries of one parity takes one cycle per
-  pair. The value-phase rate at H = 64 has not been measured since.
-- The accumulator chunk sent to writeback comes from the accumulator RAM's
-  read register through a bank multiplexer, not from a flip-flop.
+  pair. In ``make top-top_head_dims`` the two H = 64 jobs (group 8 with 300
+  tokens, group 5 with 517 tokens) took 0.560 and 0.600 MAC issue cycles per
+  kept pair, against 0.5 for two pairs every cycle. Counting every cycle with
+  a slot record at the head of the weight buffer, waits for values included,
+  both took 0.70 to 0.71 cycles per kept pair on seeds 1 and 2. The V unit
+  checker prints these figures at the end of each job's drain.
+- The V unit's drain sends at most two accumulator chunks every three cycles,
+  because a chunk read is committed at the registered RAM pins a cycle before
+  the chunk register can tell whether writeback will take its chunk. A job of
+  group 8 at H = 128 drains its 32 chunks in about 48 cycles instead of 32.
+  This follows from the design and was not measured.
 - The threshold unit's per-tile bound table (4,352 bits in the small build,
   8,704 in the large) is above 4,096 bits and is kept in flip-flops.
 - The read-ID request table of AR issue (8,384 bits a port) is kept in

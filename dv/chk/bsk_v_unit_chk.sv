@@ -38,7 +38,14 @@ module bsk_v_unit_chk
     input logic      [                STAGE_W-1:0] beat_stage,
     input logic      [bsk_vu_pkg::STAGE_CODES-1:0] stage_complete,
     input logic                                    mac_write,
-    input logic                                    rescale_write
+    input logic                                    rescale_write,
+    input logic                                    head128,
+    input logic                                    pair_issue,
+    input logic                                    pair_second,
+    input logic                                    value_stall,
+    input logic                                    drain_done,
+    input logic                                    last_pair,
+    input logic                                    mask_empty
 );
 
   default clocking @(posedge clk);
@@ -86,6 +93,10 @@ module bsk_v_unit_chk
   stage_no_overwrite :
   assert property (beat_write |-> !stage_complete[beat_stage]);
 
+  // The early last-pair test agrees with the mask left after the pair
+  last_pair_match :
+  assert property (pair_issue |-> last_pair == mask_empty);
+
   // A rescale never meets a pair on the accumulators
   rescale_alone :
   assert property (!(mac_write && rescale_write));
@@ -97,6 +108,39 @@ module bsk_v_unit_chk
   // No transfer while in reset
   reset_quiet :
   assert property (disable iff (1'b0) !rst_n |-> !weight_ready && !req_valid && !acc_valid);
+
+  // ==========================================================================
+  // Value phase rate
+  // ==========================================================================
+
+  // Printed for every job at the end of its drain. Slot cycles are those with
+  // a slot record at the head of the weight buffer, whether it issues, waits
+  // for values or waits for a rescale.
+  int unsigned kept_pairs;
+  int unsigned issue_cycles;
+  int unsigned slot_cycles;
+  int unsigned stall_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      kept_pairs   <= 0;
+      issue_cycles <= 0;
+      slot_cycles  <= 0;
+      stall_cycles <= 0;
+    end else begin
+      kept_pairs   <= kept_pairs + (pair_issue ? 1 + 32'(pair_second) : 0);
+      issue_cycles <= issue_cycles + 32'(pair_issue);
+      slot_cycles  <= slot_cycles + 32'(issue_slot);
+      stall_cycles <= stall_cycles + 32'(value_stall);
+      if (drain_done) begin
+        $display(
+            "%m: value phase H = %0d, %0d kept pairs, %0d issue cycles (%.3f a pair), %0d slot cycles (%.3f a pair), %0d of them waiting for values",
+            head128 ? 128 : 64, kept_pairs, issue_cycles,
+            real'(issue_cycles) / real'(kept_pairs == 0 ? 1 : kept_pairs), slot_cycles,
+            real'(slot_cycles) / real'(kept_pairs == 0 ? 1 : kept_pairs), stall_cycles);
+      end
+    end
+  end
 
 endmodule
 
@@ -133,5 +177,12 @@ bind bsk_v_unit bsk_v_unit_chk #(
     .beat_stage       (vrun.beat_stage),
     .stage_complete   (u_stage.complete),
     .mac_write        (u_mac.m2_valid),
-    .rescale_write    (u_mac.rs_write)
+    .rescale_write    (u_mac.rs_write),
+    .head128          (head128),
+    .pair_issue       (u_issue.issue),
+    .pair_second      (u_issue.second),
+    .value_stall      (value_stall),
+    .drain_done       (drain_done),
+    .last_pair        (u_issue.last_pair),
+    .mask_empty       (u_issue.mask_next == '0)
 );
