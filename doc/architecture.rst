@@ -622,12 +622,13 @@ Beat slot table         per cluster     1,024 × 32                      8      
 Walk slot table         per cluster     1,024 × 32                      8       8
 Ready runs              per cluster     256 × 19                        2       2
 Reorder buffer          per read port   256 × 512                       16      16
+Burst records           per read port   64 × 128                        2       2
 Descriptor buffer       1               16 × 512                        12      12
 Writeback beat buffer   1               64 × 512                        8       8
 Append packet buffer    1               64 × 512                        8       8
 ======================= =============== =============================== ======= =======
 
-The small build therefore holds 298 macros and the large build 1,124. A
+The small build therefore holds 300 macros and the large build 1,128. A
 scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
 bits. Value staging holds 20 sectors of 12 beats in 240 of its words. A weight
 buffer record holds a 16-bit mantissa, a 6-bit exponent and a keep bit for
@@ -644,14 +645,22 @@ accumulator banks hold 16 words or fewer and take the 32-word tiles.
 Storage
 =========
 
-Every array of more than 4,096 bits in the lane array, query loader,
-scoreboard, softmax, V unit and writeback is listed in the following table
-with the way it is stored. Pipeline registers are not listed. The sizes are
-per cluster for the small and the large build.
+Every array of more than 4,096 bits in the fetch scheduler, lane array,
+query loader, scoreboard, softmax, V unit and writeback is listed in the
+following table with the way it is stored. Pipeline registers are not listed.
+The sizes are per cluster for the small and the large build, and per read
+port for the fetch scheduler.
 
 ======================== =================== ============ ======================================================
 Array                    Bits                Storage      Reason
 ======================== =================== ============ ======================================================
+Reorder buffer beats     131,072             RAM          One beat written and one read per cycle
+Burst records            8,192               RAM          Written at AR issue and read once per
+                                                          released beat. The kind, cluster, stream,
+                                                          reorder base and beat count of each read
+                                                          ID (1,152 bits) stay in flip-flops,
+                                                          because the R channel's ID selects them in
+                                                          the cycle a beat is accepted.
 Scoreboard scores        262,144             RAM          One slot read and one written per cycle
 Value staging            131,072             RAM          One beat written and one read per cycle
 Weight buffer            194,816, 292,224    RAM          First in, first out

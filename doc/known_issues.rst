@@ -114,6 +114,12 @@ The following tests fail and are kept outside ``make test``.
 
 - ``top-top_perf_gqa`` and ``top-top_perf_scattered`` (``make perf``) fail
   on the bandwidth miss of section 2.
+- ``unit-fetch_complete_fv`` does not build. Its harness, the fetch
+  completeness proof's, still connects the read-ID tables that AR issue
+  passed to the reorder buffer. Those tables now sit in the reorder buffer,
+  which takes the issued burst on ``issue_req``, ``issue_translated``,
+  ``issue_epoch``, ``issue_stream`` and ``issue_rob_base``, and the harness
+  must connect these instead.
 
 4. Weaknesses
 -------------
@@ -131,10 +137,6 @@ The following tests fail and are kept outside ``make test``.
   read register through a bank multiplexer, not from a flip-flop.
 - The threshold unit's per-tile bound table (4,352 bits in the small build,
   8,704 in the large) is above 4,096 bits and is kept in flip-flops.
-- The read-ID request table of AR issue (8,384 bits a port) is kept in
-  flip-flops. It is read at three points (reorder-buffer release and the key
-  window's AR and R lookups of the kind), so a one-read RAM needs the kind and
-  stream split into a separate table first.
 - The slot gate that holds a third beat of one slot is reached only in the
   tail of a job with lookahead on. In ``make unit-fetch_sched`` it held beats
   twice with seed 1 and never with seeds 2 and 3, and no test forces a hold.

@@ -20,10 +20,10 @@ module bsk_fetch_complete_chk
   input logic [DATA_W-1:0]                     m_axi_rdata,
   input logic [1:0]                            m_axi_rresp,
 
-  input fetch_req_t [READ_IDS-1:0]               id_req,
-  input logic [READ_IDS-1:0][STREAM_W-1:0]       id_stream,
   input logic                                  issue_valid,
-  input logic [READ_ID_W-1:0]                    issue_id,
+  input logic [READ_ID_W-1:0]                  issue_id,
+  input fetch_req_t                            issue_req,
+  input logic [STREAM_W-1:0]                   issue_stream,
 
   input logic [STREAMS-1:0]                    out_valid,
   input logic [STREAMS-1:0]                    out_ready,
@@ -45,22 +45,9 @@ module bsk_fetch_complete_chk
   // Bursts in issue order
   // ==========================================================================
 
-  // The burst record is written in the cycle after the issue, so the issue
-  // is taken one cycle late. A read ID is freed when its last beat leaves
-  // the buffer, which can be before that beat leaves its output queue, so
-  // the checker numbers bursts itself.
-  logic               issue_late;
-  logic [READ_ID_W-1:0] issue_late_id;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_late <= 1'b0;
-    end else begin
-      issue_late    <= issue_valid;
-      issue_late_id <= issue_id;
-    end
-  end
-
+  // A read ID is freed when its last beat leaves the buffer, which can be
+  // before that beat leaves its output queue, so the checker numbers bursts
+  // itself.
   logic [BURST_W-1:0]                   burst_next;
   logic [BURSTS-1:0]                    burst_live;
   fetch_req_t                           burst_req      [BURSTS];
@@ -110,13 +97,13 @@ module bsk_fetch_complete_chk
         id_busy[issue_id] <= 1'b1;
       end
 
-      if (issue_late) begin
+      if (issue_valid) begin
         burst_next                 <= burst_next + BURST_W'(1);
         burst_live[burst_next]     <= 1'b1;
-        burst_req[burst_next]      <= id_req[issue_late_id];
+        burst_req[burst_next]      <= issue_req;
         burst_returned[burst_next] <= '0;
         beat_back[burst_next]      <= '0;
-        id_burst[issue_late_id]    <= burst_next;
+        id_burst[issue_id]         <= burst_next;
       end
 
       if (r_take) begin
@@ -132,7 +119,7 @@ module bsk_fetch_complete_chk
       for (int s = 0; s < STREAMS; s++) begin
         logic push;
         logic pop;
-        push = issue_late && (id_stream[issue_late_id] == STREAM_W'(s));
+        push = issue_valid && (issue_stream == STREAM_W'(s));
         pop  = release_take[s] && head_final[s];
         if (push) begin
           queue_burst[s][BURST_W'(queue_head[s] + BURST_W'(queue_count[s]))] <= burst_next;
@@ -159,10 +146,10 @@ module bsk_fetch_complete_chk
   a_id_free: assert property (issue_valid |-> !id_busy[issue_id]);
 
   a_beat_asked: assert property (
-    r_take |-> id_busy[m_axi_rid] && !(issue_late && issue_late_id == m_axi_rid)
+    r_take |-> id_busy[m_axi_rid] && !(issue_valid && issue_id == m_axi_rid)
                && (REQ_BEATS_W'(burst_returned[r_burst]) < burst_req[r_burst].beats));
 
-  a_checker_room: assert property (issue_late |-> !burst_live[burst_next]);
+  a_checker_room: assert property (issue_valid |-> !burst_live[burst_next]);
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     logic [DATA_W-1:0] head_data;
@@ -225,10 +212,10 @@ bind bsk_rob bsk_fetch_complete_chk #(
   .m_axi_rid   (m_axi_rid),
   .m_axi_rdata (m_axi_rdata),
   .m_axi_rresp (m_axi_rresp),
-  .id_req      (id_req),
-  .id_stream   (id_stream),
   .issue_valid (issue_valid),
   .issue_id    (issue_id),
+  .issue_req   (issue_req),
+  .issue_stream(issue_stream),
   .out_valid   (out_valid),
   .out_ready   (out_ready),
   .out_meta    (out_meta),

@@ -83,10 +83,17 @@ module bsk_fetch_sched_chk
       m_axi_rvalid[p] |-> g_port[p].u_port.u_issue.id_busy[m_axi_rid[p]]);
 
     // RLAST on exactly the final beat of each burst
-    logic       [RD_IDS-1:0][4:0] beats_seen;
-    fetch_req_t                   r_req;
+    logic [RD_IDS-1:0][           4:0] beats_seen;
+    logic [RD_IDS-1:0][REQ_BEATS_W-1:0] beats_asked;
+    logic [REQ_BEATS_W-1:0]              r_beats;
 
-    assign r_req = g_port[p].u_port.u_issue.id_req[m_axi_rid[p]];
+    assign r_beats = beats_asked[m_axi_rid[p]];
+
+    always_ff @(posedge clk) begin
+      if (g_port[p].u_port.u_issue.issue_valid) begin
+        beats_asked[g_port[p].u_port.u_issue.issue_id] <= g_port[p].u_port.u_issue.issue_req.beats;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -104,11 +111,11 @@ module bsk_fetch_sched_chk
     a_rlast :
     assert property (@(posedge clk) disable iff (!checking)
       m_axi_rvalid[p] |-> m_axi_rlast[p]
-        == (REQ_BEATS_W'(beats_seen[m_axi_rid[p]]) == r_req.beats - REQ_BEATS_W'(1)));
+        == (REQ_BEATS_W'(beats_seen[m_axi_rid[p]]) == r_beats - REQ_BEATS_W'(1)));
 
     a_r_overrun :
     assert property (@(posedge clk) disable iff (!checking)
-      m_axi_rvalid[p] |-> REQ_BEATS_W'(beats_seen[m_axi_rid[p]]) < r_req.beats);
+      m_axi_rvalid[p] |-> REQ_BEATS_W'(beats_seen[m_axi_rid[p]]) < r_beats);
 
     // Read-ID and reorder credits
     a_ids_bound :
@@ -154,7 +161,7 @@ module bsk_fetch_sched_chk
 
     a_rob_no_overwrite :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_port.u_rob.r_valid |-> !g_port[p].u_port.u_rob.entry_valid[g_port[p].u_port.u_rob.write_addr]);
+      g_port[p].u_port.u_rob.r_valid |-> !g_port[p].u_port.u_rob.entry_valid[g_port[p].u_port.u_rob.r_addr]);
 
     a_rob_read_valid :
     assert property (@(posedge clk) disable iff (!checking)

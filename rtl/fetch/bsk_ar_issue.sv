@@ -11,7 +11,8 @@ module bsk_ar_issue
     parameter int unsigned READ_IDS = RD_IDS,
     parameter int unsigned READ_ID_W = $clog2(READ_IDS),
     parameter int unsigned REORDER_BEATS = ROB_BEATS,
-    parameter int unsigned REORDER_IDX_W = $clog2(REORDER_BEATS)
+    parameter int unsigned REORDER_IDX_W = $clog2(REORDER_BEATS),
+    parameter int unsigned STREAM_W = $clog2(STREAMS > 1 ? STREAMS : 2)
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -32,7 +33,10 @@ module bsk_ar_issue
     input  logic         xlated_valid,
     output logic         xlated_ready,
     input  fetch_req_t   xlated_req,
+    // verilator lint_off UNUSEDSIGNAL
+    // The page number is already part of the burst address.
     input  burst_xlate_t xlated_xlate,
+    // verilator lint_on UNUSEDSIGNAL
 
     // AR channel
     output logic                 m_axi_arvalid,
@@ -45,19 +49,24 @@ module bsk_ar_issue
     output logic [          3:0] m_axi_arcache,
     output logic [          2:0] m_axi_arprot,
 
-    // Burst records by read ID
-    output fetch_req_t   [ READ_IDS-1:0]                                        id_req,
-    output burst_xlate_t [ READ_IDS-1:0]                                        id_xlate,
-    output logic         [ READ_IDS-1:0][$clog2(STREAMS > 1 ? STREAMS : 2)-1:0] id_stream,
-    output logic         [ READ_IDS-1:0][                    REORDER_IDX_W-1:0] id_rob_base,
-    output logic                                                                issue_valid,
-    output logic         [READ_ID_W-1:0]                                        issue_id,
+    // Kind and stream of the request on the AR channel
+    output client_e                ar_kind,
+    output logic    [STREAM_W-1:0] ar_stream,
+
+    // Issued burst, written into the reorder buffer tables by read ID
+    output logic                           issue_valid,
+    output logic       [    READ_ID_W-1:0] issue_id,
+    output fetch_req_t                     issue_req,
+    output logic                           issue_translated,
+    output logic                           issue_epoch,
+    output logic       [     STREAM_W-1:0] issue_stream,
+    output logic       [REORDER_IDX_W-1:0] issue_rob_base,
 
     // Returns from the reorder buffer
-    input logic                                         id_free_valid,
-    input logic [                        READ_ID_W-1:0] id_free_id,
-    input logic                                         rob_free_valid,
-    input logic [$clog2(STREAMS > 1 ? STREAMS : 2)-1:0] rob_free_stream,
+    input logic                 id_free_valid,
+    input logic [READ_ID_W-1:0] id_free_id,
+    input logic                 rob_free_valid,
+    input logic [ STREAM_W-1:0] rob_free_stream,
 
     // Key runs issued, for lookahead
     output logic                 key_issued_valid,
@@ -68,7 +77,6 @@ module bsk_ar_issue
     output logic [   STREAMS-1:0][REORDER_IDX_W:0] rob_free
 );
 
-  localparam int unsigned STREAM_W = $clog2(STREAMS > 1 ? STREAMS : 2);
   localparam int unsigned STREAM_BEATS = REORDER_BEATS / STREAMS;
   localparam int unsigned STREAM_IDX_W = $clog2(STREAM_BEATS);
 
@@ -115,19 +123,20 @@ module bsk_ar_issue
   // Selection: fills first, then direct and translated bursts in turn
   // ==========================================================================
 
-  logic                        ar_free;
-  logic                        ar_pending;
-  logic                        prefer_xlated;
-  fetch_req_t                  fill_req;
-  fetch_req_t                  pick_req;
-  burst_xlate_t                pick_xlate;
-  logic                        pick_valid;
-  logic         [STREAM_W-1:0] pick_stream;
-  logic                        pick_fits;
-  logic                        take;
-  logic                        take_fill;
-  logic                        take_direct;
-  logic                        take_xlated;
+  logic                      ar_free;
+  logic                      ar_pending;
+  logic                      prefer_xlated;
+  fetch_req_t                fill_req;
+  fetch_req_t                pick_req;
+  logic                      pick_translated;
+  logic                      pick_epoch;
+  logic                      pick_valid;
+  logic       [STREAM_W-1:0] pick_stream;
+  logic                      pick_fits;
+  logic                      take;
+  logic                      take_fill;
+  logic                      take_direct;
+  logic                      take_xlated;
 
   always_comb begin
     fill_req       = '0;
@@ -138,23 +147,23 @@ module bsk_ar_issue
     fill_req.last  = 1'b1;
   end
 
-  assign ar_free = !ar_pending || m_axi_arready;
-
   always_comb begin
-    take_fill   = 1'b0;
-    take_direct = 1'b0;
-    take_xlated = 1'b0;
-    pick_req    = fill_req;
-    pick_xlate  = '0;
-    pick_valid  = 1'b0;
+    take_fill       = 1'b0;
+    take_direct     = 1'b0;
+    take_xlated     = 1'b0;
+    pick_req        = fill_req;
+    pick_translated = 1'b0;
+    pick_epoch      = 1'b0;
+    pick_valid      = 1'b0;
     if (fill_valid) begin
       pick_valid = 1'b1;
       take_fill  = 1'b1;
     end else if (xlated_valid && (prefer_xlated || !direct_valid)) begin
-      pick_valid  = 1'b1;
-      take_xlated = 1'b1;
-      pick_req    = xlated_req;
-      pick_xlate  = xlated_xlate;
+      pick_valid      = 1'b1;
+      take_xlated     = 1'b1;
+      pick_req        = xlated_req;
+      pick_translated = xlated_xlate.translated;
+      pick_epoch      = xlated_xlate.epoch;
     end else if (direct_valid) begin
       pick_valid  = 1'b1;
       take_direct = 1'b1;
@@ -213,17 +222,13 @@ module bsk_ar_issue
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take) begin
-      id_req[id_next]      <= pick_req;
-      id_xlate[id_next]    <= pick_xlate;
-      id_stream[id_next]   <= pick_stream;
-      id_rob_base[id_next] <= REORDER_IDX_W'(rob_tail[stream_index(pick_stream)]);
-    end
-  end
-
   assign issue_valid        = take;
   assign issue_id           = id_next;
+  assign issue_req          = pick_req;
+  assign issue_translated   = pick_translated;
+  assign issue_epoch        = pick_epoch;
+  assign issue_stream       = pick_stream;
+  assign issue_rob_base     = REORDER_IDX_W'(rob_tail[stream_index(pick_stream)]);
   assign key_issued_valid   = take && take_xlated && (pick_req.kind == CL_KEY);
   assign key_issued_cluster = pick_req.cluster;
   assign key_issued_run     = pick_req.run;
@@ -232,32 +237,75 @@ module bsk_ar_issue
   // AR channel
   // ==========================================================================
 
-  assign m_axi_arsize       = 3'd6;
-  assign m_axi_arburst      = 2'b01;
-  assign m_axi_arcache      = 4'b0011;
-  assign m_axi_arprot       = 3'b000;
+  // The channel register and a skid entry form a full slice: issue waits only
+  // on the registered skid flag, so m_axi_arready loads no more than the
+  // enables of these two registers
+  typedef struct packed {
+    logic [READ_ID_W-1:0] id;
+    logic [ADDR_W-1:0]    addr;
+    logic [LEN_W-1:0]     len;
+    client_e              kind;
+    logic [STREAM_W-1:0]  stream;
+  } ar_entry_t;
 
-  // The request register is cleared only at the first reset edge, so ARVALID
-  // is also gated with rst_n to stay low from the cycle reset is asserted
-  assign m_axi_arvalid      = rst_n && ar_pending;
+  ar_entry_t ar_next;
+  ar_entry_t ar_out;
+  ar_entry_t ar_skid;
+  logic      skid_valid;
+  logic      ar_load;
+
+  always_comb begin
+    ar_next        = '0;
+    ar_next.id     = id_next;
+    ar_next.addr   = pick_req.addr;
+    ar_next.len    = LEN_W'(pick_req.beats - REQ_BEATS_W'(1));
+    ar_next.kind   = pick_req.kind;
+    ar_next.stream = pick_stream;
+  end
+
+  assign ar_free = !skid_valid;
+  assign ar_load = !ar_pending || m_axi_arready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_pending   <= 1'b0;
-      m_axi_arid   <= '0;
-      m_axi_araddr <= '0;
-      m_axi_arlen  <= '0;
+      ar_pending <= 1'b0;
+      skid_valid <= 1'b0;
+      ar_out     <= '0;
     end else begin
-      if (ar_pending && m_axi_arready) begin
-        ar_pending <= 1'b0;
-      end
-      if (take) begin
-        ar_pending   <= 1'b1;
-        m_axi_arid   <= id_next;
-        m_axi_araddr <= pick_req.addr;
-        m_axi_arlen  <= LEN_W'(pick_req.beats - REQ_BEATS_W'(1));
+      if (ar_load) begin
+        ar_pending <= skid_valid || take;
+        skid_valid <= 1'b0;
+        if (skid_valid) begin
+          ar_out <= ar_skid;
+        end else if (take) begin
+          ar_out <= ar_next;
+        end
+      end else if (take) begin
+        skid_valid <= 1'b1;
       end
     end
   end
+
+  // A taken request always finds the skid entry empty, so a skid write needs
+  // no enable from the channel
+  always_ff @(posedge clk) begin
+    if (take) begin
+      ar_skid <= ar_next;
+    end
+  end
+
+  assign m_axi_arsize  = 3'd6;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arcache = 4'b0011;
+  assign m_axi_arprot  = 3'b000;
+
+  // The slice is cleared only at the first reset edge, so ARVALID is also
+  // gated with rst_n to stay low from the cycle reset is asserted
+  assign m_axi_arvalid = rst_n && ar_pending;
+  assign m_axi_arid    = ar_out.id;
+  assign m_axi_araddr  = ar_out.addr;
+  assign m_axi_arlen   = ar_out.len;
+  assign ar_kind       = ar_out.kind;
+  assign ar_stream     = ar_out.stream;
 
 endmodule

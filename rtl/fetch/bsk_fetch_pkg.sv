@@ -61,6 +61,25 @@ package bsk_fetch_pkg;
     logic [PPN_W-1:0] ppn;
   } burst_xlate_t;
 
+  // Burst record kept by read ID in the reorder buffer RAM. Kind and cluster
+  // are held in flip-flops, so the word fits two 64-bit macro columns.
+  typedef struct packed {
+    logic [ADDR_W-1:0]      addr;
+    logic [REQ_BEATS_W-1:0] beats;
+    logic [RD_TAG_W-1:0]    tag;
+    logic                   last;
+    logic [LPAGE_W-1:0]     lpage;
+    logic [RUN_W-1:0]       run;
+    logic [OPEN_TILE_W-1:0] tile;
+    logic [3:0]             sector;
+    logic [PLANE_W-1:0]     plane;
+    logic [STAGE_W-1:0]     stage;
+    logic                   lookahead;
+    logic                   h128;
+    logic                   translated;
+    logic                   epoch;
+  } burst_record_t;
+
   // Key run waiting for issue: sectors first .. first + count - 1 of one page
   typedef struct packed {
     logic [OPEN_TILE_W-1:0] tile;

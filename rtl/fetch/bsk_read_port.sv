@@ -218,16 +218,19 @@ module bsk_read_port
   // AR issue
   // ==========================================================================
 
-  fetch_req_t   [  RD_IDS-1:0]                id_req;
-  burst_xlate_t [  RD_IDS-1:0]                id_xlate;
-  logic         [  RD_IDS-1:0][ STREAM_W-1:0] id_stream;
-  logic         [  RD_IDS-1:0][ROB_IDX_W-1:0] id_rob_base;
-  logic                                       issue_valid;
-  logic         [ RD_ID_W-1:0]                issue_id;
-  logic                                       id_free_valid;
-  logic         [ RD_ID_W-1:0]                id_free_id;
-  logic                                       rob_free_valid;
-  logic         [STREAM_W-1:0]                rob_free_stream;
+  client_e                    ar_kind;
+  logic       [ STREAM_W-1:0] ar_stream;
+  logic                       issue_valid;
+  logic       [  RD_ID_W-1:0] issue_id;
+  fetch_req_t                 issue_req;
+  logic                       issue_translated;
+  logic                       issue_epoch;
+  logic       [ STREAM_W-1:0] issue_stream;
+  logic       [ROB_IDX_W-1:0] issue_rob_base;
+  logic                       id_free_valid;
+  logic       [  RD_ID_W-1:0] id_free_id;
+  logic                       rob_free_valid;
+  logic       [ STREAM_W-1:0] rob_free_stream;
 
   bsk_ar_issue #(
       .RD_PORTS(RD_PORTS),
@@ -256,12 +259,15 @@ module bsk_read_port
       .m_axi_arburst     (m_axi_arburst),
       .m_axi_arcache     (m_axi_arcache),
       .m_axi_arprot      (m_axi_arprot),
-      .id_req            (id_req),
-      .id_xlate          (id_xlate),
-      .id_stream         (id_stream),
-      .id_rob_base       (id_rob_base),
+      .ar_kind           (ar_kind),
+      .ar_stream         (ar_stream),
       .issue_valid       (issue_valid),
       .issue_id          (issue_id),
+      .issue_req         (issue_req),
+      .issue_translated  (issue_translated),
+      .issue_epoch       (issue_epoch),
+      .issue_stream      (issue_stream),
+      .issue_rob_base    (issue_rob_base),
       .id_free_valid     (id_free_valid),
       .id_free_id        (id_free_id),
       .rob_free_valid    (rob_free_valid),
@@ -277,7 +283,10 @@ module bsk_read_port
   // Reorder buffer
   // ==========================================================================
 
-  logic beat_accepted;
+  logic                    beat_accepted;
+  client_e                 beat_kind;
+  logic    [CLUSTER_W-1:0] beat_cluster;
+  logic    [ STREAM_W-1:0] beat_stream;
 
   bsk_rob #(
       .GROUP   (GROUP),
@@ -291,12 +300,17 @@ module bsk_read_port
       .m_axi_rid          (m_axi_rid),
       .m_axi_rdata        (m_axi_rdata),
       .m_axi_rresp        (m_axi_rresp),
-      .id_req             (id_req),
-      .id_xlate           (id_xlate),
-      .id_stream          (id_stream),
-      .id_rob_base        (id_rob_base),
       .issue_valid        (issue_valid),
       .issue_id           (issue_id),
+      .issue_req          (issue_req),
+      .issue_translated   (issue_translated),
+      .issue_epoch        (issue_epoch),
+      .issue_stream       (issue_stream),
+      .issue_rob_base     (issue_rob_base),
+      .beat_accepted      (beat_accepted),
+      .beat_kind          (beat_kind),
+      .beat_cluster       (beat_cluster),
+      .beat_stream        (beat_stream),
       .id_free_valid      (id_free_valid),
       .id_free_id         (id_free_id),
       .rob_free_valid     (rob_free_valid),
@@ -310,8 +324,7 @@ module bsk_read_port
       .out_ready          (out_ready),
       .out_meta           (out_meta),
       .out_data           (out_data),
-      .out_slots          (out_slots),
-      .beat_accepted      (beat_accepted)
+      .out_slots          (out_slots)
   );
 
   // ==========================================================================
@@ -321,12 +334,12 @@ module bsk_read_port
   logic key_ar;
   logic key_beat_bus;
 
-  assign key_ar = m_axi_arvalid && m_axi_arready && (id_req[m_axi_arid].kind == CL_KEY);
-  assign key_beat_bus = beat_accepted && (id_req[m_axi_rid].kind == CL_KEY);
+  assign key_ar = m_axi_arvalid && m_axi_arready && (ar_kind == CL_KEY);
+  assign key_beat_bus = beat_accepted && (beat_kind == CL_KEY);
 
-  assign job_beat_valid = beat_accepted && ((id_req[m_axi_rid].kind == CL_QUERY)
-                       || (id_req[m_axi_rid].kind == CL_KEY) || (id_req[m_axi_rid].kind == CL_VALUE));
-  assign job_beat_cluster = id_req[m_axi_rid].cluster;
+  assign job_beat_valid = beat_accepted && ((beat_kind == CL_QUERY) || (beat_kind == CL_KEY)
+                       || (beat_kind == CL_VALUE));
+  assign job_beat_cluster = beat_cluster;
 
   bsk_key_window #(
       .STREAMS (STREAMS),
@@ -337,10 +350,10 @@ module bsk_read_port
       .clear          (perf_clear),
       .job_start      (stream_job_start),
       .key_ar_valid   (key_ar),
-      .key_ar_stream  (id_stream[m_axi_arid]),
+      .key_ar_stream  (ar_stream),
       .beat_valid     (beat_accepted),
       .key_beat_valid (key_beat_bus),
-      .key_beat_stream(id_stream[m_axi_rid]),
+      .key_beat_stream(beat_stream),
       .key_cycles     (perf_key_cycles),
       .key_beats      (perf_key_beats)
   );

@@ -24,13 +24,20 @@ module bsk_rob
     input  logic [   DATA_W-1:0] m_axi_rdata,
     input  logic [          1:0] m_axi_rresp,
 
-    // Burst records by read ID
-    input fetch_req_t   [ READ_IDS-1:0]                    id_req,
-    input burst_xlate_t [ READ_IDS-1:0]                    id_xlate,
-    input logic         [ READ_IDS-1:0][     STREAM_W-1:0] id_stream,
-    input logic         [ READ_IDS-1:0][REORDER_IDX_W-1:0] id_rob_base,
-    input logic                                            issue_valid,
-    input logic         [READ_ID_W-1:0]                    issue_id,
+    // Issued burst
+    input logic                           issue_valid,
+    input logic       [    READ_ID_W-1:0] issue_id,
+    input fetch_req_t                     issue_req,
+    input logic                           issue_translated,
+    input logic                           issue_epoch,
+    input logic       [     STREAM_W-1:0] issue_stream,
+    input logic       [REORDER_IDX_W-1:0] issue_rob_base,
+
+    // Accepted beat and its burst's kind, for the key window and drain time
+    output logic                    beat_accepted,
+    output client_e                 beat_kind,
+    output logic    [CLUSTER_W-1:0] beat_cluster,
+    output logic    [ STREAM_W-1:0] beat_stream,
 
     // Credits returned at release
     output logic                 id_free_valid,
@@ -50,20 +57,20 @@ module bsk_rob
     input  logic       [STREAMS-1:0]                  out_ready,
     output beat_meta_t [STREAMS-1:0]                  out_meta,
     output logic       [STREAMS-1:0][     DATA_W-1:0] out_data,
-    output logic       [STREAMS-1:0][SLOT_WORD_W-1:0] out_slots,
-
-    output logic beat_accepted
+    output logic       [STREAMS-1:0][SLOT_WORD_W-1:0] out_slots
 );
 
   localparam int unsigned STREAM_BEATS = REORDER_BEATS / STREAMS;
   localparam int unsigned STREAM_IDX_W = $clog2(STREAM_BEATS);
+  localparam int unsigned OUT_DEPTH = 5;
+  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned RECORD_W = $bits(burst_record_t);
 
   // A one-stream port indexes its single entry with a constant
   function automatic logic [STREAM_W-1:0] stream_index(input logic [STREAM_W-1:0] stream);
     return (STREAMS > 1) ? stream : '0;
   endfunction
-  localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned OUT_PTR_W = 2;
 
   function automatic logic [REORDER_IDX_W-1:0] stream_addr(input logic [STREAM_W-1:0] stream,
                                                            input logic [STREAM_IDX_W-1:0] offset);
@@ -71,16 +78,54 @@ module bsk_rob
   endfunction
 
   // ==========================================================================
+  // Burst tables by read ID
+  // ==========================================================================
+
+  client_e       [READ_IDS-1:0]                    id_kind;
+  logic          [READ_IDS-1:0][    CLUSTER_W-1:0] id_cluster;
+  logic          [READ_IDS-1:0][     STREAM_W-1:0] id_stream;
+  logic          [READ_IDS-1:0][REORDER_IDX_W-1:0] id_rob_base;
+  burst_record_t                                   issue_record;
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      id_kind[issue_id]     <= issue_req.kind;
+      id_cluster[issue_id]  <= issue_req.cluster;
+      id_stream[issue_id]   <= issue_stream;
+      id_rob_base[issue_id] <= issue_rob_base;
+    end
+  end
+
+  always_comb begin
+    issue_record            = '0;
+    issue_record.addr       = issue_req.addr;
+    issue_record.beats      = issue_req.beats;
+    issue_record.tag        = issue_req.tag;
+    issue_record.last       = issue_req.last;
+    issue_record.lpage      = issue_req.lpage;
+    issue_record.run        = issue_req.run;
+    issue_record.tile       = issue_req.tile;
+    issue_record.sector     = issue_req.sector;
+    issue_record.plane      = issue_req.plane;
+    issue_record.stage      = issue_req.stage;
+    issue_record.lookahead  = issue_req.lookahead;
+    issue_record.h128       = issue_req.h128;
+    issue_record.translated = issue_translated;
+    issue_record.epoch      = issue_epoch;
+  end
+
+  // ==========================================================================
   // Beat arrival
   // ==========================================================================
 
   logic                                    r_valid;
   logic [    READ_ID_W-1:0]                r_id;
+  logic [REORDER_IDX_W-1:0]                r_addr;
+  logic [              3:0]                r_index;
   logic [       DATA_W-1:0]                r_data;
   logic                                    r_err;
   logic [     READ_IDS-1:0][          3:0] beat_count;
-  logic [REORDER_IDX_W-1:0]                write_addr;
-  logic [ STREAM_IDX_W-1:0]                write_offset;
+  logic [ STREAM_IDX_W-1:0]                arrive_offset;
 
   logic [REORDER_BEATS-1:0]                entry_valid;
   logic [REORDER_BEATS-1:0][READ_ID_W-1:0] entry_id;
@@ -91,18 +136,27 @@ module bsk_rob
   // it is out of reset
   assign m_axi_rready = rst_n;
   assign beat_accepted = m_axi_rvalid && m_axi_rready;
-  assign write_offset = STREAM_IDX_W'(id_rob_base[r_id]) + STREAM_IDX_W'(beat_count[r_id]);
+  assign beat_kind = id_kind[m_axi_rid];
+  assign beat_cluster = id_cluster[m_axi_rid];
+  assign beat_stream = id_stream[m_axi_rid];
 
-  assign write_addr = stream_addr(id_stream[r_id], write_offset);
+  // The buffer address is formed as the beat is accepted and registered
+  // with it, so the entry decode starts from a flip-flop
+  assign arrive_offset = STREAM_IDX_W'(id_rob_base[m_axi_rid])
+                       + STREAM_IDX_W'(beat_count[m_axi_rid]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r_valid <= 1'b0;
       r_id    <= '0;
+      r_addr  <= '0;
+      r_index <= '0;
       r_err   <= 1'b0;
     end else begin
       r_valid <= beat_accepted;
       r_id    <= m_axi_rid;
+      r_addr  <= stream_addr(id_stream[m_axi_rid], arrive_offset);
+      r_index <= beat_count[m_axi_rid];
       r_err   <= (m_axi_rresp == AXI_SLVERR) || (m_axi_rresp == AXI_DECERR);
     end
   end
@@ -120,9 +174,17 @@ module bsk_rob
       if (issue_valid) begin
         beat_count[issue_id] <= '0;
       end
-      if (r_valid) begin
-        beat_count[r_id] <= beat_count[r_id] + 4'd1;
+      if (beat_accepted) begin
+        beat_count[m_axi_rid] <= beat_count[m_axi_rid] + 4'd1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid) begin
+      entry_id[r_addr]    <= r_id;
+      entry_index[r_addr] <= r_index;
+      entry_err[r_addr]   <= r_err;
     end
   end
 
@@ -130,29 +192,30 @@ module bsk_rob
   // Release in issue order per stream
   // ==========================================================================
 
-  logic       [      STREAMS-1:0][STREAM_IDX_W-1:0] head;
-  logic       [      STREAMS-1:0]                   head_ready;
-  logic       [      STREAMS-1:0][     OUT_PTR_W:0] out_count;
-  logic       [      STREAMS-1:0][     OUT_PTR_W:0] out_inflight;
-  logic       [     STREAM_W-1:0]                   pointer;
-  logic                                             read;
-  logic       [     STREAM_W-1:0]                   read_stream;
-  logic       [REORDER_IDX_W-1:0]                   read_addr;
-  logic                                             sel_valid;
-  logic       [     STREAM_W-1:0]                   sel_stream;
-  logic       [    READ_ID_W-1:0]                   sel_id;
-  logic       [              3:0]                   sel_index;
-  logic                                             sel_err;
-  fetch_req_t                                       sel_req;
-  beat_meta_t                                       sel_meta;
-  logic                                             sel_final;
+  // A beat leaves in four steps: select its entry, read the beat and its
+  // burst record, decode the record and look up the slots, then load the
+  // output queue. The queue admits a beat only with room for every beat in
+  // those steps.
+  logic [      STREAMS-1:0][STREAM_IDX_W-1:0] head;
+  logic [      STREAMS-1:0]                   head_ready;
+  logic [      STREAMS-1:0][ OUT_COUNT_W-1:0] out_count;
+  logic [      STREAMS-1:0][   OUT_COUNT_W:0] out_inflight;
+  logic [     STREAM_W-1:0]                   pointer;
+  logic                                       read;
+  logic [     STREAM_W-1:0]                   read_stream;
+  logic [REORDER_IDX_W-1:0]                   read_addr;
 
-  // A beat leaves in three steps: select and read the RAM, decode its burst
-  // record and look up its slots, then load the output queue.
+  logic                                       sel_valid;
+  logic [     STREAM_W-1:0]                   sel_stream;
+  logic [REORDER_IDX_W-1:0]                   sel_addr;
+  logic [    READ_ID_W-1:0]                   sel_id;
+  logic [              3:0]                   sel_index;
+  logic                                       sel_err;
+
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
       head_ready[s] = entry_valid[stream_addr(STREAM_W'(s), head[s])] &&
-          ((out_count[s] + out_inflight[s]) < (OUT_PTR_W + 1)'(OUT_DEPTH));
+          ((OUT_COUNT_W + 1)'(out_count[s]) + out_inflight[s] < (OUT_COUNT_W + 1)'(OUT_DEPTH));
     end
   end
 
@@ -185,18 +248,20 @@ module bsk_rob
       pointer     <= '0;
       sel_valid   <= 1'b0;
       sel_stream  <= '0;
+      sel_addr    <= '0;
       sel_id      <= '0;
       sel_index   <= '0;
       sel_err     <= 1'b0;
     end else begin
       if (r_valid) begin
-        entry_valid[write_addr] <= 1'b1;
+        entry_valid[r_addr] <= 1'b1;
       end
       sel_valid <= read;
       if (read) begin
         entry_valid[read_addr]          <= 1'b0;
         head[stream_index(read_stream)] <= head[stream_index(read_stream)] + STREAM_IDX_W'(1);
         sel_stream                      <= read_stream;
+        sel_addr                        <= read_addr;
         sel_id                          <= entry_id[read_addr];
         sel_index                       <= entry_index[read_addr];
         sel_err                         <= entry_err[read_addr];
@@ -209,15 +274,12 @@ module bsk_rob
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (r_valid) begin
-      entry_id[write_addr]    <= r_id;
-      entry_index[write_addr] <= beat_count[r_id];
-      entry_err[write_addr]   <= r_err;
-    end
-  end
+  // ==========================================================================
+  // Beat data and burst record reads
+  // ==========================================================================
 
-  logic [DATA_W-1:0] read_data;
+  logic [  DATA_W-1:0] read_data;
+  logic [RECORD_W-1:0] record_word;
 
   bsk_ram_1r1w #(
       .WIDTH(DATA_W),
@@ -225,78 +287,121 @@ module bsk_rob
   ) u_data (
       .clk    (clk),
       .wr_en  (r_valid),
-      .wr_addr(write_addr),
+      .wr_addr(r_addr),
       .wr_data(r_data),
-      .rd_en  (read),
-      .rd_addr(read_addr),
+      .rd_en  (sel_valid),
+      .rd_addr(sel_addr),
       .rd_data(read_data)
   );
 
+  // The record of a read ID is written at issue and read while its beats
+  // leave. The ID is not issued again before its last beat has been decoded,
+  // so a read never meets a write of the same word.
+  bsk_ram_1r1w #(
+      .WIDTH(RECORD_W),
+      .DEPTH(READ_IDS)
+  ) u_record (
+      .clk    (clk),
+      .wr_en  (issue_valid),
+      .wr_addr(issue_id),
+      .wr_data(issue_record),
+      .rd_en  (sel_valid),
+      .rd_addr(sel_id),
+      .rd_data(record_word)
+  );
+
+  logic                 rec_valid;
+  logic [ STREAM_W-1:0] rec_stream;
+  logic [READ_ID_W-1:0] rec_id;
+  logic [          3:0] rec_index;
+  logic                 rec_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid  <= 1'b0;
+      rec_stream <= '0;
+      rec_id     <= '0;
+      rec_index  <= '0;
+      rec_err    <= 1'b0;
+    end else begin
+      rec_valid  <= sel_valid;
+      rec_stream <= sel_stream;
+      rec_id     <= sel_id;
+      rec_index  <= sel_index;
+      rec_err    <= sel_err;
+    end
+  end
+
   // ==========================================================================
-  // Burst record of the selected beat
+  // Burst record of the beat
   // ==========================================================================
 
-  assign sel_req   = id_req[sel_id];
-  assign sel_final = (REQ_BEATS_W'(sel_index) == sel_req.beats - REQ_BEATS_W'(1));
+  burst_record_t rec;
+  client_e       rec_kind;
+  beat_meta_t    rec_meta;
+  logic          rec_final;
+
+  assign rec       = burst_record_t'(record_word);
+  assign rec_kind  = id_kind[rec_id];
+  assign rec_final = (REQ_BEATS_W'(rec_index) == rec.beats - REQ_BEATS_W'(1));
 
   always_comb begin
     logic [PLANE_W:0] plane_sum;
     logic [      1:0] stage_step;
     logic [STAGE_W:0] stage_sum;
     logic [      3:0] sector;
-    sel_meta = '0;
-    sel_meta.kind = sel_req.kind;
-    sel_meta.cluster = sel_req.cluster;
-    sel_meta.tag = sel_req.tag;
-    sel_meta.last = sel_req.last && sel_final;
-    sel_meta.burst_end = sel_final;
-    sel_meta.err = sel_err;
-    sel_meta.addr = sel_req.addr + (ADDR_W'(sel_index) << 6);
-    sel_meta.lpage = sel_req.lpage;
-    sel_meta.tile = sel_req.tile;
-    sel_meta.run = sel_req.run;
-    sel_meta.run_sector = sel_index;
-    sel_meta.lookahead = sel_req.lookahead;
-    sel_meta.slot_count = slots_per_sector(sel_req.h128, GROUP);
-    sector = sel_req.sector + sel_index;
-    sel_meta.token_base = TOKEN_W'({sel_req.lpage, 6'd0})
-                        + (TOKEN_W'(sector) << (sel_req.h128 ? 2 : 3));
-    plane_sum = (PLANE_W + 1)'(sel_req.plane) + (PLANE_W + 1)'(sel_index);
+    rec_meta = '0;
+    rec_meta.kind = rec_kind;
+    rec_meta.cluster = id_cluster[rec_id];
+    rec_meta.tag = rec.tag;
+    rec_meta.last = rec.last && rec_final;
+    rec_meta.burst_end = rec_final;
+    rec_meta.err = rec_err;
+    rec_meta.addr = rec.addr + (ADDR_W'(rec_index) << 6);
+    rec_meta.lpage = rec.lpage;
+    rec_meta.tile = rec.tile;
+    rec_meta.run = rec.run;
+    rec_meta.run_sector = rec_index;
+    rec_meta.lookahead = rec.lookahead;
+    rec_meta.slot_count = slots_per_sector(rec.h128, GROUP);
+    sector = rec.sector + rec_index;
+    rec_meta.token_base = TOKEN_W'({rec.lpage, 6'd0}) + (TOKEN_W'(sector) << (rec.h128 ? 2 : 3));
+    plane_sum = (PLANE_W + 1)'(rec.plane) + (PLANE_W + 1)'(rec_index);
     stage_step = 2'd0;
-    sel_meta.plane = sel_req.plane;
-    if (sel_req.kind == CL_VALUE) begin
-      sel_meta.plane = PLANE_W'(plane_sum);
+    rec_meta.plane = rec.plane;
+    if (rec_kind == CL_VALUE) begin
+      rec_meta.plane = PLANE_W'(plane_sum);
       if (plane_sum >= (PLANE_W + 1)'(2 * PLANES)) begin
         stage_step     = 2'd2;
-        sel_meta.plane = PLANE_W'(plane_sum - (PLANE_W + 1)'(2 * PLANES));
+        rec_meta.plane = PLANE_W'(plane_sum - (PLANE_W + 1)'(2 * PLANES));
       end else if (plane_sum >= (PLANE_W + 1)'(PLANES)) begin
         stage_step     = 2'd1;
-        sel_meta.plane = PLANE_W'(plane_sum - (PLANE_W + 1)'(PLANES));
+        rec_meta.plane = PLANE_W'(plane_sum - (PLANE_W + 1)'(PLANES));
       end
     end
-    stage_sum = (STAGE_W + 1)'(sel_req.stage) + (STAGE_W + 1)'(stage_step);
+    stage_sum = (STAGE_W + 1)'(rec.stage) + (STAGE_W + 1)'(stage_step);
     if (stage_sum >= (STAGE_W + 1)'(V_STAGE_SECTORS)) begin
-      sel_meta.stage = STAGE_W'(stage_sum - (STAGE_W + 1)'(V_STAGE_SECTORS));
+      rec_meta.stage = STAGE_W'(stage_sum - (STAGE_W + 1)'(V_STAGE_SECTORS));
     end else begin
-      sel_meta.stage = STAGE_W'(stage_sum);
+      rec_meta.stage = STAGE_W'(stage_sum);
     end
   end
 
   always_comb begin
     logic [3:0] sector;
-    sector = sel_req.sector + sel_index;
+    sector = rec.sector + rec_index;
     for (int s = 0; s < STREAMS; s++) begin
-      slot_rd_en[s]   = sel_valid && (sel_stream == STREAM_W'(s)) && (sel_req.kind == CL_KEY);
-      slot_rd_addr[s] = {sel_req.tile, sel_req.lpage[1:0], sector};
+      slot_rd_en[s]   = rec_valid && (rec_stream == STREAM_W'(s)) && (rec_kind == CL_KEY);
+      slot_rd_addr[s] = {rec.tile, rec.lpage[1:0], sector};
     end
   end
 
   assign rob_free_valid      = read;
   assign rob_free_stream     = read_stream;
-  assign id_free_valid       = sel_valid && sel_final;
-  assign id_free_id          = sel_id;
-  assign epoch_release_valid = sel_valid && sel_final && id_xlate[sel_id].translated;
-  assign epoch_release_epoch = id_xlate[sel_id].epoch;
+  assign id_free_valid       = rec_valid && rec_final;
+  assign id_free_id          = rec_id;
+  assign epoch_release_valid = rec_valid && rec_final && rec.translated;
+  assign epoch_release_epoch = rec.epoch;
 
   // ==========================================================================
   // Output queues, loaded when the slot word returns
@@ -313,33 +418,34 @@ module bsk_rob
       load_stream <= '0;
       load_meta   <= '0;
     end else begin
-      load_valid  <= sel_valid;
-      load_stream <= sel_stream;
-      load_meta   <= sel_meta;
+      load_valid  <= rec_valid;
+      load_stream <= rec_stream;
+      load_meta   <= rec_meta;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sel_valid) begin
+    if (rec_valid) begin
       load_data <= read_data;
     end
   end
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_out
-    beat_meta_t [OUT_DEPTH-1:0]                  fifo_meta;
-    logic       [OUT_DEPTH-1:0][     DATA_W-1:0] fifo_data;
-    logic       [OUT_DEPTH-1:0][SLOT_WORD_W-1:0] fifo_slots;
-    logic       [OUT_PTR_W-1:0]                  wr_ptr;
-    logic       [OUT_PTR_W-1:0]                  rd_ptr;
-    logic                                        push;
-    logic                                        pop;
-    logic       [  OUT_PTR_W:0]                  count;
+    beat_meta_t [  OUT_DEPTH-1:0]                  fifo_meta;
+    logic       [  OUT_DEPTH-1:0][     DATA_W-1:0] fifo_data;
+    logic       [  OUT_DEPTH-1:0][SLOT_WORD_W-1:0] fifo_slots;
+    logic       [  OUT_PTR_W-1:0]                  wr_ptr;
+    logic       [  OUT_PTR_W-1:0]                  rd_ptr;
+    logic                                          push;
+    logic                                          pop;
+    logic       [OUT_COUNT_W-1:0]                  count;
 
     assign push = load_valid && (load_stream == STREAM_W'(s));
     assign pop = out_valid[s] && out_ready[s];
 
-    assign out_inflight[s] = (OUT_PTR_W + 1)'(sel_valid && (sel_stream == STREAM_W'(s)))
-                           + (OUT_PTR_W + 1)'(load_valid && (load_stream == STREAM_W'(s)));
+    assign out_inflight[s] = (OUT_COUNT_W + 1)'(sel_valid && (sel_stream == STREAM_W'(s)))
+                           + (OUT_COUNT_W + 1)'(rec_valid && (rec_stream == STREAM_W'(s)))
+                           + (OUT_COUNT_W + 1)'(load_valid && (load_stream == STREAM_W'(s)));
     assign out_count[s] = count;
     assign out_valid[s] = (count != '0);
     assign out_meta[s] = fifo_meta[rd_ptr];
@@ -353,12 +459,12 @@ module bsk_rob
         count  <= '0;
       end else begin
         if (push) begin
-          wr_ptr <= wr_ptr + 1'b1;
+          wr_ptr <= (32'(wr_ptr) == OUT_DEPTH - 1) ? '0 : wr_ptr + OUT_PTR_W'(1);
         end
         if (pop) begin
-          rd_ptr <= rd_ptr + 1'b1;
+          rd_ptr <= (32'(rd_ptr) == OUT_DEPTH - 1) ? '0 : rd_ptr + OUT_PTR_W'(1);
         end
-        count <= count + (OUT_PTR_W + 1)'(push) - (OUT_PTR_W + 1)'(pop);
+        count <= count + OUT_COUNT_W'(push) - OUT_COUNT_W'(pop);
       end
     end
 
