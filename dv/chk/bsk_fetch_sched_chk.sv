@@ -310,11 +310,11 @@ module bsk_fetch_sched_chk
     // Queues inside the engine stay within their depth
     a_ready_bound :
     assert property (@(posedge clk) disable iff (!checking)
-      g_engine[c].u_engine.ready_count <= 9'(SB_SLOTS));
+      g_engine[c].u_engine.u_pool.ready_count <= 9'(SB_SLOTS));
 
     a_ready_push :
     assert property (@(posedge clk) disable iff (!checking)
-      g_engine[c].u_engine.push_valid |-> g_engine[c].u_engine.ready_count < 9'(SB_SLOTS));
+      g_engine[c].u_engine.u_pool.push_valid |-> g_engine[c].u_engine.u_pool.ready_count < 9'(SB_SLOTS));
 
     a_done_bound :
     assert property (@(posedge clk) disable iff (!checking)
@@ -322,7 +322,7 @@ module bsk_fetch_sched_chk
 
     a_release_bound :
     assert property (@(posedge clk) disable iff (!checking)
-      g_engine[c].u_engine.u_tiles.rel_count <= 5'd16);
+      g_engine[c].u_engine.u_tiles.u_release.rel_count <= 5'd16);
 
     a_open_tiles :
     assert property (@(posedge clk) disable iff (!checking)

@@ -229,53 +229,22 @@ module bsk_fetch_sched
   logic       [CLUSTERS-1:0] query_req_ready;
   logic       [CLUSTERS-1:0] value_req_ready;
 
-  always_comb begin
-    desc_req       = '0;
-    desc_req.kind  = CL_DESC;
-    desc_req.addr  = desc_rd.req_addr;
-    desc_req.beats = desc_rd.req_beats;
-    desc_req.tag   = desc_rd.req_tag;
-    desc_req.last  = 1'b1;
-  end
-
-  assign desc_rd.req_ready = desc_req_ready;
-
-  for (genvar c = 0; c < CLUSTERS; c++) begin : g_client
-    logic [PAGE_OFFSET_W-1:0] value_offset;
-    logic [              8:0] value_beats_req;
-
-    // Value sector s of a page starts 768 * s bytes into its second half
-    assign value_offset = (query_h128[c] ? PAGE_OFFSET_W'(12288) : PAGE_OFFSET_W'(6144))
-                        + (PAGE_OFFSET_W'(vrun[c].req_first_sector) << 9)
-                        + (PAGE_OFFSET_W'(vrun[c].req_first_sector) << 8);
-    assign value_beats_req = (9'(vrun[c].req_sectors) << 3) + (9'(vrun[c].req_sectors) << 2);
-
-    always_comb begin
-      query_req[c]         = '0;
-      query_req[c].kind    = CL_QUERY;
-      query_req[c].cluster = CLUSTER_W'(c);
-      query_req[c].addr    = query_rd[c].req_addr;
-      query_req[c].beats   = query_rd[c].req_beats;
-      query_req[c].tag     = query_rd[c].req_tag;
-      query_req[c].last    = 1'b1;
-
-      value_req[c]         = '0;
-      value_req[c].kind    = CL_VALUE;
-      value_req[c].cluster = CLUSTER_W'(c);
-      value_req[c].addr    = ADDR_W'(value_offset);
-      value_req[c].beats   = value_beats_req;
-      value_req[c].last    = 1'b1;
-      value_req[c].lpage   = vrun[c].req_lpage;
-      value_req[c].sector  = vrun[c].req_first_sector;
-      value_req[c].stage   = STAGE_W'(vrun[c].req_stage);
-      value_req[c].h128    = query_h128[c];
-    end
-
-    assign query_req_valid[c]    = query_rd[c].req_valid;
-    assign value_req_valid[c]    = vrun[c].req_valid;
-    assign query_rd[c].req_ready = query_req_ready[c];
-    assign vrun[c].req_ready     = value_req_ready[c];
-  end
+  bsk_client_req #(
+      .CLUSTERS(CLUSTERS)
+  ) u_client_req (
+      .desc_rd        (desc_rd),
+      .query_rd       (query_rd),
+      .vrun           (vrun),
+      .query_h128     (query_h128),
+      .desc_req       (desc_req),
+      .desc_req_ready (desc_req_ready),
+      .query_req      (query_req),
+      .query_req_valid(query_req_valid),
+      .query_req_ready(query_req_ready),
+      .value_req      (value_req),
+      .value_req_valid(value_req_valid),
+      .value_req_ready(value_req_ready)
+  );
 
   // ==========================================================================
   // Read ports
@@ -607,27 +576,16 @@ module bsk_fetch_sched
       .job_err           (job_err),
       .fault             (fault),
       .key_beats         (key_beats),
-      .value_beats       (value_beats)
+      .value_beats       (value_beats),
+      .discard_valid     (discard_valid),
+      .discard_count     (discard_count),
+      .job_beat_valid    (job_beat_valid),
+      .job_beat_cluster  (job_beat_cluster),
+      .perf_key_beat     (perf_key_beat),
+      .perf_value_beat   (perf_value_beat),
+      .perf_discard_beats(perf_discard_beats),
+      .perf_read_beats   (perf_read_beats),
+      .perf_stopping     (perf_stopping)
   );
-
-  // Beats of every cluster, several in one cycle in the large build
-  always_comb begin
-    perf_key_beat      = '0;
-    perf_value_beat    = '0;
-    perf_discard_beats = '0;
-    perf_read_beats    = '0;
-    for (int c = 0; c < CLUSTERS; c++) begin
-      perf_key_beat      = perf_key_beat + (CLUSTER_W + 1)'(key_delivered[c]);
-      perf_value_beat    = perf_value_beat + (CLUSTER_W + 1)'(value_delivered[c]);
-      perf_discard_beats = perf_discard_beats + (discard_valid[c] ? 7'(discard_count[c]) : 7'd0);
-    end
-    for (int p = 0; p < RD_PORTS; p++) begin
-      if (job_beat_valid[p]) begin
-        perf_read_beats[cluster_index(job_beat_cluster[p])] = 1'b1;
-      end
-    end
-  end
-
-  assign perf_stopping = stopping | job_stop;
 
 endmodule

@@ -46,7 +46,18 @@ module bsk_fetch_status
     bsk_fault_if.src   fault,
 
     output logic [CLUSTERS-1:0][31:0] key_beats,
-    output logic [CLUSTERS-1:0][31:0] value_beats
+    output logic [CLUSTERS-1:0][31:0] value_beats,
+
+    // Beats of every cluster for the performance counters
+    input  logic [CLUSTERS-1:0]                discard_valid,
+    input  logic [CLUSTERS-1:0][          4:0] discard_count,
+    input  logic [RD_PORTS-1:0]                job_beat_valid,
+    input  logic [RD_PORTS-1:0][CLUSTER_W-1:0] job_beat_cluster,
+    output logic [ CLUSTER_W:0]                perf_key_beat,
+    output logic [ CLUSTER_W:0]                perf_value_beat,
+    output logic [         6:0]                perf_discard_beats,
+    output logic [CLUSTERS-1:0]                perf_read_beats,
+    output logic [CLUSTERS-1:0]                perf_stopping
 );
 
   // A one-cluster build indexes its single entry with a constant
@@ -232,5 +243,29 @@ module bsk_fetch_status
       end
     end
   end
+
+  // ==========================================================================
+  // Performance events
+  // ==========================================================================
+
+  // Several clusters can deliver in one cycle in the large build
+  always_comb begin
+    perf_key_beat      = '0;
+    perf_value_beat    = '0;
+    perf_discard_beats = '0;
+    perf_read_beats    = '0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      perf_key_beat      = perf_key_beat + (CLUSTER_W + 1)'(key_delivered[c]);
+      perf_value_beat    = perf_value_beat + (CLUSTER_W + 1)'(value_delivered[c]);
+      perf_discard_beats = perf_discard_beats + (discard_valid[c] ? 7'(discard_count[c]) : 7'd0);
+    end
+    for (int p = 0; p < RD_PORTS; p++) begin
+      if (job_beat_valid[p]) begin
+        perf_read_beats[cluster_index(job_beat_cluster[p])] = 1'b1;
+      end
+    end
+  end
+
+  assign perf_stopping = stopping | job_stop;
 
 endmodule

@@ -54,14 +54,17 @@ module bsk_key_window #(
   // Each stream counts the cycles and beats since its window opened that no
   // key beat has committed yet. These spans all end now, so a commit by one
   // stream shortens every longer span by its own length and clears the rest.
-  logic [STREAMS-1:0]       counting;
-  logic [STREAMS-1:0][31:0] open_cycles;
-  logic [STREAMS-1:0][31:0] open_beats;
-  logic [       31:0]       commit_cycles;
-  logic [       31:0]       commit_beats;
+  logic [ STREAMS-1:0]       counting;
+  logic [ STREAMS-1:0][31:0] open_cycles;
+  logic [ STREAMS-1:0][31:0] open_beats;
+  logic [        31:0]       commit_cycles;
+  logic [        31:0]       commit_beats;
+  logic [STREAM_W-1:0]       commit_index;
 
-  assign commit_cycles = open_cycles[commit_stream];
-  assign commit_beats  = open_beats[commit_stream];
+  // A one-stream port reads its single entry with a constant index
+  assign commit_index  = (STREAMS > 1) ? commit_stream : '0;
+  assign commit_cycles = open_cycles[commit_index];
+  assign commit_beats  = open_beats[commit_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -66,6 +66,9 @@ module bsk_rob
   localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned RECORD_W = $bits(burst_record_t);
+  localparam int unsigned ENTRY_BANKS = (REORDER_BEATS >= 64) ? 4 : 1;
+  localparam int unsigned BANK_BEATS = REORDER_BEATS / ENTRY_BANKS;
+  localparam int unsigned BANK_IDX_W = $clog2(BANK_BEATS);
 
   // A one-stream port indexes its single entry with a constant
   function automatic logic [STREAM_W-1:0] stream_index(input logic [STREAM_W-1:0] stream);
@@ -126,6 +129,7 @@ module bsk_rob
   logic                                    r_err;
   logic [     READ_IDS-1:0][          3:0] beat_count;
   logic [ STREAM_IDX_W-1:0]                arrive_offset;
+  logic [REORDER_IDX_W-1:0]                arrive_addr;
 
   logic [REORDER_BEATS-1:0]                entry_valid;
   logic [REORDER_BEATS-1:0][READ_ID_W-1:0] entry_id;
@@ -144,6 +148,7 @@ module bsk_rob
   // with it, so the entry decode starts from a flip-flop
   assign arrive_offset = STREAM_IDX_W'(id_rob_base[m_axi_rid])
                        + STREAM_IDX_W'(beat_count[m_axi_rid]);
+  assign arrive_addr = stream_addr(id_stream[m_axi_rid], arrive_offset);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,7 +160,7 @@ module bsk_rob
     end else begin
       r_valid <= beat_accepted;
       r_id    <= m_axi_rid;
-      r_addr  <= stream_addr(id_stream[m_axi_rid], arrive_offset);
+      r_addr  <= arrive_addr;
       r_index <= beat_count[m_axi_rid];
       r_err   <= (m_axi_rresp == AXI_SLVERR) || (m_axi_rresp == AXI_DECERR);
     end
@@ -180,11 +185,45 @@ module bsk_rob
     end
   end
 
+  // Each bank of entries has its own registered write port, loaded only for
+  // a beat of that bank, so no write select fans out to every entry
+  logic [ENTRY_BANKS-1:0]                 bank_write;
+  logic [ENTRY_BANKS-1:0][BANK_IDX_W-1:0] bank_offset;
+  logic [ENTRY_BANKS-1:0][ READ_ID_W-1:0] bank_id;
+  logic [ENTRY_BANKS-1:0][           3:0] bank_index;
+  logic [ENTRY_BANKS-1:0]                 bank_err;
+
+  for (genvar b = 0; b < ENTRY_BANKS; b++) begin : g_bank
+    logic arrive;
+
+    assign arrive = beat_accepted && ((32'(arrive_addr) >> BANK_IDX_W) == b);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        bank_write[b] <= 1'b0;
+      end else begin
+        bank_write[b] <= arrive;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (arrive) begin
+        bank_offset[b] <= BANK_IDX_W'(arrive_addr);
+        bank_id[b]     <= m_axi_rid;
+        bank_index[b]  <= beat_count[m_axi_rid];
+        bank_err[b]    <= (m_axi_rresp == AXI_SLVERR) || (m_axi_rresp == AXI_DECERR);
+      end
+    end
+
+  end
+
   always_ff @(posedge clk) begin
-    if (r_valid) begin
-      entry_id[r_addr]    <= r_id;
-      entry_index[r_addr] <= r_index;
-      entry_err[r_addr]   <= r_err;
+    for (int b = 0; b < ENTRY_BANKS; b++) begin
+      if (bank_write[b]) begin
+        entry_id[b*BANK_BEATS+32'(bank_offset[b])]    <= bank_id[b];
+        entry_index[b*BANK_BEATS+32'(bank_offset[b])] <= bank_index[b];
+        entry_err[b*BANK_BEATS+32'(bank_offset[b])]   <= bank_err[b];
+      end
     end
   end
 
@@ -197,6 +236,10 @@ module bsk_rob
   // output queue. The queue admits a beat only with room for every beat in
   // those steps.
   logic [      STREAMS-1:0][STREAM_IDX_W-1:0] head;
+  logic [      STREAMS-1:0]                   head_valid;
+  logic [      STREAMS-1:0][   READ_ID_W-1:0] head_id;
+  logic [      STREAMS-1:0][             3:0] head_index;
+  logic [      STREAMS-1:0]                   head_err;
   logic [      STREAMS-1:0]                   head_ready;
   logic [      STREAMS-1:0][ OUT_COUNT_W-1:0] out_count;
   logic [      STREAMS-1:0][   OUT_COUNT_W:0] out_inflight;
@@ -214,7 +257,7 @@ module bsk_rob
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      head_ready[s] = entry_valid[stream_addr(STREAM_W'(s), head[s])] &&
+      head_ready[s] = head_valid[s] &&
           ((OUT_COUNT_W + 1)'(out_count[s]) + out_inflight[s] < (OUT_COUNT_W + 1)'(OUT_DEPTH));
     end
   end
@@ -241,10 +284,50 @@ module bsk_rob
 
   assign read_addr = stream_addr(read_stream, head[stream_index(read_stream)]);
 
+  // Each stream keeps a copy of its head entry, loaded one entry ahead, so
+  // the selection never indexes the entry arrays. A beat written to the
+  // entry being loaded is taken from the write port.
+  for (genvar s = 0; s < STREAMS; s++) begin : g_head
+    logic [REORDER_IDX_W-1:0] current_addr;
+    logic [REORDER_IDX_W-1:0] next_addr;
+    logic                     advance;
+
+    assign current_addr = stream_addr(STREAM_W'(s), head[s]);
+    assign next_addr    = stream_addr(STREAM_W'(s), head[s] + STREAM_IDX_W'(1));
+    assign advance      = read && (read_stream == STREAM_W'(s));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head[s]       <= '0;
+        head_valid[s] <= 1'b0;
+        head_id[s]    <= '0;
+        head_index[s] <= '0;
+        head_err[s]   <= 1'b0;
+      end else if (advance) begin
+        head[s] <= head[s] + STREAM_IDX_W'(1);
+        if (r_valid && (r_addr == next_addr)) begin
+          head_valid[s] <= 1'b1;
+          head_id[s]    <= r_id;
+          head_index[s] <= r_index;
+          head_err[s]   <= r_err;
+        end else begin
+          head_valid[s] <= entry_valid[next_addr];
+          head_id[s]    <= entry_id[next_addr];
+          head_index[s] <= entry_index[next_addr];
+          head_err[s]   <= entry_err[next_addr];
+        end
+      end else if (r_valid && (r_addr == current_addr)) begin
+        head_valid[s] <= 1'b1;
+        head_id[s]    <= r_id;
+        head_index[s] <= r_index;
+        head_err[s]   <= r_err;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_valid <= '0;
-      head        <= '0;
       pointer     <= '0;
       sel_valid   <= 1'b0;
       sel_stream  <= '0;
@@ -253,18 +336,19 @@ module bsk_rob
       sel_index   <= '0;
       sel_err     <= 1'b0;
     end else begin
-      if (r_valid) begin
-        entry_valid[r_addr] <= 1'b1;
+      for (int b = 0; b < ENTRY_BANKS; b++) begin
+        if (bank_write[b]) begin
+          entry_valid[b*BANK_BEATS+32'(bank_offset[b])] <= 1'b1;
+        end
       end
       sel_valid <= read;
       if (read) begin
-        entry_valid[read_addr]          <= 1'b0;
-        head[stream_index(read_stream)] <= head[stream_index(read_stream)] + STREAM_IDX_W'(1);
-        sel_stream                      <= read_stream;
-        sel_addr                        <= read_addr;
-        sel_id                          <= entry_id[read_addr];
-        sel_index                       <= entry_index[read_addr];
-        sel_err                         <= entry_err[read_addr];
+        entry_valid[read_addr] <= 1'b0;
+        sel_stream             <= read_stream;
+        sel_addr               <= read_addr;
+        sel_id                 <= head_id[stream_index(read_stream)];
+        sel_index              <= head_index[stream_index(read_stream)];
+        sel_err                <= head_err[stream_index(read_stream)];
         if (32'(read_stream) == STREAMS - 1) begin
           pointer <= '0;
         end else begin
@@ -448,9 +532,20 @@ module bsk_rob
                            + (OUT_COUNT_W + 1)'(load_valid && (load_stream == STREAM_W'(s)));
     assign out_count[s] = count;
     assign out_valid[s] = (count != '0);
-    assign out_meta[s] = fifo_meta[rd_ptr];
-    assign out_data[s] = fifo_data[rd_ptr];
-    assign out_slots[s] = fifo_slots[rd_ptr];
+    // The queue has five entries, so the read select is decoded entry by
+    // entry rather than indexed
+    always_comb begin
+      out_meta[s]  = fifo_meta[0];
+      out_data[s]  = fifo_data[0];
+      out_slots[s] = fifo_slots[0];
+      for (int i = 1; i < OUT_DEPTH; i++) begin
+        if (rd_ptr == OUT_PTR_W'(i)) begin
+          out_meta[s]  = fifo_meta[i];
+          out_data[s]  = fifo_data[i];
+          out_slots[s] = fifo_slots[i];
+        end
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

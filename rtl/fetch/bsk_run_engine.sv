@@ -82,12 +82,6 @@ module bsk_run_engine
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned READY_DEPTH = SB_SLOTS;
-  localparam int unsigned READY_PTR_W = $clog2(READY_DEPTH);
-  localparam int unsigned POOL = 16;
-  localparam int unsigned POOL_W = $clog2(POOL);
-  localparam int unsigned POOL_COUNT_W = $clog2(POOL + 1);
-  localparam int unsigned PICK_KEY_W = OPEN_TILE_W + 6;
   localparam int unsigned DONE_DEPTH = RUNS;
   localparam int unsigned DONE_PTR_W = RUN_W;
   localparam int unsigned TILE_SEC_W = 6;
@@ -105,7 +99,7 @@ module bsk_run_engine
   logic                                         flush;
   logic       [OPEN_TILE_W-1:0]                 tile_head;
   logic       [ OPEN_TILES-1:0][TILE_NUM_W-1:0] tile_number;
-  logic                                         gen_want;
+  logic                                         gen_valid;
   ready_run_t                                   gen_run;
   logic                                         gen_push;
   logic                                         split_push;
@@ -142,7 +136,7 @@ module bsk_run_engine
       .burst_cap         (burst_cap),
       .sps               (sps),
       .sps_shift         (sps_shift),
-      .gen_want          (gen_want),
+      .gen_valid         (gen_valid),
       .gen_run           (gen_run),
       .gen_push          (gen_push),
       .done_tile_update  (done_tile_update),
@@ -181,138 +175,34 @@ module bsk_run_engine
   );
 
   // ==========================================================================
-  // Ready run queue
+  // Ready run pool
   // ==========================================================================
 
-  ready_run_t                   split_run;
-  ready_run_t                   push_run;
-  logic                         push_valid;
-  logic       [READY_PTR_W-1:0] ready_wr_ptr;
-  logic       [READY_PTR_W-1:0] ready_rd_ptr;
-  logic       [  READY_PTR_W:0] ready_count;
-  logic                         ready_pop;
-  ready_run_t                   ready_rd_data;
-  logic                         ready_rd_pending;
+  ready_run_t split_run;
+  ready_run_t push_run;
+  logic       push_valid;
+  logic       pool_any;
+  ready_run_t pool_pick_run;
+  logic       pool_take;
+  logic       pool_drained;
 
-  assign gen_push   = gen_want && !split_push;
+  assign gen_push   = gen_valid && !split_push;
   assign push_valid = split_push || gen_push;
   assign push_run   = split_push ? split_run : gen_run;
 
-  bsk_ram_1r1w #(
-      .WIDTH($bits(ready_run_t)),
-      .DEPTH(READY_DEPTH)
-  ) u_ready_runs (
-      .clk    (clk),
-      .wr_en  (push_valid),
-      .wr_addr(ready_wr_ptr),
-      .wr_data(push_run),
-      .rd_en  (ready_pop),
-      .rd_addr(ready_rd_ptr),
-      .rd_data(ready_rd_data)
+  bsk_run_pool u_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .push_valid   (push_valid),
+      .push_run     (push_run),
+      .tile_head    (tile_head),
+      .ids_scarce   (ids_scarce),
+      .pool_any     (pool_any),
+      .pool_pick_run(pool_pick_run),
+      .pool_take    (pool_take),
+      .drained      (pool_drained)
   );
-
-  // Pool of runs visible to the selection
-  logic       [        POOL-1:0] pool_valid;
-  ready_run_t [        POOL-1:0] pool_run;
-  logic       [POOL_COUNT_W-1:0] pool_used;
-  logic                          pool_take;
-  logic       [      POOL_W-1:0] pool_pick;
-  logic                          pool_any;
-  logic       [      POOL_W-1:0] pool_free_index;
-
-  always_comb begin
-    pool_used = '0;
-    pool_free_index = '0;
-    for (int i = POOL - 1; i >= 0; i--) begin
-      if (pool_valid[i]) begin
-        pool_used = pool_used + 1'b1;
-      end else begin
-        pool_free_index = POOL_W'(i);
-      end
-    end
-  end
-
-  assign ready_pop = (ready_count != '0)
-                  && ((pool_used + POOL_COUNT_W'(ready_rd_pending)) < POOL_COUNT_W'(POOL));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      ready_wr_ptr     <= '0;
-      ready_rd_ptr     <= '0;
-      ready_count      <= '0;
-      ready_rd_pending <= 1'b0;
-      pool_valid       <= '0;
-    end else begin
-      if (push_valid) begin
-        ready_wr_ptr <= ready_wr_ptr + 1'b1;
-      end
-      if (ready_pop) begin
-        ready_rd_ptr <= ready_rd_ptr + 1'b1;
-      end
-      ready_count <= ready_count + (READY_PTR_W + 1)'(push_valid) - (READY_PTR_W + 1)'(ready_pop);
-      ready_rd_pending <= ready_pop;
-      if (pool_take) begin
-        pool_valid[pool_pick] <= 1'b0;
-      end
-      if (ready_rd_pending) begin
-        pool_valid[pool_free_index] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ready_rd_pending) begin
-      pool_run[pool_free_index] <= ready_rd_data;
-    end
-  end
-
-  // Oldest tile first, and its longest run when read IDs are scarce. The
-  // keys are registered, so they lag the tile head and the ID count by one
-  // cycle, which only affects the order.
-  logic [POOL-1:0][PICK_KEY_W-1:0] pool_key;
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < POOL; i++) begin
-      logic [OPEN_TILE_W-1:0] tile;
-      logic [            4:0] count;
-      if (ready_rd_pending && (pool_free_index == POOL_W'(i))) begin
-        tile  = ready_rd_data.tile;
-        count = ready_rd_data.count;
-      end else begin
-        tile  = pool_run[i].tile;
-        count = pool_run[i].count;
-      end
-      pool_key[i] <= {1'b0, tile - tile_head, ids_scarce ? ~count : 5'd0};
-    end
-  end
-
-  // Selection tree, lower index on a tie
-  always_comb begin
-    logic [2*POOL-1:1]                 node_valid;
-    logic [2*POOL-1:1][PICK_KEY_W-1:0] node_key;
-    logic [2*POOL-1:1][    POOL_W-1:0] node_index;
-    node_valid = '0;
-    node_key   = '0;
-    node_index = '0;
-    for (int i = 0; i < POOL; i++) begin
-      node_valid[POOL+i] = pool_valid[i];
-      node_key[POOL+i]   = pool_key[i];
-      node_index[POOL+i] = POOL_W'(i);
-    end
-    for (int n = POOL - 1; n >= 1; n--) begin
-      if (node_valid[2*n+1] && (!node_valid[2*n] || (node_key[2*n+1] < node_key[2*n]))) begin
-        node_valid[n] = 1'b1;
-        node_key[n]   = node_key[2*n+1];
-        node_index[n] = node_index[2*n+1];
-      end else begin
-        node_valid[n] = node_valid[2*n];
-        node_key[n]   = node_key[2*n];
-        node_index[n] = node_index[2*n];
-      end
-    end
-    pool_any  = node_valid[1];
-    pool_pick = node_index[1];
-  end
 
   // ==========================================================================
   // Run table
@@ -398,12 +288,12 @@ module bsk_run_engine
   always_comb begin
     load           = 1'b0;
     load_lookahead = 1'b0;
-    load_info      = pool_run[pool_pick];
+    load_info      = pool_pick_run;
     if (pool_take) begin
       load = 1'b1;
     end else if (out_free && run_free_any && job_active && !halt && lookahead_enable
-                 && port_room && la_cand_ok && !pool_any && (ready_count == '0)
-                 && !ready_rd_pending && !gen_want && completions_idle) begin
+                 && port_room && la_cand_ok && pool_drained && !gen_valid
+                 && completions_idle) begin
       load            = 1'b1;
       load_lookahead  = 1'b1;
       load_info       = run_info[la_cand];
@@ -509,29 +399,46 @@ module bsk_run_engine
   // Completed runs
   // ==========================================================================
 
-  logic [DONE_DEPTH-1:0][RUN_W-1:0] done_fifo;
-  logic [DONE_PTR_W-1:0]            done_wr_ptr;
-  logic [DONE_PTR_W-1:0]            done_rd_ptr;
-  logic [  DONE_PTR_W:0]            done_count;
-  logic                             done_pop;
-  logic [     RUN_W-1:0]            done_run;
+  logic       [           DONE_DEPTH-1:0][RUN_W-1:0] done_fifo;
+  logic       [           DONE_PTR_W-1:0]            done_wr_ptr;
+  logic       [           DONE_PTR_W-1:0]            done_rd_ptr;
+  logic       [             DONE_PTR_W:0]            done_count;
+  logic                                              done_fetch;
+  logic                                              done_pop;
+  logic                                              done_valid;
+  logic       [                RUN_W-1:0]            done_run;
+  ready_run_t                                        done_info;
+  logic       [SECTORS_PER_PLANE_MAX-1:0]            done_live;
+  logic       [SECTORS_PER_PLANE_MAX-1:0]            done_fin;
+  logic                                              done_child;
 
-  assign done_run         = done_fifo[done_rd_ptr];
-  assign completions_idle = (done_count == '0) && !split_busy;
+  assign completions_idle = (done_count == '0) && !done_valid && !split_busy;
+
+  // The oldest completed run and its table entries are read into a register
+  // a cycle before they are used, which takes two table reads off the
+  // retirement path. A completed run has no results left and cannot gain a
+  // lookahead child, so the copy stays current.
+  assign done_fetch = (done_count != '0) && (!done_valid || done_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       done_wr_ptr <= '0;
       done_rd_ptr <= '0;
       done_count  <= '0;
+      done_valid  <= 1'b0;
     end else begin
       if (done_push) begin
         done_wr_ptr <= done_wr_ptr + 1'b1;
       end
-      if (done_pop) begin
+      if (done_fetch) begin
         done_rd_ptr <= done_rd_ptr + 1'b1;
       end
-      done_count <= done_count + (DONE_PTR_W + 1)'(done_push) - (DONE_PTR_W + 1)'(done_pop);
+      done_count <= done_count + (DONE_PTR_W + 1)'(done_push) - (DONE_PTR_W + 1)'(done_fetch);
+      if (done_fetch) begin
+        done_valid <= 1'b1;
+      end else if (done_pop) begin
+        done_valid <= 1'b0;
+      end
     end
   end
 
@@ -541,32 +448,39 @@ module bsk_run_engine
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (done_fetch) begin
+      done_run   <= done_fifo[done_rd_ptr];
+      done_info  <= run_info[done_fifo[done_rd_ptr]];
+      done_live  <= run_live[done_fifo[done_rd_ptr]];
+      done_fin   <= run_fin[done_fifo[done_rd_ptr]];
+      done_child <= run_has_child[done_fifo[done_rd_ptr]];
+    end
+  end
+
   // Split the surviving sectors of a run into next-plane runs, one a cycle
-  logic       [SECTORS_PER_PLANE_MAX-1:0] split_mask;
-  logic       [          OPEN_TILE_W-1:0] split_tile;
-  logic       [                      1:0] split_page;
-  logic       [                      3:0] split_first;
-  logic       [              PLANE_W-1:0] split_plane;
-  logic       [                      3:0] split_lead;
-  logic       [                      4:0] split_len;
-  logic       [SECTORS_PER_PLANE_MAX-1:0] split_clear;
+  logic [SECTORS_PER_PLANE_MAX-1:0] split_mask;
+  logic [          OPEN_TILE_W-1:0] split_tile;
+  logic [                      1:0] split_page;
+  logic [                      3:0] split_first;
+  logic [              PLANE_W-1:0] split_plane;
+  logic [                      3:0] split_lead;
+  logic [                      4:0] split_len;
+  logic [SECTORS_PER_PLANE_MAX-1:0] split_clear;
 
-  logic       [SECTORS_PER_PLANE_MAX-1:0] done_range;
-  logic       [SECTORS_PER_PLANE_MAX-1:0] done_cont;
-  logic       [SECTORS_PER_PLANE_MAX-1:0] done_dead;
-  logic       [SECTORS_PER_PLANE_MAX-1:0] done_fin_rel;
-  ready_run_t                             done_info;
-
-  assign done_info = run_info[done_run];
+  logic [SECTORS_PER_PLANE_MAX-1:0] done_range;
+  logic [SECTORS_PER_PLANE_MAX-1:0] done_cont;
+  logic [SECTORS_PER_PLANE_MAX-1:0] done_dead;
+  logic [SECTORS_PER_PLANE_MAX-1:0] done_fin_rel;
 
   always_comb begin
     done_range   = SECTORS_PER_PLANE_MAX'((32'd1 << done_info.count) - 32'd1);
-    done_cont    = run_live[done_run] & ~run_fin[done_run] & done_range;
-    done_dead    = ~run_live[done_run] & done_range;
-    done_fin_rel = run_fin[done_run] & done_range;
+    done_cont    = done_live & ~done_fin & done_range;
+    done_dead    = ~done_live & done_range;
+    done_fin_rel = done_fin & done_range;
   end
 
-  assign done_pop = (done_count != '0) && !split_busy && release_room;
+  assign done_pop = done_valid && !split_busy && release_room;
 
   // Every dead sector of a run with a lookahead child costs the child one beat
   always_comb begin
@@ -576,12 +490,12 @@ module bsk_run_engine
     end
   end
 
-  assign discard_valid = done_pop && run_has_child[done_run] && job_active;
-  assign rel_push = done_pop && !run_has_child[done_run] && (done_dead != '0);
+  assign discard_valid = done_pop && done_child && job_active;
+  assign rel_push = done_pop && !done_child && (done_dead != '0);
 
   assign run_retire_valid = done_pop;
   assign run_retire_index = done_run;
-  assign done_tile_update = done_pop && !run_has_child[done_run];
+  assign done_tile_update = done_pop && !done_child;
   assign done_tile = done_info.tile;
   assign rel_entry = {done_info.tile, done_info.page, done_info.first, done_dead};
 
@@ -640,7 +554,7 @@ module bsk_run_engine
           split_busy <= 1'b0;
         end
       end
-      if (done_pop && !run_has_child[done_run] && (done_cont != '0)) begin
+      if (done_pop && !done_child && (done_cont != '0)) begin
         split_busy  <= 1'b1;
         split_mask  <= done_cont;
         split_tile  <= done_info.tile;

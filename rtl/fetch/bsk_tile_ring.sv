@@ -23,7 +23,7 @@ module bsk_tile_ring
     input logic [          1:0] sps_shift,
 
     // Plane 0 runs towards the ready queue
-    output logic       gen_want,
+    output logic       gen_valid,
     output ready_run_t gen_run,
     input  logic       gen_push,
 
@@ -74,8 +74,6 @@ module bsk_tile_ring
 
   localparam int unsigned TPS = LANES / GROUP;
   localparam int unsigned TPS_SHIFT = $clog2(TPS);
-  localparam int unsigned REL_DEPTH = 16;
-  localparam int unsigned REL_PTR_W = 4;
   localparam int unsigned TILE_SEC_W = 6;
 
   logic                flush;
@@ -131,6 +129,8 @@ module bsk_tile_ring
   logic        [            4:0] gen_first;
   logic        [            4:0] gen_page_live;
   logic        [            4:0] gen_len;
+  logic                          gen_want;
+  logic                          gen_take;
   logic        [            4:0] spp;
   logic        [            2:0] sector_shift;
 
@@ -223,12 +223,30 @@ module bsk_tile_ring
               || ((open_state == OPEN_ALLOC) && (alloc_index >= page_start + (TILE_SEC_W + 1)'(gen_page_live)));
   end
 
-  assign gen_want      = page_ready && (gen_first < gen_page_live);
-  assign gen_run.tile  = tile_tail;
-  assign gen_run.page  = gen_page;
-  assign gen_run.first = 4'(gen_first);
-  assign gen_run.count = gen_len;
-  assign gen_run.plane = '0;
+  assign gen_want = page_ready && (gen_first < gen_page_live);
+  assign gen_take = gen_want && (!gen_valid || gen_push);
+
+  // Runs leave through a register, so the slot allocation count does not
+  // reach the ready queue and run table in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      gen_valid <= 1'b0;
+    end else if (gen_take) begin
+      gen_valid <= 1'b1;
+    end else if (gen_push) begin
+      gen_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gen_take) begin
+      gen_run.tile  <= tile_tail;
+      gen_run.page  <= gen_page;
+      gen_run.first <= 4'(gen_first);
+      gen_run.count <= gen_len;
+      gen_run.plane <= '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -284,7 +302,7 @@ module bsk_tile_ring
               end
             end
           end
-          if (gen_push) begin
+          if (gen_take) begin
             gen_first <= gen_first + gen_len;
           end
           if (page_ready && !gen_want) begin
@@ -348,7 +366,33 @@ module bsk_tile_ring
   // Tile bookkeeping
   // ==========================================================================
 
-  logic retire_tile_done;
+  logic                   retire_tile_done;
+
+  // The entries of an opened tile are written a cycle after the open, from
+  // registers, so the open decision does not drive the wide tile arrays. No
+  // run of the tile exists before then.
+  logic                   open_write;
+  logic [OPEN_TILE_W-1:0] open_write_tile;
+  logic                   open_write_last;
+  logic [ TILE_NUM_W-1:0] open_write_number;
+  logic [   TILE_SEC_W:0] open_write_sectors;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      open_write <= 1'b0;
+    end else begin
+      open_write <= open_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_go) begin
+      open_write_tile    <= tile_tail;
+      open_write_last    <= (next_tile + (TILE_NUM_W + 1)'(1) == tile_total);
+      open_write_number  <= TILE_NUM_W'(next_tile);
+      open_write_sectors <= tile_live_sectors;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -361,10 +405,10 @@ module bsk_tile_ring
       if (job_start) begin
         tile_head <= '0;
       end
-      if (open_go) begin
-        tile_valid[tile_tail]  <= 1'b1;
-        tile_opened[tile_tail] <= 1'b0;
-        tile_last[tile_tail]   <= (next_tile + (TILE_NUM_W + 1)'(1) == tile_total);
+      if (open_write) begin
+        tile_valid[open_write_tile]  <= 1'b1;
+        tile_opened[open_write_tile] <= 1'b0;
+        tile_last[open_write_tile]   <= open_write_last;
       end
       if (page_ready && !gen_want && (gen_page == 2'd3)) begin
         tile_opened[tile_tail] <= 1'b1;
@@ -387,10 +431,10 @@ module bsk_tile_ring
         tile_unfinished[done_tile] <= tile_unfinished[done_tile] - done_settled;
         tile_finished[done_tile]   <= tile_finished[done_tile] | done_finished;
       end
-      if (open_go) begin
-        tile_number[tile_tail]     <= TILE_NUM_W'(next_tile);
-        tile_unfinished[tile_tail] <= tile_live_sectors;
-        tile_finished[tile_tail]   <= '0;
+      if (open_write) begin
+        tile_number[open_write_tile]     <= open_write_number;
+        tile_unfinished[open_write_tile] <= open_write_sectors;
+        tile_finished[open_write_tile]   <= '0;
       end
     end
   end
@@ -399,113 +443,26 @@ module bsk_tile_ring
   // Slot walks: dead sector release and tile retirement
   // ==========================================================================
 
-  localparam int unsigned REL_WORDS = 2;
+  logic                   rel_rd_req;
+  logic                   rel_rd_grant;
+  logic [SECTOR_ID_W-1:0] rel_rd_addr;
 
-  logic [REL_DEPTH-1:0][OPEN_TILE_W+2+4+SECTORS_PER_PLANE_MAX-1:0] rel_fifo;
-  logic [REL_PTR_W-1:0]                                            rel_wr_ptr;
-  logic [REL_PTR_W-1:0]                                            rel_rd_ptr;
-  logic [  REL_PTR_W:0]                                            rel_count;
-  logic                                                            rel_pop;
-
-  assign release_room = (rel_count < (REL_PTR_W + 1)'(REL_DEPTH));
-
-  logic [OPEN_TILE_W+2+4+SECTORS_PER_PLANE_MAX-1:0]                  rel_head;
-  logic [                SECTORS_PER_PLANE_MAX-1:0]                  rel_mask;
-  logic [                          OPEN_TILE_W+1:0]                  rel_tile_page;
-  logic [                                      3:0]                  rel_first;
-  logic [                                      3:0]                  rel_lead;
-  logic                                                              rel_rd_req;
-  logic                                                              rel_rd_grant;
-  logic                                                              rel_word_load;
-  logic [                            REL_WORDS-1:0][SLOT_WORD_W-1:0] rel_words;
-  logic [                                      1:0]                  rel_word_count;
-  logic                                                              rel_word_wr;
-  logic                                                              rel_word_rd;
-  logic [                                      1:0]                  rel_part;
-  logic                                                              rel_word_done;
-
-  assign rel_head = rel_fifo[rel_rd_ptr];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      rel_wr_ptr <= '0;
-      rel_rd_ptr <= '0;
-      rel_count  <= '0;
-    end else begin
-      if (rel_push) begin
-        rel_wr_ptr <= rel_wr_ptr + 1'b1;
-      end
-      if (rel_pop) begin
-        rel_rd_ptr <= rel_rd_ptr + 1'b1;
-      end
-      rel_count <= rel_count + (REL_PTR_W + 1)'(rel_push) - (REL_PTR_W + 1)'(rel_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rel_push) begin
-      rel_fifo[rel_wr_ptr] <= rel_entry;
-    end
-  end
-
-  always_comb begin
-    rel_lead = '0;
-    for (int i = SECTORS_PER_PLANE_MAX - 1; i >= 0; i--) begin
-      if (rel_mask[i]) begin
-        rel_lead = 4'(i);
-      end
-    end
-  end
-
-  // Dead sectors are read one a cycle while the word queue has room, and
-  // their slots leave one a cycle from the oldest word
-  assign rel_pop = (rel_mask == '0) && (rel_count != '0);
-  assign rel_rd_req    = (rel_mask != '0)
-                      && ((rel_word_count + 2'(rel_word_load) - 2'(rel_word_done)) < 2'(REL_WORDS));
-  assign rel_word_done = (rel_word_count != '0) && (rel_part == 2'(sps - 3'd1));
-
-  assign slot_release_valid = (rel_word_count != '0);
-  assign slot_release_slot = rel_words[rel_word_rd][rel_part*SB_SLOT_W+:SB_SLOT_W];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      rel_mask       <= '0;
-      rel_tile_page  <= '0;
-      rel_first      <= '0;
-      rel_word_load  <= 1'b0;
-      rel_word_count <= '0;
-      rel_word_wr    <= 1'b0;
-      rel_word_rd    <= 1'b0;
-      rel_part       <= '0;
-    end else begin
-      rel_word_load <= rel_rd_grant;
-      if (rel_pop) begin
-        rel_tile_page <= rel_head[OPEN_TILE_W+2+4+SECTORS_PER_PLANE_MAX-1-:OPEN_TILE_W+2];
-        rel_first     <= rel_head[SECTORS_PER_PLANE_MAX+:4];
-        rel_mask      <= rel_head[SECTORS_PER_PLANE_MAX-1:0];
-      end
-      if (rel_rd_grant) begin
-        rel_mask[rel_lead] <= 1'b0;
-      end
-      if (rel_word_load) begin
-        rel_word_wr <= !rel_word_wr;
-      end
-      if (rel_word_count != '0) begin
-        rel_part <= rel_part + 2'd1;
-      end
-      if (rel_word_done) begin
-        rel_part    <= '0;
-        rel_word_rd <= !rel_word_rd;
-      end
-      rel_word_count <= rel_word_count + 2'(rel_word_load) - 2'(rel_word_done);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rel_word_load) begin
-      rel_words[rel_word_wr] <= walk_rd_data;
-    end
-  end
+  bsk_slot_release u_release (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .sps               (sps),
+      .rel_push          (rel_push),
+      .rel_entry         (rel_entry),
+      .release_room      (release_room),
+      .rel_rd_req        (rel_rd_req),
+      .rel_rd_grant      (rel_rd_grant),
+      .rel_rd_addr       (rel_rd_addr),
+      .walk_rd_data      (walk_rd_data),
+      .slot_release_valid(slot_release_valid),
+      .slot_release_slot (slot_release_slot),
+      .busy              (walks_busy)
+  );
 
   // Retirement of the oldest tile
   typedef enum logic [1:0] {
@@ -544,9 +501,7 @@ module bsk_tile_ring
   assign ret_rd_grant = ret_rd_req && (!rel_rd_req || walk_prefer_retire);
   assign rel_rd_grant = rel_rd_req && !ret_rd_grant;
   assign walk_rd_en = ret_rd_grant || rel_rd_grant;
-  assign walk_rd_addr = ret_rd_grant
-                      ? {tile_head, ret_lead}
-                      : {rel_tile_page, rel_first + rel_lead};
+  assign walk_rd_addr = ret_rd_grant ? {tile_head, ret_lead} : rel_rd_addr;
 
   assign ret_last_slot = (ret_part == 2'(sps - 3'd1)) && (ret_mask == '0);
   assign retire_valid = (ret_state == RET_SEND) || ((ret_state == RET_FIND) && ret_empty);
@@ -628,9 +583,5 @@ module bsk_tile_ring
   end
 
   assign all_opened = job_active && (next_tile == tile_total);
-
-  // Dead-sector releases may still be walking after the last tile retires
-  assign walks_busy = (rel_count != '0) || (rel_mask != '0) || rel_word_load
-                   || (rel_word_count != '0);
 
 endmodule
