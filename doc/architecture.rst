@@ -118,8 +118,9 @@ Writeback                       bsk_writeback       shared      Reciprocal, norm
 
 The command processor is split into register file, queue control, arbiter,
 descriptor fetch, dispatch, fault ring and counter modules, and the fetch
-scheduler into run engine, burst translation, burst split, read arbiter and AR
-issue modules, and the translator into its lookup pipeline (bsk_xlate_lookup)
+scheduler into run engine, run pool, tile ring, slot release, client request,
+burst translation, burst split, read arbiter and AR issue modules, and the
+translator into its lookup pipeline (bsk_xlate_lookup)
 and invalidate queue (bsk_xlate_inv), to keep each file within its size limit.
 
 The append unit is split into intake, writer and response modules, and the
@@ -210,6 +211,14 @@ accepted in it are added to KEY_CYCLES and KEY_BEATS at each key beat, so the
 counters see exactly the window the bandwidth target is defined on, as the
 union of the clusters' windows in the large build. ``m_axi_rready`` is
 ``rst_n``, because reorder-buffer space is reserved at AR issue.
+
+A beat takes four cycles from the head of its stream in the reorder buffer to
+the stream's output queue of five entries. The entry is selected, the beat
+and its burst record are read from their RAMs, the record is decoded and the
+slot word looked up, and the beat is loaded. The AR channel and the output of
+each port's read arbiter pass through two-entry register slices, so neither
+``m_axi_arready`` nor the issue decision of a port reaches the run engines in
+the same cycle.
 
 Threshold
 =========

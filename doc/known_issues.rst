@@ -86,7 +86,7 @@ failing the suite. Such tests are listed in section 3.
                                   compare and the MAC operand registers
   Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
                                   the 256-entry ID and index arrays, run
-                                  engine tables
+                                  engine tables (before the changes below)
   Scoreboard         −1,906 ps    Slot pool counters from the fetch
                                   scheduler's tile allocation index, and the
                                   score RAM address pins
@@ -100,12 +100,22 @@ failing the suite. Such tests are listed in section 3.
   ================== ============ ==============================================
 
   These need registered copies of the selects and RAM addresses per group of
-  tiles, which were not made in this release.
+  tiles, which were not made in this release except in the fetch scheduler.
+  There the reorder buffer keeps a registered head entry per stream and
+  writes its entry arrays through a registered port per bank of 64 entries,
+  tile entries and slot words are written from registers a cycle after
+  allocation, completed runs are read from the run tables a cycle ahead,
+  and the lookahead search takes a registered all-opened flag. ``make
+  synth`` has not been run on these changes, so the fetch scheduler's row
+  still gives the figure from before them. The slot reservation towards the
+  scoreboard is still formed from the allocation index in the same cycle.
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
   its latest path inside the fetch scheduler's run engine. The second gave
   2,933 ps with its latest path from ``m_axi_arready`` into the fetch
-  scheduler.
+  scheduler. Since then ``m_axi_arready`` and the read clients' ready pass
+  through register slices, and the run engine reads its tables a cycle
+  ahead, but ``make synth-large`` has not been run again.
 
 3. Failing Tests
 ----------------
@@ -137,10 +147,15 @@ The following tests fail and are kept outside ``make test``.
   read register through a bank multiplexer, not from a flip-flop.
 - The threshold unit's per-tile bound table (4,352 bits in the small build,
   8,704 in the large) is above 4,096 bits and is kept in flip-flops.
-- The slot gate that holds a third beat of one slot is reached only in the
-  tail of a job with lookahead on. In ``make unit-fetch_sched`` it held beats
-  twice with seed 1 and never with seeds 2 and 3, and no test forces a hold.
-  Without the gate the same bench reported a slot with three beats in flight.
+- Translated bursts of a read port reach AR issue in one queue. A stream
+  whose reorder space is full, for example because its key beats wait on the
+  lanes or on the slot gate, therefore holds back the key and value bursts of
+  the other streams of its port. Block-table fills return through the
+  reorder order of port 0's first stream, so a key beat of that stream that
+  waits on its lanes delays every translation fill. Both were seen in the
+  lane hold round of ``make unit-fetch_sched``, which scores 400 cycles
+  late, and they are why that round holds beats on one cluster only. Their
+  effect on bandwidth has not been measured.
 - On a 131,072-token job of the grouped decode profile (``make
   top-top_perf_long``, 200-cycle memory) read port 0 carried data on 54.8% of
   the key-phase cycles, against 77.2% for the 4,096-token job of

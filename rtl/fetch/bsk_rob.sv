@@ -123,10 +123,10 @@ module bsk_rob
 
   logic                                    r_valid;
   logic [    READ_ID_W-1:0]                r_id;
-  logic [REORDER_IDX_W-1:0]                r_addr;
   logic [              3:0]                r_index;
-  logic [       DATA_W-1:0]                r_data;
   logic                                    r_err;
+  logic [REORDER_IDX_W-1:0]                r_addr;
+  logic [       DATA_W-1:0]                r_data;
   logic [     READ_IDS-1:0][          3:0] beat_count;
   logic [ STREAM_IDX_W-1:0]                arrive_offset;
   logic [REORDER_IDX_W-1:0]                arrive_addr;
@@ -286,7 +286,20 @@ module bsk_rob
 
   // Each stream keeps a copy of its head entry, loaded one entry ahead, so
   // the selection never indexes the entry arrays. A beat written to the
-  // entry being loaded is taken from the write port.
+  // entry being loaded is taken from the arrival registers, and the match is
+  // made on its bank's write port, whose address has a smaller load.
+  function automatic logic bank_hit(input logic [REORDER_IDX_W-1:0] addr);
+    logic hit;
+    hit = 1'b0;
+    for (int b = 0; b < ENTRY_BANKS; b++) begin
+      if (bank_write[b] && ((32'(addr) >> BANK_IDX_W) == b)
+          && (bank_offset[b] == BANK_IDX_W'(addr))) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
   for (genvar s = 0; s < STREAMS; s++) begin : g_head
     logic [REORDER_IDX_W-1:0] current_addr;
     logic [REORDER_IDX_W-1:0] next_addr;
@@ -305,7 +318,7 @@ module bsk_rob
         head_err[s]   <= 1'b0;
       end else if (advance) begin
         head[s] <= head[s] + STREAM_IDX_W'(1);
-        if (r_valid && (r_addr == next_addr)) begin
+        if (bank_hit(next_addr)) begin
           head_valid[s] <= 1'b1;
           head_id[s]    <= r_id;
           head_index[s] <= r_index;
@@ -316,7 +329,7 @@ module bsk_rob
           head_index[s] <= entry_index[next_addr];
           head_err[s]   <= entry_err[next_addr];
         end
-      end else if (r_valid && (r_addr == current_addr)) begin
+      end else if (bank_hit(current_addr)) begin
         head_valid[s] <= 1'b1;
         head_id[s]    <= r_id;
         head_index[s] <= r_index;

@@ -336,14 +336,36 @@ module bsk_tile_ring
     alloc_word_next[alloc_part*SB_SLOT_W+:SB_SLOT_W] = slot_alloc_slot;
   end
 
+  // A sector's slot word reaches the macros from its own register a cycle
+  // after allocation, so the allocation counters drive no macro pins. Its
+  // first lookup comes many cycles later, after its plane 0 beat returns.
+  logic                   slot_write;
+  logic [SECTOR_ID_W-1:0] slot_write_addr;
+  logic [SLOT_WORD_W-1:0] slot_write_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_write <= 1'b0;
+    end else begin
+      slot_write <= alloc_word_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_word_done) begin
+      slot_write_addr <= alloc_sector_id;
+      slot_write_word <= alloc_word_next;
+    end
+  end
+
   bsk_ram_1r1w #(
       .WIDTH(SLOT_WORD_W),
       .DEPTH(1 << SECTOR_ID_W)
   ) u_beat_slots (
       .clk    (clk),
-      .wr_en  (alloc_word_done),
-      .wr_addr(alloc_sector_id),
-      .wr_data(alloc_word_next),
+      .wr_en  (slot_write),
+      .wr_addr(slot_write_addr),
+      .wr_data(slot_write_word),
       .rd_en  (beat_slot_rd_en),
       .rd_addr(beat_slot_rd_addr),
       .rd_data(beat_slot_rd_data)
@@ -354,9 +376,9 @@ module bsk_tile_ring
       .DEPTH(1 << SECTOR_ID_W)
   ) u_walk_slots (
       .clk    (clk),
-      .wr_en  (alloc_word_done),
-      .wr_addr(alloc_sector_id),
-      .wr_data(alloc_word_next),
+      .wr_en  (slot_write),
+      .wr_addr(slot_write_addr),
+      .wr_data(slot_write_word),
       .rd_en  (walk_rd_en),
       .rd_addr(walk_rd_addr),
       .rd_data(walk_rd_data)
@@ -582,6 +604,14 @@ module bsk_tile_ring
     end
   end
 
-  assign all_opened = job_active && (next_tile == tile_total);
+  // Registered, because it qualifies every run of the lookahead search. A
+  // cycle of lag only delays the first lookahead of a lookahead run.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      all_opened <= 1'b0;
+    end else begin
+      all_opened <= job_active && (next_tile == tile_total);
+    end
+  end
 
 endmodule

@@ -476,6 +476,11 @@ module tb_fetch_cluster
     int     slot;
   } result_t;
 
+  // Result latency of the lanes in a lane hold job, well above the time a
+  // lookahead plane takes to come back from memory
+  localparam int LANE_HOLD_LATENCY = 400;
+  localparam int GATE_SLOTS = 32;
+
   result_t     results    [$];
   int          lane_busy;
   int unsigned lane_beats;
@@ -603,7 +608,7 @@ module tb_fetch_cluster
       if (slot_inflight[s] > 2) begin
         $error("cluster %0d: slot %0d has %0d beats in flight", CLUSTER, s, slot_inflight[s]);
       end
-      r.due        = cycle + 4 + n;
+      r.due        = cycle + ((mode == MODE_LANE_HOLD) ? LANE_HOLD_LATENCY : 4) + n;
       r.run        = int'(key_beat.run);
       r.run_sector = int'(key_beat.run_sector);
       r.plane      = plane;
@@ -745,6 +750,9 @@ module tb_fetch_cluster
     if (cfg_cap > 16) cfg_cap = 16;
     // A handful of read IDs makes a long job very slow, so keep it short
     if (settings.rd_id_limit < 8 && cfg_visible > 300) cfg_visible = 300;
+    if (job_mode == MODE_LANE_HOLD) begin
+      cfg_survival = 100;
+    end
     if (job_mode == MODE_PERF) begin
       cfg_h128     = 1'b1;
       cfg_visible  = 4096;
@@ -754,6 +762,14 @@ module tb_fetch_cluster
     cfg_tokens_per_sector = cfg_h128 ? 4 : 8;
     cfg_sectors_per_page  = cfg_h128 ? 16 : 8;
     cfg_slots_per_sector  = cfg_tokens_per_sector / TPS;
+    // A few sectors at full survival with slow scoring. The tile opens at
+    // once, so lookahead chains three planes deep meet in the lanes. Three
+    // planes of every sector must fit in the gate's pending slots less one
+    // beat, or the gate waits on its slot queue before a third plane comes.
+    if (job_mode == MODE_LANE_HOLD) begin
+      cfg_visible = cfg_tokens_per_sector * $urandom_range(
+          (GATE_SLOTS - SLOTS_PER_BEAT_MAX) / (3 * cfg_slots_per_sector), 1);
+    end
     cfg_tiles             = (cfg_visible + 255) / 256;
     cfg_pages             = (cfg_visible + 63) / 64;
     bt_entries            = cfg_pages + ((job_mode == MODE_PERF) ? 0 : $urandom_range(3, 0));
@@ -933,7 +949,7 @@ module tb_fetch_cluster
     $display("cluster %0d job %0d %s: %0d tokens, h128 %0d, survival %0d", CLUSTER, job_tag,
              job_mode.name(), cfg_visible, cfg_h128, cfg_survival);
     case (job_mode)
-      MODE_NORMAL, MODE_PERF: begin
+      MODE_NORMAL, MODE_PERF, MODE_LANE_HOLD: begin
         while (!(job_last_seen && vrun_queue.size() == 0 && vbeat_expect.size() == 0
                  && !vrun.req_valid)) begin
           @(posedge clk);

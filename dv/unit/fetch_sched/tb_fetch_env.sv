@@ -814,6 +814,37 @@ module tb_fetch_env
     @(posedge clk);
   endtask
 
+  // ==========================================================================
+  // Slot gate holds in the lane hold round
+  // ==========================================================================
+
+  // The last round scores slowly and runs lookahead chains three planes deep
+  // on one cluster, which must see its slot gate hold a beat
+  bit          hold_round;
+  int unsigned gate_holds[CLUSTERS];
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_gate_holds
+    localparam int unsigned P = c % RD_PORTS;
+    localparam int unsigned S = c / RD_PORTS;
+
+    always @(posedge clk) begin
+      if (!hold_round) begin
+        gate_holds[c] = 0;
+      end else if (u_dut.g_port[P].g_stream[S].u_gate.in_valid
+                   && u_dut.g_port[P].g_stream[S].u_gate.blocked) begin
+        gate_holds[c]++;
+      end
+    end
+  end
+
+  task automatic check_gate_holds();
+    if (gate_holds[CLUSTERS-1] == 0) begin
+      $error("cluster %0d: the slot gate held no beat in the lane hold round", CLUSTERS - 1);
+    end
+    $display("cluster %0d: slot gate held beats for %0d cycles", CLUSTERS - 1,
+             gate_holds[CLUSTERS-1]);
+  endtask
+
   task automatic run_round(int round);
     bit reset_round;
     settings             = SETTINGS_RESET;
@@ -834,6 +865,22 @@ module tb_fetch_env
     end
     append_enable = !perf_mode && (round % 3 != 2);
     inv_enable    = !perf_mode && (round % 2 == 1);
+    hold_round    = !perf_mode && (round == int'(ROUNDS));
+    if (hold_round) begin
+      settings.lookahead   = 1'b1;
+      settings.burst_cap   = 5'd16;
+      settings.rd_id_limit = 7'd64;
+      latency_min          = 5;
+      latency_max          = 20;
+      append_enable        = 1'b0;
+      inv_enable           = 1'b0;
+      // Only the last cluster holds beats. Its stream is not the one that
+      // carries the block-table fills, and a stream whose reorder space waits
+      // on the gate holds back the translated bursts of its whole port.
+      for (int c = 0; c < CLUSTERS; c++) begin
+        round_mode[c] = (c == CLUSTERS - 1) ? MODE_LANE_HOLD : MODE_NORMAL;
+      end
+    end
     if (perf_mode) begin
       settings            = SETTINGS_RESET;
       settings.pool_limit = (PPN_W + 1)'(POOL_LIMIT);
@@ -863,6 +910,8 @@ module tb_fetch_env
     while (round_done != '1) @(posedge clk);
     repeat (4) @(posedge clk);
     if (!reset_round) check_windows(round);
+    if (hold_round) check_gate_holds();
+    hold_round    = 1'b0;
     traffic       = 1'b0;
     append_enable = 1'b0;
     inv_enable    = 1'b0;
@@ -906,6 +955,7 @@ module tb_fetch_env
     resets            = 0;
     traffic           = 1'b0;
     perf_mode         = 1'b0;
+    hold_round        = 1'b0;
     append_enable     = 1'b0;
     inv_enable        = 1'b0;
     perf_survival     = 80;
@@ -931,7 +981,7 @@ module tb_fetch_env
                  (perf_beat_cycles * 1000 / perf_phase_cycles) % 10, perf_survival);
       end
     end else begin
-      for (int round = 0; round < int'(ROUNDS); round++) begin
+      for (int round = 0; round <= int'(ROUNDS); round++) begin
         run_round(round);
       end
     end

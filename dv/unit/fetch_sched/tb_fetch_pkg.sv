@@ -36,7 +36,8 @@ package tb_fetch_pkg;
     MODE_POOL_FAULT,
     MODE_STOP,
     MODE_RESET,
-    MODE_PERF
+    MODE_PERF,
+    MODE_LANE_HOLD
   } mode_e;
 
   // ==========================================================================
