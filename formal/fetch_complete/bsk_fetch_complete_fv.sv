@@ -6,7 +6,10 @@ module bsk_fetch_complete_fv
   import bsk_pkg::*;
   import bsk_fetch_pkg::*;
 #(
-  parameter int unsigned STREAMS = 2
+  parameter int unsigned STREAMS       = 2,
+  parameter int unsigned READ_IDS      = RD_IDS,
+  parameter int unsigned REORDER_BEATS = ROB_BEATS,
+  parameter int unsigned READ_ID_W     = $clog2(READ_IDS)
 ) (
   input  logic                         clk,
   input  logic                         rst_n,
@@ -28,7 +31,7 @@ module bsk_fetch_complete_fv
   // Memory
   input  logic                         arready_in,
   input  logic                         rvalid_in,
-  input  logic [RD_ID_W-1:0]           rid_in,
+  input  logic [READ_ID_W-1:0]         rid_in,
   input  logic [DATA_W-1:0]            rdata_in,
   input  logic [1:0]                   rresp_in,
 
@@ -44,13 +47,16 @@ module bsk_fetch_complete_fv
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned RD_PORTS   = (STREAMS > 1) ? 2 : 1;
-  localparam int unsigned STREAM_W   = $clog2(STREAMS > 1 ? STREAMS : 2);
-  localparam int unsigned SEQ_W      = 16;
-  localparam int unsigned TAG_SEQ_W  = RD_TAG_W - 2;
-  localparam int unsigned BEAT_CNT_W = 5;
-  localparam int unsigned STALL_MAX  = 2;
-  localparam int unsigned STUCK_MAX  = 12;
+  localparam int unsigned RD_PORTS      = (STREAMS > 1) ? 2 : 1;
+  localparam int unsigned STREAM_W      = $clog2(STREAMS > 1 ? STREAMS : 2);
+  localparam int unsigned REORDER_IDX_W = $clog2(REORDER_BEATS);
+  localparam int unsigned STREAM_BEATS  = REORDER_BEATS / STREAMS;
+  localparam int unsigned STREAM_IDX_W  = $clog2(STREAM_BEATS);
+  localparam int unsigned COUNT_W       = STREAM_IDX_W + 3;
+  localparam int unsigned TAG_SEQ_W     = RD_TAG_W - 2;
+  localparam int unsigned BEAT_CNT_W    = 5;
+  localparam int unsigned STALL_MAX     = 2;
+  localparam int unsigned STUCK_MAX     = 12;
 
   localparam logic [1:0] SOURCE_FILL   = 2'd1;
   localparam logic [1:0] SOURCE_DIRECT = 2'd2;
@@ -92,10 +98,10 @@ module bsk_fetch_complete_fv
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      watch_tag  <= watch_tag_in;
-      watch_beat <= watch_beat_in;
-      id_limit_setting   <= id_limit_in;
-      reset_done <= 1'b0;
+      watch_tag        <= watch_tag_in;
+      watch_beat       <= watch_beat_in;
+      id_limit_setting <= id_limit_in;
+      reset_done       <= 1'b0;
     end else begin
       reset_done <= 1'b1;
     end
@@ -119,7 +125,7 @@ module bsk_fetch_complete_fv
 
   logic                 m_axi_arvalid;
   logic                 m_axi_arready;
-  logic [RD_ID_W-1:0]   m_axi_arid;
+  logic [READ_ID_W-1:0] m_axi_arid;
   logic [ADDR_W-1:0]    m_axi_araddr;
   logic [LEN_W-1:0]     m_axi_arlen;
   logic [2:0]           m_axi_arsize;
@@ -128,29 +134,35 @@ module bsk_fetch_complete_fv
   logic [2:0]           m_axi_arprot;
   logic                 m_axi_rvalid;
   logic                 m_axi_rready;
-  logic [RD_ID_W-1:0]   m_axi_rid;
+  logic [READ_ID_W-1:0] m_axi_rid;
   logic [DATA_W-1:0]    m_axi_rdata;
   logic [1:0]           m_axi_rresp;
 
-  fetch_req_t   [RD_IDS-1:0]                id_req;
-  burst_xlate_t [RD_IDS-1:0]                id_xlate;
-  logic         [RD_IDS-1:0][STREAM_W-1:0]  id_stream;
-  logic         [RD_IDS-1:0][ROB_IDX_W-1:0] id_rob_base;
-  logic                                     issue_valid;
-  logic         [RD_ID_W-1:0]               issue_id;
-  logic                                     id_free_valid;
-  logic         [RD_ID_W-1:0]               id_free_id;
-  logic                                     rob_free_valid;
-  logic         [STREAM_W-1:0]              rob_free_stream;
-  logic                                     key_issued_valid;
-  logic         [CLUSTER_W-1:0]             key_issued_cluster;
-  logic         [RUN_W-1:0]                 key_issued_run;
-  logic         [ID_COUNT_W-1:0]            ids_free;
-  logic         [STREAMS-1:0][ROB_IDX_W:0]  rob_free;
+  client_e                                        ar_kind;
+  logic         [STREAM_W-1:0]                    ar_stream;
+  logic                                           issue_valid;
+  logic         [READ_ID_W-1:0]                   issue_id;
+  fetch_req_t                                     issue_req;
+  logic                                           issue_translated;
+  logic                                           issue_epoch;
+  logic         [STREAM_W-1:0]                    issue_stream;
+  logic         [REORDER_IDX_W-1:0]               issue_rob_base;
+  logic                                           id_free_valid;
+  logic         [READ_ID_W-1:0]                   id_free_id;
+  logic                                           rob_free_valid;
+  logic         [STREAM_W-1:0]                    rob_free_stream;
+  logic                                           key_issued_valid;
+  logic         [CLUSTER_W-1:0]                   key_issued_cluster;
+  logic         [RUN_W-1:0]                       key_issued_run;
+  logic         [ID_COUNT_W-1:0]                  ids_free;
+  logic         [STREAMS-1:0][REORDER_IDX_W:0]    rob_free;
 
   bsk_ar_issue #(
-    .RD_PORTS(RD_PORTS),
-    .STREAMS (STREAMS)
+    .RD_PORTS     (RD_PORTS),
+    .STREAMS      (STREAMS),
+    .READ_IDS     (READ_IDS),
+    .REORDER_BEATS(REORDER_BEATS),
+    .STREAM_W     (STREAM_W)
   ) u_issue (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -175,12 +187,15 @@ module bsk_fetch_complete_fv
     .m_axi_arburst     (m_axi_arburst),
     .m_axi_arcache     (m_axi_arcache),
     .m_axi_arprot      (m_axi_arprot),
-    .id_req            (id_req),
-    .id_xlate          (id_xlate),
-    .id_stream         (id_stream),
-    .id_rob_base       (id_rob_base),
+    .ar_kind           (ar_kind),
+    .ar_stream         (ar_stream),
     .issue_valid       (issue_valid),
     .issue_id          (issue_id),
+    .issue_req         (issue_req),
+    .issue_translated  (issue_translated),
+    .issue_epoch       (issue_epoch),
+    .issue_stream      (issue_stream),
+    .issue_rob_base    (issue_rob_base),
     .id_free_valid     (id_free_valid),
     .id_free_id        (id_free_id),
     .rob_free_valid    (rob_free_valid),
@@ -192,22 +207,27 @@ module bsk_fetch_complete_fv
     .rob_free          (rob_free)
   );
 
-  logic                                     epoch_release_valid;
-  logic                                     epoch_release_epoch;
-  logic         [STREAMS-1:0]               slot_rd_en;
-  logic         [STREAMS-1:0][SECTOR_ID_W-1:0] slot_rd_addr;
-  logic         [STREAMS-1:0][SLOT_WORD_W-1:0] slot_rd_data;
-  logic         [STREAMS-1:0]               out_valid;
-  logic         [STREAMS-1:0]               out_ready;
-  beat_meta_t   [STREAMS-1:0]               out_meta;
-  logic         [STREAMS-1:0][DATA_W-1:0]   out_data;
-  logic         [STREAMS-1:0][SLOT_WORD_W-1:0] out_slots;
-  logic                                     beat_accepted;
+  logic                                          epoch_release_valid;
+  logic                                          epoch_release_epoch;
+  logic         [STREAMS-1:0]                    slot_rd_en;
+  logic         [STREAMS-1:0][SECTOR_ID_W-1:0]   slot_rd_addr;
+  logic         [STREAMS-1:0][SLOT_WORD_W-1:0]   slot_rd_data;
+  logic         [STREAMS-1:0]                    out_valid;
+  logic         [STREAMS-1:0]                    out_ready;
+  beat_meta_t   [STREAMS-1:0]                    out_meta;
+  logic         [STREAMS-1:0][DATA_W-1:0]        out_data;
+  logic         [STREAMS-1:0][SLOT_WORD_W-1:0]   out_slots;
+  logic                                          beat_accepted;
+  client_e                                       beat_kind;
+  logic         [CLUSTER_W-1:0]                  beat_cluster;
+  logic         [STREAM_W-1:0]                   beat_stream;
 
   bsk_rob #(
-    .GROUP   (8),
-    .STREAMS (STREAMS),
-    .STREAM_W(STREAM_W)
+    .GROUP        (8),
+    .STREAMS      (STREAMS),
+    .STREAM_W     (STREAM_W),
+    .READ_IDS     (READ_IDS),
+    .REORDER_BEATS(REORDER_BEATS)
   ) u_rob (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -216,12 +236,17 @@ module bsk_fetch_complete_fv
     .m_axi_rid          (m_axi_rid),
     .m_axi_rdata        (m_axi_rdata),
     .m_axi_rresp        (m_axi_rresp),
-    .id_req             (id_req),
-    .id_xlate           (id_xlate),
-    .id_stream          (id_stream),
-    .id_rob_base        (id_rob_base),
     .issue_valid        (issue_valid),
     .issue_id           (issue_id),
+    .issue_req          (issue_req),
+    .issue_translated   (issue_translated),
+    .issue_epoch        (issue_epoch),
+    .issue_stream       (issue_stream),
+    .issue_rob_base     (issue_rob_base),
+    .beat_accepted      (beat_accepted),
+    .beat_kind          (beat_kind),
+    .beat_cluster       (beat_cluster),
+    .beat_stream        (beat_stream),
     .id_free_valid      (id_free_valid),
     .id_free_id         (id_free_id),
     .rob_free_valid     (rob_free_valid),
@@ -235,8 +260,7 @@ module bsk_fetch_complete_fv
     .out_ready          (out_ready),
     .out_meta           (out_meta),
     .out_data           (out_data),
-    .out_slots          (out_slots),
-    .beat_accepted      (beat_accepted)
+    .out_slots          (out_slots)
   );
 
   logic [STREAMS-1:0]                  desc_valid;
@@ -308,6 +332,7 @@ module bsk_fetch_complete_fv
   logic [TAG_SEQ_W-1:0] fill_count;
   logic [TAG_SEQ_W-1:0] direct_count;
   logic [TAG_SEQ_W-1:0] xlated_count;
+  logic                 watch_offered;
 
   function automatic logic cluster_ok(input logic [CLUSTER_W-1:0] cluster);
     return (32'(cluster) % RD_PORTS == 0) && (32'(cluster) / RD_PORTS < STREAMS);
@@ -329,33 +354,55 @@ module bsk_fetch_complete_fv
     assume (xlated_in.kind == CL_KEY || xlated_in.kind == CL_VALUE);
   end
 
+  // Tags count per source. A count that wraps onto the watched tag skips it,
+  // so the watched tag is issued once however long the run is.
+  logic fill_skip;
+  logic direct_skip;
+  logic xlated_skip;
+  logic fill_load;
+  logic direct_load;
+  logic xlated_load;
+
+  assign fill_skip   = watch_offered && ({SOURCE_FILL, fill_count} == watch_tag);
+  assign direct_skip = watch_offered && ({SOURCE_DIRECT, direct_count} == watch_tag);
+  assign xlated_skip = watch_offered && ({SOURCE_XLATED, xlated_count} == watch_tag);
+  assign fill_load   = !fill_valid || fill_ready;
+  assign direct_load = !direct_valid || direct_ready;
+  assign xlated_load = !xlated_valid || xlated_ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_valid   <= 1'b0;
-      direct_valid <= 1'b0;
-      xlated_valid <= 1'b0;
-      fill_count   <= '0;
-      direct_count <= '0;
-      xlated_count <= '0;
+      fill_valid    <= 1'b0;
+      direct_valid  <= 1'b0;
+      xlated_valid  <= 1'b0;
+      fill_count    <= '0;
+      direct_count  <= '0;
+      xlated_count  <= '0;
+      watch_offered <= 1'b0;
     end else begin
-      if (!fill_valid || fill_ready) begin
+      if (fill_load) begin
         fill_valid <= fill_go;
         fill_addr  <= fill_addr_in;
-        fill_tag   <= {SOURCE_FILL, fill_count};
-        fill_count <= fill_count + TAG_SEQ_W'(fill_go);
+        fill_tag   <= {SOURCE_FILL, fill_count + TAG_SEQ_W'(fill_skip)};
+        fill_count <= fill_count + TAG_SEQ_W'(fill_go) + TAG_SEQ_W'(fill_skip);
       end
-      if (!direct_valid || direct_ready) begin
+      if (direct_load) begin
         direct_valid     <= direct_go;
         direct_req       <= direct_in;
-        direct_req.tag   <= {SOURCE_DIRECT, direct_count};
-        direct_count     <= direct_count + TAG_SEQ_W'(direct_go);
+        direct_req.tag   <= {SOURCE_DIRECT, direct_count + TAG_SEQ_W'(direct_skip)};
+        direct_count     <= direct_count + TAG_SEQ_W'(direct_go) + TAG_SEQ_W'(direct_skip);
       end
-      if (!xlated_valid || xlated_ready) begin
+      if (xlated_load) begin
         xlated_valid     <= xlated_go;
         xlated_req       <= xlated_in;
-        xlated_req.tag   <= {SOURCE_XLATED, xlated_count};
+        xlated_req.tag   <= {SOURCE_XLATED, xlated_count + TAG_SEQ_W'(xlated_skip)};
         xlated_xlate     <= xlated_xlate_in;
-        xlated_count     <= xlated_count + TAG_SEQ_W'(xlated_go);
+        xlated_count     <= xlated_count + TAG_SEQ_W'(xlated_go) + TAG_SEQ_W'(xlated_skip);
+      end
+      if ((fill_load && fill_go && !fill_skip && {SOURCE_FILL, fill_count} == watch_tag)
+          || (direct_load && direct_go && !direct_skip && {SOURCE_DIRECT, direct_count} == watch_tag)
+          || (xlated_load && xlated_go && !xlated_skip && {SOURCE_XLATED, xlated_count} == watch_tag)) begin
+        watch_offered <= 1'b1;
       end
     end
   end
@@ -385,6 +432,9 @@ module bsk_fetch_complete_fv
     if (rst_n) begin
       assert (32'(fill_ready) + 32'(direct_ready) + 32'(xlated_ready) <= 1);
       assert (issue_valid == (fill_ready || direct_ready || xlated_ready));
+      if (issue_valid) begin
+        assert (issue_req == taken && issue_stream == taken_stream);
+      end
     end
   end
 
@@ -392,15 +442,25 @@ module bsk_fetch_complete_fv
   // AXI read memory: any order across IDs, in order within one
   // ==========================================================================
 
-  logic [RD_IDS-1:0]                 id_open;
-  logic [RD_IDS-1:0]                 id_at_memory;
-  logic [RD_IDS-1:0][BEAT_CNT_W-1:0] id_beats;
-  logic [RD_IDS-1:0][BEAT_CNT_W-1:0] id_left;
-  logic [RD_IDS-1:0][STREAM_W-1:0]   id_stream_ref;
-  logic                              ar_take;
-  logic                              r_take;
-  logic [BEAT_CNT_W-1:0]             r_index;
-  logic                              r_final;
+  logic [READ_IDS-1:0]                 id_open;
+  logic [READ_IDS-1:0]                 id_at_memory;
+  logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_left;
+  logic                                ar_take;
+  logic                                r_take;
+  logic [BEAT_CNT_W-1:0]               r_index;
+  logic                                r_final;
+
+  // Burst of every live read ID, as issued
+  logic [READ_IDS-1:0]                 id_live;
+  fetch_req_t [READ_IDS-1:0]           id_burst;
+  logic [READ_IDS-1:0][STREAM_W-1:0]   id_stream_ref;
+  logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_beats;
+
+  always_comb begin
+    for (int id = 0; id < READ_IDS; id++) begin
+      id_beats[id] = BEAT_CNT_W'(id_burst[id].beats);
+    end
+  end
 
   assign m_axi_arready = arready_in;
   assign ar_take       = m_axi_arvalid && m_axi_arready;
@@ -423,11 +483,16 @@ module bsk_fetch_complete_fv
     if (!rst_n) begin
       id_open      <= '0;
       id_at_memory <= '0;
+      id_live      <= '0;
     end else begin
       if (issue_valid) begin
         id_open[issue_id]       <= 1'b1;
-        id_beats[issue_id]      <= BEAT_CNT_W'(taken.beats);
+        id_live[issue_id]       <= 1'b1;
+        id_burst[issue_id]      <= taken;
         id_stream_ref[issue_id] <= taken_stream;
+      end
+      if (id_free_valid) begin
+        id_live[id_free_id] <= 1'b0;
       end
       if (ar_take) begin
         id_at_memory[m_axi_arid] <= 1'b1;
@@ -445,42 +510,39 @@ module bsk_fetch_complete_fv
 
   // AR channel rules
   logic                 ar_wait;
-  logic [RD_ID_W-1:0]   ar_wait_id;
+  logic [READ_ID_W-1:0] ar_wait_id;
   logic [ADDR_W-1:0]    ar_wait_addr;
   logic [LEN_W-1:0]     ar_wait_len;
-  logic [RD_IDS-1:0]    ar_sent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ar_wait <= 1'b0;
-      ar_sent <= '0;
     end else begin
       ar_wait      <= m_axi_arvalid && !m_axi_arready;
       ar_wait_id   <= m_axi_arid;
       ar_wait_addr <= m_axi_araddr;
       ar_wait_len  <= m_axi_arlen;
-      if (issue_valid) begin
-        ar_sent[issue_id] <= 1'b0;
-      end
-      if (ar_take) begin
-        ar_sent[m_axi_arid] <= 1'b1;
-      end
     end
   end
 
-  always @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
       if (issue_valid) begin
-        assert (!id_open[issue_id]);
+        assert (!id_open[issue_id] && !id_live[issue_id]);
       end
       if (ar_wait) begin
         assert (m_axi_arvalid && m_axi_arid == ar_wait_id && m_axi_araddr == ar_wait_addr
                 && m_axi_arlen == ar_wait_len);
       end
       if (m_axi_arvalid) begin
-        assert (id_open[m_axi_arid] && !ar_sent[m_axi_arid] && !id_at_memory[m_axi_arid]);
+        assert (id_open[m_axi_arid] && !id_at_memory[m_axi_arid]);
         assert (BEAT_CNT_W'(m_axi_arlen) + BEAT_CNT_W'(1) == id_beats[m_axi_arid]);
+        assert (m_axi_araddr == id_burst[m_axi_arid].addr);
         assert (m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01);
+      end
+      if (reset_done && r_take) begin
+        assert (beat_kind == id_burst[m_axi_rid].kind && beat_cluster == id_burst[m_axi_rid].cluster
+                && beat_stream == id_stream_ref[m_axi_rid]);
       end
       if (reset_done) begin
         assert (m_axi_rready);
@@ -501,32 +563,73 @@ module bsk_fetch_complete_fv
   end
 
   // ==========================================================================
+  // Beats per stream and place of each live burst in its stream
+  // ==========================================================================
+
+  // Per stream, beats issued and not yet released. Per live ID, the beats
+  // read from the reorder buffer (id_read) and the distance from the head of
+  // the buffer to its first unread beat (id_gap).
+  logic [STREAMS-1:0][COUNT_W-1:0]     outstanding;
+  logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_read;
+  logic [READ_IDS-1:0][COUNT_W-1:0]    id_gap;
+  logic [STREAMS-1:0]                  release_take;
+  logic [STREAMS-1:0][COUNT_W-1:0]     reserved;
+
+  assign release_take = out_valid & out_ready;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      reserved[s] = COUNT_W'(STREAM_BEATS) - COUNT_W'(rob_free[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        outstanding[s] <= outstanding[s]
+                        + ((issue_valid && taken_stream == STREAM_W'(s)) ? COUNT_W'(taken.beats) : '0)
+                        - COUNT_W'(release_take[s]);
+      end
+      for (int id = 0; id < READ_IDS; id++) begin
+        if (rob_free_valid && id_live[id] && id_stream_ref[id] == rob_free_stream
+            && id_read[id] != id_beats[id]) begin
+          if (id_gap[id] != '0) begin
+            id_gap[id] <= id_gap[id] - COUNT_W'(1);
+          end else begin
+            id_read[id] <= id_read[id] + BEAT_CNT_W'(1);
+          end
+        end
+      end
+      if (issue_valid) begin
+        id_read[issue_id] <= '0;
+        id_gap[issue_id]  <= reserved[taken_stream]
+                           - COUNT_W'(rob_free_valid && rob_free_stream == taken_stream);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Watched beat: issue, return and release position
   // ==========================================================================
 
   logic                 watch_issued;
   logic                 watch_real;
   fetch_req_t           watch_req;
-  logic [RD_ID_W-1:0]   watch_id;
+  logic [READ_ID_W-1:0] watch_id;
   logic [STREAM_W-1:0]  watch_stream;
   logic                 watch_returned;
   logic [DATA_W-1:0]    watch_data;
   logic                 watch_err;
-  logic [SEQ_W-1:0]     watch_position;
+  logic [COUNT_W-1:0]   watch_ahead;
   logic                 watch_out;
-  logic [RD_IDS-1:0]    older_open;
-
-  logic [STREAMS-1:0][SEQ_W-1:0] stream_issued;
-  logic [STREAMS-1:0][SEQ_W-1:0] stream_released;
-  logic [STREAMS-1:0]            release_take;
-
-  assign release_take = out_valid & out_ready;
-
-  logic watch_take;
+  logic [READ_IDS-1:0]  older_open;
+  logic                 watch_take;
 
   assign watch_take = issue_valid && (taken.tag == watch_tag) && !watch_issued;
 
-  always @(posedge clk) begin
+  always_comb begin
     if (rst_n && issue_valid && watch_issued) begin
       assert (taken.tag != watch_tag);
     end
@@ -534,35 +637,35 @@ module bsk_fetch_complete_fv
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      watch_issued    <= 1'b0;
-      watch_real      <= 1'b0;
-      watch_returned  <= 1'b0;
-      watch_out       <= 1'b0;
-      older_open      <= '0;
-      stream_issued   <= '0;
-      stream_released <= '0;
+      watch_issued   <= 1'b0;
+      watch_real     <= 1'b0;
+      watch_returned <= 1'b0;
+      watch_out      <= 1'b0;
+      older_open     <= '0;
     end else begin
-      if (issue_valid) begin
-        stream_issued[taken_stream] <= stream_issued[taken_stream] + SEQ_W'(taken.beats);
-      end
-      for (int s = 0; s < STREAMS; s++) begin
-        if (release_take[s]) begin
-          stream_released[s] <= stream_released[s] + SEQ_W'(1);
-        end
-      end
-
       if (watch_take) begin
-        watch_issued   <= 1'b1;
-        watch_real     <= REQ_BEATS_W'(watch_beat) < taken.beats;
-        watch_req      <= taken;
-        watch_id       <= issue_id;
-        watch_stream   <= taken_stream;
-        watch_position <= stream_issued[taken_stream] + SEQ_W'(watch_beat);
-        for (int id = 0; id < RD_IDS; id++) begin
-          older_open[id] <= id_open[id] && (id_stream_ref[id] == taken_stream);
+        watch_issued <= 1'b1;
+        watch_real   <= REQ_BEATS_W'(watch_beat) < taken.beats;
+        watch_req    <= taken;
+        watch_id     <= issue_id;
+        watch_stream <= taken_stream;
+        watch_ahead  <= outstanding[taken_stream] - COUNT_W'(release_take[taken_stream])
+                      + COUNT_W'(watch_beat);
+        for (int id = 0; id < READ_IDS; id++) begin
+          older_open[id] <= id_open[id] && (id_stream_ref[id] == taken_stream)
+                            && !(r_take && r_final && m_axi_rid == READ_ID_W'(id));
         end
-      end else if (r_take && r_final) begin
-        older_open[m_axi_rid] <= 1'b0;
+      end else begin
+        if (r_take && r_final) begin
+          older_open[m_axi_rid] <= 1'b0;
+        end
+        if (watch_real && release_take[watch_stream]) begin
+          if (watch_ahead == '0) begin
+            watch_out <= 1'b1;
+          end else begin
+            watch_ahead <= watch_ahead - COUNT_W'(1);
+          end
+        end
       end
 
       if (watch_real && !watch_returned && r_take && m_axi_rid == watch_id
@@ -571,13 +674,6 @@ module bsk_fetch_complete_fv
         watch_data     <= m_axi_rdata;
         watch_err      <= (m_axi_rresp == AXI_SLVERR) || (m_axi_rresp == AXI_DECERR);
       end
-
-      for (int s = 0; s < STREAMS; s++) begin
-        if (release_take[s] && watch_real && STREAM_W'(s) == watch_stream
-            && stream_released[s] == watch_position) begin
-          watch_out <= 1'b1;
-        end
-      end
     end
   end
 
@@ -585,25 +681,52 @@ module bsk_fetch_complete_fv
   // Release checks
   // ==========================================================================
 
-  logic [3:0]        expect_sector;
-  logic [PLANE_W:0]  expect_plane_sum;
+  logic [3:0]         expect_sector;
+  logic [PLANE_W:0]   expect_plane_sum;
   logic [PLANE_W-1:0] expect_value_plane;
-  logic [STAGE_W:0]  expect_stage_sum;
+  logic [STAGE_W:0]   expect_stage_sum;
   logic [STAGE_W-1:0] expect_value_stage;
   logic [TOKEN_W-1:0] expect_token_base;
-  logic              expect_job_kind;
+  logic               expect_job_kind;
+  logic [SLOT_WORD_W-1:0] expect_slots;
 
   always_comb begin
-    expect_sector    = watch_req.sector + watch_beat;
-    expect_plane_sum = (PLANE_W + 1)'(watch_req.plane) + (PLANE_W + 1)'(watch_beat);
-    expect_stage_sum = (STAGE_W + 1)'(watch_req.stage) + (STAGE_W + 1)'(expect_plane_sum / PLANES);
+    expect_sector      = watch_req.sector + watch_beat;
+    expect_plane_sum   = (PLANE_W + 1)'(watch_req.plane) + (PLANE_W + 1)'(watch_beat);
+    expect_stage_sum   = (STAGE_W + 1)'(watch_req.stage) + (STAGE_W + 1)'(expect_plane_sum / PLANES);
     expect_value_plane = PLANE_W'(expect_plane_sum % PLANES);
     expect_value_stage = STAGE_W'(expect_stage_sum % V_STAGE_SECTORS);
     expect_token_base  = TOKEN_W'({watch_req.lpage, 6'd0})
                        + (TOKEN_W'(expect_sector) << (watch_req.h128 ? 2 : 3));
     expect_job_kind    = (watch_req.kind == CL_QUERY) || (watch_req.kind == CL_KEY)
                        || (watch_req.kind == CL_VALUE);
+    expect_slots       = slot_word({watch_req.tile, watch_req.lpage[1:0], expect_sector});
   end
+
+  // The watched beat's record, wherever it waits
+  function automatic logic watch_meta_ok(input beat_meta_t meta);
+    logic ok;
+    ok = (meta.tag == watch_tag) && (meta.run_sector == watch_beat)
+         && (meta.err == watch_err)
+         && (meta.kind == watch_req.kind)
+         && (meta.cluster == watch_req.cluster)
+         && (meta.last == (watch_req.last
+                           && REQ_BEATS_W'(watch_beat) == watch_req.beats - REQ_BEATS_W'(1)))
+         && (meta.addr == watch_req.addr + (ADDR_W'(watch_beat) << 6));
+    if (watch_req.kind == CL_KEY) begin
+      ok = ok && (meta.plane == watch_req.plane) && (meta.tile == watch_req.tile)
+           && (meta.run == watch_req.run) && (meta.lookahead == watch_req.lookahead)
+           && (meta.token_base == expect_token_base);
+    end
+    if (watch_req.kind == CL_VALUE) begin
+      ok = ok && (meta.plane == expect_value_plane) && (meta.stage == expect_value_stage);
+    end
+    return ok;
+  endfunction
+
+  function automatic logic looks_watched(input beat_meta_t meta);
+    return (meta.tag == watch_tag) && (meta.run_sector == watch_beat);
+  endfunction
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_check
     logic is_watch;
@@ -613,12 +736,11 @@ module bsk_fetch_complete_fv
     assign expect_drop = expect_job_kind
                          && (drop_all_in[s] || (drop_key_in[s] && watch_req.kind == CL_KEY));
 
-    assign is_watch    = watch_real && (out_meta[s].tag == watch_tag)
-                         && (out_meta[s].run_sector == watch_beat);
-    assign at_position = watch_real && (STREAM_W'(s) == watch_stream)
-                         && (stream_released[s] == watch_position);
+    assign is_watch    = watch_real && looks_watched(out_meta[s]);
+    assign at_position = watch_real && !watch_out && (STREAM_W'(s) == watch_stream)
+                         && (watch_ahead == '0);
 
-    always @(posedge clk) begin
+    always_comb begin
       if (rst_n && release_take[s]) begin
         // Released in issue order, once, on its own stream
         assert (is_watch == at_position);
@@ -652,7 +774,7 @@ module bsk_fetch_complete_fv
           assert (key_run_sector[s] == watch_beat);
           assert (key_lookahead[s] == watch_req.lookahead);
           assert (key_token_base[s] == expect_token_base);
-          assert (key_slots[s] == slot_word({watch_req.tile, watch_req.lpage[1:0], expect_sector}));
+          assert (key_slots[s] == expect_slots);
         end
         if (watch_req.kind == CL_VALUE) begin
           assert (value_plane[s] == expect_value_plane);
@@ -703,7 +825,7 @@ module bsk_fetch_complete_fv
     end
   end
 
-  always @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
       assert (stuck < 4'(STUCK_MAX));
     end
@@ -711,10 +833,478 @@ module bsk_fetch_complete_fv
 
   assign watch_done = watch_out;
 
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+
+  localparam int unsigned OUT_DEPTH   = 5;
+  localparam int unsigned OUT_PTR_W   = $clog2(OUT_DEPTH);
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  // Unit state
+  logic [READ_IDS-1:0][3:0]                  rob_count;
+  logic [READ_IDS-1:0][REORDER_IDX_W-1:0]    rob_base;
+  burst_record_t [READ_IDS-1:0]              rob_record;
+  logic [REORDER_BEATS-1:0]                  entry_valid;
+  logic [REORDER_BEATS-1:0][READ_ID_W-1:0]   entry_id;
+  logic [REORDER_BEATS-1:0][3:0]             entry_index;
+  logic [REORDER_BEATS-1:0]                  entry_err;
+  logic [REORDER_BEATS-1:0][DATA_W-1:0]      entry_data;
+  logic [STREAMS-1:0][STREAM_IDX_W-1:0]      head;
+  logic [STREAMS-1:0][OUT_COUNT_W-1:0]       out_count;
+  logic [STREAMS-1:0][OUT_PTR_W-1:0]         out_rd_ptr;
+  logic [STREAMS-1:0][OUT_PTR_W-1:0]         out_wr_ptr;
+  beat_meta_t [STREAMS-1:0][OUT_DEPTH-1:0]   out_fifo_meta;
+  logic [STREAMS-1:0][OUT_DEPTH-1:0][DATA_W-1:0]      out_fifo_data;
+  logic [STREAMS-1:0][OUT_DEPTH-1:0][SLOT_WORD_W-1:0] out_fifo_slots;
+
+  always_comb begin
+    for (int id = 0; id < READ_IDS; id++) begin
+      rob_count[id]  = u_rob.beat_count[id];
+      rob_base[id]   = u_rob.id_rob_base[id];
+      rob_record[id] = u_rob.u_record.g_array.mem[id];
+    end
+    for (int a = 0; a < REORDER_BEATS; a++) begin
+      entry_valid[a] = u_rob.entry_valid[a];
+      entry_id[a]    = u_rob.entry_id[a];
+      entry_index[a] = u_rob.entry_index[a];
+      entry_err[a]   = u_rob.entry_err[a];
+      entry_data[a]  = u_rob.u_data.g_array.mem[a];
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      head[s] = u_rob.head[s];
+    end
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_out_state
+    assign out_count[s]      = u_rob.g_out[s].count;
+    assign out_rd_ptr[s]     = u_rob.g_out[s].rd_ptr;
+    assign out_wr_ptr[s]     = u_rob.g_out[s].wr_ptr;
+    assign out_fifo_meta[s]  = u_rob.g_out[s].fifo_meta;
+    assign out_fifo_data[s]  = u_rob.g_out[s].fifo_data;
+    assign out_fifo_slots[s] = u_rob.g_out[s].fifo_slots;
+  end
+
+  function automatic logic record_ok(input burst_record_t record, input fetch_req_t burst);
+    return record.addr == burst.addr && record.beats == burst.beats && record.tag == burst.tag
+           && record.last == burst.last && record.lpage == burst.lpage && record.run == burst.run
+           && record.tile == burst.tile && record.sector == burst.sector
+           && record.plane == burst.plane && record.stage == burst.stage
+           && record.lookahead == burst.lookahead && record.h128 == burst.h128;
+  endfunction
+
+  function automatic logic [OUT_PTR_W-1:0] out_slot(input logic [OUT_PTR_W-1:0] pointer,
+                                                    input logic [COUNT_W-1:0]   offset);
+    logic [COUNT_W-1:0] sum;
+    sum = COUNT_W'(pointer) + offset;
+    return OUT_PTR_W'((sum >= COUNT_W'(OUT_DEPTH)) ? sum - COUNT_W'(OUT_DEPTH) : sum);
+  endfunction
+
+  // Address of beat index of a read ID in the buffer
+  function automatic logic [REORDER_IDX_W-1:0] beat_addr(input logic [STREAM_W-1:0]      stream,
+                                                         input logic [REORDER_IDX_W-1:0] base,
+                                                         input logic [BEAT_CNT_W-1:0]    index);
+    logic [STREAM_IDX_W-1:0] offset;
+    offset = STREAM_IDX_W'(base) + STREAM_IDX_W'(index);
+    return REORDER_IDX_W'(32'(stream) * STREAM_BEATS) + REORDER_IDX_W'(offset);
+  endfunction
+
+  // Burst and stream bookkeeping
+  logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_returned;
+  logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_written;
+  logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_unread;
+  logic [READ_IDS-1:0]                 id_waiting;
+  logic [STREAMS-1:0]                  sel_here;
+  logic [STREAMS-1:0]                  rec_here;
+  logic [STREAMS-1:0]                  load_here;
+  logic [STREAMS-1:0][COUNT_W-1:0]     pipe_count;
+  logic                                sel_watched;
+  logic                                rec_watched;
+
+  always_comb begin
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (!id_open[id]) begin
+        id_returned[id] = id_beats[id];
+      end else if (!id_at_memory[id]) begin
+        id_returned[id] = '0;
+      end else begin
+        id_returned[id] = id_beats[id] - id_left[id];
+      end
+      id_written[id] = id_returned[id] - BEAT_CNT_W'(u_rob.r_valid && u_rob.r_id == READ_ID_W'(id));
+      id_unread[id]  = id_beats[id] - id_read[id];
+      id_waiting[id] = id_live[id] && (id_unread[id] != '0);
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      sel_here[s]   = u_rob.sel_valid && (u_rob.sel_stream == STREAM_W'(s));
+      rec_here[s]   = u_rob.rec_valid && (u_rob.rec_stream == STREAM_W'(s));
+      load_here[s]  = u_rob.load_valid && (u_rob.load_stream == STREAM_W'(s));
+      pipe_count[s] = COUNT_W'(out_count[s]) + COUNT_W'(load_here[s]) + COUNT_W'(rec_here[s])
+                    + COUNT_W'(sel_here[s]);
+    end
+    sel_watched = u_rob.sel_valid && id_burst[u_rob.sel_id].tag == watch_tag
+                  && u_rob.sel_index == watch_beat;
+    rec_watched = u_rob.rec_valid && id_burst[u_rob.rec_id].tag == watch_tag
+                  && u_rob.rec_index == watch_beat;
+  end
+
+  // Read IDs, AR channel and memory
+  always_comb begin
+    if (rst_n) begin
+      for (int id = 0; id < READ_IDS; id++) begin
+        assert (u_issue.id_busy[id] == id_live[id]);
+        assert (!id_open[id] || id_live[id]);
+        assert (!id_at_memory[id] || id_open[id]);
+        if (id_at_memory[id]) begin
+          assert (id_left[id] != '0 && id_left[id] <= id_beats[id]);
+        end
+        if (id_open[id] && !id_at_memory[id]) begin
+          assert ((u_issue.ar_pending && u_issue.ar_out.id == READ_ID_W'(id))
+                  || (u_issue.skid_valid && u_issue.ar_skid.id == READ_ID_W'(id)));
+        end
+        if (id_live[id]) begin
+          assert (record_ok(rob_record[id], id_burst[id]));
+          assert (u_rob.id_kind[id] == id_burst[id].kind && u_rob.id_cluster[id] == id_burst[id].cluster);
+          assert (u_rob.id_stream[id] == id_stream_ref[id] && 32'(id_stream_ref[id]) < STREAMS);
+          assert (32'(rob_base[id]) < STREAM_BEATS);
+          assert (shape_ok(id_burst[id]) || id_burst[id].kind == CL_FILL);
+          assert (id_burst[id].beats != '0 && id_burst[id].beats <= REQ_BEATS_W'(MAX_BURST_BEATS));
+          assert (id_read[id] <= id_beats[id]);
+          assert (rob_count[id] == 4'(id_returned[id]));
+          assert (id_read[id] <= id_written[id] && id_written[id] <= id_beats[id]);
+          if (id_unread[id] == '0) begin
+            assert (id_gap[id] == '0);
+            assert ((u_rob.sel_valid && u_rob.sel_id == READ_ID_W'(id)
+                     && BEAT_CNT_W'(u_rob.sel_index) == id_beats[id] - BEAT_CNT_W'(1))
+                    || (u_rob.rec_valid && u_rob.rec_id == READ_ID_W'(id)
+                        && BEAT_CNT_W'(u_rob.rec_index) == id_beats[id] - BEAT_CNT_W'(1)));
+          end else begin
+            assert (STREAM_IDX_W'(rob_base[id]) + STREAM_IDX_W'(id_read[id])
+                    == head[id_stream_ref[id]] + STREAM_IDX_W'(id_gap[id]));
+            assert (id_gap[id] < reserved[id_stream_ref[id]]);
+            assert (id_gap[id] + COUNT_W'(id_unread[id]) <= reserved[id_stream_ref[id]]);
+          end
+        end
+      end
+      assert (u_issue.ids_used == ID_COUNT_W'($countones(id_live)));
+      if (u_issue.ar_pending) begin
+        assert (id_open[u_issue.ar_out.id] && !id_at_memory[u_issue.ar_out.id]);
+      end
+      if (u_issue.skid_valid) begin
+        assert (u_issue.ar_pending && u_issue.ar_skid.id != u_issue.ar_out.id);
+        assert (id_open[u_issue.ar_skid.id] && !id_at_memory[u_issue.ar_skid.id]);
+        assert (BEAT_CNT_W'(u_issue.ar_skid.len) + BEAT_CNT_W'(1) == id_beats[u_issue.ar_skid.id]);
+        assert (u_issue.ar_skid.addr == id_burst[u_issue.ar_skid.id].addr);
+        assert (u_issue.ar_skid.len[LEN_W-1:4] == '0);
+      end
+      if (u_issue.ar_pending) begin
+        assert (u_issue.ar_out.len[LEN_W-1:4] == '0);
+      end
+      if (u_rob.r_valid) begin
+        assert (id_live[u_rob.r_id] && id_returned[u_rob.r_id] != '0);
+        assert (BEAT_CNT_W'(u_rob.r_index) == id_written[u_rob.r_id]);
+        assert (u_rob.r_addr == beat_addr(id_stream_ref[u_rob.r_id], rob_base[u_rob.r_id],
+                                          id_written[u_rob.r_id]));
+      end
+    end
+  end
+
+  // Unread windows of one stream do not overlap and fill the reserved space
+  always_comb begin
+    if (rst_n) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        logic [COUNT_W-1:0] unread_sum;
+        logic               head_owned;
+        unread_sum = '0;
+        head_owned = 1'b0;
+        for (int id = 0; id < READ_IDS; id++) begin
+          if (id_waiting[id] && id_stream_ref[id] == STREAM_W'(s)) begin
+            unread_sum = unread_sum + COUNT_W'(id_unread[id]);
+            head_owned = head_owned || (id_gap[id] == '0);
+          end
+        end
+        assert (unread_sum == reserved[s]);
+        assert (reserved[s] <= COUNT_W'(STREAM_BEATS));
+        assert (u_issue.rob_tail[s] == head[s] + STREAM_IDX_W'(reserved[s]));
+        assert (reserved[s] == '0 || head_owned);
+        assert (outstanding[s] == pipe_count[s] + reserved[s]);
+        assert (out_count[s] <= OUT_COUNT_W'(OUT_DEPTH));
+        assert (32'(out_rd_ptr[s]) < OUT_DEPTH && 32'(out_wr_ptr[s]) < OUT_DEPTH);
+        assert (out_wr_ptr[s] == out_slot(out_rd_ptr[s], COUNT_W'(out_count[s])));
+        assert (pipe_count[s] <= COUNT_W'(OUT_DEPTH));
+        assert (ready_low[s] <= 2'(STALL_MAX));
+      end
+      for (int i = 0; i < READ_IDS; i++) begin
+        for (int j = 0; j < READ_IDS; j++) begin
+          if (i != j && id_waiting[i] && id_waiting[j] && id_stream_ref[i] == id_stream_ref[j]) begin
+            assert (id_gap[i] + COUNT_W'(id_unread[i]) <= id_gap[j]
+                    || id_gap[j] + COUNT_W'(id_unread[j]) <= id_gap[i]);
+          end
+        end
+      end
+    end
+  end
+
+  // Every buffer entry belongs to the unread window of its burst
+  always_comb begin
+    if (rst_n) begin
+      for (int a = 0; a < REORDER_BEATS; a++) begin
+        logic [STREAM_W-1:0]     stream;
+        logic [STREAM_IDX_W-1:0] offset;
+        logic [COUNT_W-1:0]      distance;
+        logic [READ_ID_W-1:0]    owner;
+        stream   = STREAM_W'(a / STREAM_BEATS);
+        offset   = STREAM_IDX_W'(a % STREAM_BEATS) - head[stream];
+        distance = COUNT_W'(offset);
+        owner    = entry_id[a];
+        if (entry_valid[a]) begin
+          assert (id_waiting[owner] && id_stream_ref[owner] == stream);
+          assert (id_gap[owner] <= distance && distance < id_gap[owner] + COUNT_W'(id_unread[owner]));
+          assert (COUNT_W'(entry_index[a]) == COUNT_W'(id_read[owner]) + distance - id_gap[owner]);
+          assert (BEAT_CNT_W'(entry_index[a]) < id_written[owner]);
+        end
+        for (int id = 0; id < READ_IDS; id++) begin
+          if (id_waiting[id] && id_stream_ref[id] == stream && id_gap[id] <= distance
+              && distance < id_gap[id] + COUNT_W'(id_unread[id])
+              && COUNT_W'(id_read[id]) + distance - id_gap[id] < COUNT_W'(id_written[id])) begin
+            assert (entry_valid[a] && entry_id[a] == READ_ID_W'(id));
+          end
+        end
+      end
+    end
+  end
+
+  // Beats after the buffer read
+  always_comb begin
+    if (rst_n) begin
+      if (u_rob.sel_valid) begin
+        assert (id_live[u_rob.sel_id] && id_stream_ref[u_rob.sel_id] == u_rob.sel_stream);
+        assert (id_gap[u_rob.sel_id] == '0 && id_read[u_rob.sel_id] != '0);
+        assert (BEAT_CNT_W'(u_rob.sel_index) == id_read[u_rob.sel_id] - BEAT_CNT_W'(1));
+        assert (u_rob.sel_addr == beat_addr(u_rob.sel_stream, rob_base[u_rob.sel_id],
+                                            BEAT_CNT_W'(u_rob.sel_index)));
+      end
+      if (u_rob.rec_valid) begin
+        assert (id_live[u_rob.rec_id] && id_stream_ref[u_rob.rec_id] == u_rob.rec_stream);
+        assert (id_gap[u_rob.rec_id] == '0);
+        assert (BEAT_CNT_W'(u_rob.rec_index)
+                == id_read[u_rob.rec_id] - BEAT_CNT_W'(1)
+                   - BEAT_CNT_W'(u_rob.sel_valid && u_rob.sel_id == u_rob.rec_id));
+        assert (id_read[u_rob.rec_id] > BEAT_CNT_W'(u_rob.rec_index));
+        assert (record_ok(u_rob.rec, id_burst[u_rob.rec_id]));
+      end
+      for (int id = 0; id < READ_IDS; id++) begin
+        if (id_live[id] && id_burst[id].tag == watch_tag) begin
+          assert (watch_issued && watch_id == READ_ID_W'(id) && id_burst[id] == watch_req);
+        end
+      end
+      if (u_rob.load_valid && u_rob.load_meta.tag == watch_tag) begin
+        assert (watch_issued && u_rob.load_stream == watch_stream);
+      end
+      if (sel_watched) begin
+        assert (watch_real && !watch_out
+                && watch_ahead == COUNT_W'(out_count[watch_stream]) + COUNT_W'(load_here[watch_stream])
+                                  + COUNT_W'(rec_here[watch_stream]));
+      end
+      if (rec_watched) begin
+        assert (watch_real && !watch_out
+                && watch_ahead == COUNT_W'(out_count[watch_stream]) + COUNT_W'(load_here[watch_stream]));
+      end
+      if (u_rob.load_valid && looks_watched(u_rob.load_meta)) begin
+        assert (watch_real && !watch_out && watch_ahead == COUNT_W'(out_count[watch_stream]));
+      end
+      for (int s = 0; s < STREAMS; s++) begin
+        for (int k = 0; k < OUT_DEPTH; k++) begin
+          if (OUT_COUNT_W'(k) < out_count[s]) begin
+            if (out_fifo_meta[s][out_slot(out_rd_ptr[s], COUNT_W'(k))].tag == watch_tag) begin
+              assert (watch_issued && STREAM_W'(s) == watch_stream);
+            end
+            if (looks_watched(out_fifo_meta[s][out_slot(out_rd_ptr[s], COUNT_W'(k))])) begin
+              assert (watch_real && !watch_out && watch_ahead == COUNT_W'(k));
+            end
+          end
+        end
+      end
+      if (direct_valid) begin
+        assert (shape_ok(direct_req) && (direct_req.kind == CL_DESC || direct_req.kind == CL_QUERY));
+        assert (direct_req.kind != CL_DESC || direct_req.cluster == '0);
+      end
+      if (xlated_valid) begin
+        assert (shape_ok(xlated_req) && (xlated_req.kind == CL_KEY || xlated_req.kind == CL_VALUE));
+      end
+      if (fill_valid && fill_tag == watch_tag) begin
+        assert (watch_offered && !watch_issued);
+      end
+      if (direct_valid && direct_req.tag == watch_tag) begin
+        assert (watch_offered && !watch_issued);
+      end
+      if (xlated_valid && xlated_req.tag == watch_tag) begin
+        assert (watch_offered && !watch_issued);
+      end
+      if (watch_issued) begin
+        assert (watch_offered);
+      end
+    end
+  end
+
+  // Watched beat, from issue to release
+  logic [COUNT_W-1:0]       watch_before;
+  logic [REORDER_IDX_W-1:0] watch_addr;
+  logic                     watch_unread;
+  logic [OUT_PTR_W-1:0]     watch_slot;
+
+  always_comb begin
+    watch_before = pipe_count[watch_stream];
+    watch_addr   = beat_addr(watch_stream, rob_base[watch_id], BEAT_CNT_W'(watch_beat));
+    watch_unread = watch_ahead >= watch_before;
+    watch_slot   = out_slot(out_rd_ptr[watch_stream], watch_ahead);
+  end
+
+  always_comb begin
+    if (rst_n && !watch_issued) begin
+      assert (!watch_real && !watch_returned && !watch_out && older_open == '0);
+    end
+    if (rst_n && !watch_real) begin
+      assert (!watch_returned && !watch_out);
+    end
+    if (rst_n && watch_out) begin
+      assert (watch_returned);
+      if (id_live[watch_id] && id_burst[watch_id].tag == watch_tag) begin
+        assert (BEAT_CNT_W'(watch_beat) < id_read[watch_id]);
+      end
+    end
+    if (rst_n && watch_issued) begin
+      assert (watch_req.tag == watch_tag);
+      assert (watch_real == (REQ_BEATS_W'(watch_beat) < watch_req.beats));
+    end
+    if (rst_n && watch_real && !watch_out) begin
+      if (watch_unread) begin
+        assert (id_live[watch_id] && id_burst[watch_id] == watch_req);
+        assert (id_stream_ref[watch_id] == watch_stream);
+        assert (id_read[watch_id] <= BEAT_CNT_W'(watch_beat));
+        assert (watch_ahead - watch_before
+                == id_gap[watch_id] + COUNT_W'(watch_beat) - COUNT_W'(id_read[watch_id]));
+        assert (watch_returned == (BEAT_CNT_W'(watch_beat) < id_returned[watch_id]));
+        if (BEAT_CNT_W'(watch_beat) < id_written[watch_id]) begin
+          assert (entry_err[watch_addr] == watch_err && entry_data[watch_addr] == watch_data);
+        end
+        if (u_rob.r_valid && u_rob.r_id == watch_id && BEAT_CNT_W'(u_rob.r_index) == BEAT_CNT_W'(watch_beat)) begin
+          assert (u_rob.r_err == watch_err && u_rob.r_data == watch_data);
+        end
+        for (int id = 0; id < READ_IDS; id++) begin
+          if (id_waiting[id] && id_open[id] && id != int'(watch_id)
+              && id_stream_ref[id] == watch_stream && id_gap[id] < id_gap[watch_id]) begin
+            assert (older_open[id]);
+          end
+          if (older_open[id]) begin
+            assert (id_waiting[id] && id_gap[id] + COUNT_W'(id_unread[id]) <= id_gap[watch_id]);
+          end
+        end
+      end else begin
+        assert (watch_returned && older_open == '0);
+        if (id_live[watch_id] && id_burst[watch_id].tag == watch_tag) begin
+          assert (BEAT_CNT_W'(watch_beat) < id_read[watch_id]);
+        end
+        if (watch_ahead < COUNT_W'(out_count[watch_stream])) begin
+          assert (watch_meta_ok(out_fifo_meta[watch_stream][watch_slot]));
+          assert (out_fifo_data[watch_stream][watch_slot] == watch_data);
+          if (watch_req.kind == CL_KEY) begin
+            assert (out_fifo_slots[watch_stream][watch_slot] == expect_slots);
+          end
+        end else if (load_here[watch_stream] && watch_ahead == COUNT_W'(out_count[watch_stream])) begin
+          assert (watch_meta_ok(u_rob.load_meta) && u_rob.load_data == watch_data);
+          if (watch_req.kind == CL_KEY) begin
+            assert (slot_rd_data[watch_stream] == expect_slots);
+          end
+        end else if (rec_here[watch_stream]
+                     && watch_ahead == COUNT_W'(out_count[watch_stream]) + COUNT_W'(load_here[watch_stream])) begin
+          assert (rec_watched && u_rob.rec_id == watch_id);
+          assert (u_rob.rec_err == watch_err && u_rob.read_data == watch_data);
+          assert (watch_meta_ok(u_rob.rec_meta));
+        end else begin
+          assert (sel_here[watch_stream] && sel_watched && u_rob.sel_id == watch_id);
+          assert (u_rob.sel_err == watch_err && u_rob.sel_addr == watch_addr);
+          assert (entry_data[watch_addr] == watch_data);
+        end
+      end
+      for (int id = 0; id < READ_IDS; id++) begin
+        if (older_open[id]) begin
+          assert (id_open[id] && id_live[id] && id != int'(watch_id)
+                  && id_stream_ref[id] == watch_stream);
+        end
+      end
+    end
+  end
+
+  // Release distance once every older beat is back
+  logic watch_head_valid;
+  logic watch_head_arriving;
+  logic watch_favoured;
+
+  always_comb begin
+    watch_head_valid    = entry_valid[REORDER_IDX_W'(32'(watch_stream) * STREAM_BEATS)
+                                      + REORDER_IDX_W'(head[watch_stream])];
+    watch_head_arriving = u_rob.r_valid && id_stream_ref[u_rob.r_id] == watch_stream
+                          && id_gap[u_rob.r_id] == '0
+                          && id_read[u_rob.r_id] == id_written[u_rob.r_id];
+    watch_favoured      = (STREAMS == 1) || (u_rob.pointer == watch_stream);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (!all_back) begin
+        assert (stuck == '0);
+      end else if (out_count[watch_stream] != '0) begin
+        assert (stuck <= 4'd6 + 4'(ready_low[watch_stream]));
+      end else if (load_here[watch_stream]) begin
+        assert (stuck <= 4'd5);
+      end else if (rec_here[watch_stream]) begin
+        assert (stuck <= 4'd4);
+      end else if (sel_here[watch_stream]) begin
+        assert (stuck <= 4'd3);
+      end else if (watch_head_valid) begin
+        assert (stuck <= (watch_favoured ? 4'd2 : 4'd1));
+      end else begin
+        assert (watch_head_arriving && stuck == '0);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Covers: read ID reuse, buffer wrap and the progress window
+  // ==========================================================================
+
+  logic [READ_IDS-1:0]              id_used;
+  logic [STREAMS-1:0][COUNT_W-1:0]  stream_reads;
+  logic                             watch_reused;
+  logic                             watch_after_wrap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_used          <= '0;
+      stream_reads     <= '0;
+      watch_reused     <= 1'b0;
+      watch_after_wrap <= 1'b0;
+    end else begin
+      if (issue_valid) begin
+        id_used[issue_id] <= 1'b1;
+      end
+      if (rob_free_valid && stream_reads[rob_free_stream] <= COUNT_W'(STREAM_BEATS)) begin
+        stream_reads[rob_free_stream] <= stream_reads[rob_free_stream] + COUNT_W'(1);
+      end
+      if (watch_take) begin
+        watch_reused     <= id_used[issue_id];
+        watch_after_wrap <= stream_reads[taken_stream] >= COUNT_W'(STREAM_BEATS);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       cover (watch_out && watch_req.kind == CL_KEY && watch_beat == 4'd2);
       cover (watch_out && watch_req.kind == CL_VALUE && watch_stream == STREAM_W'(STREAMS - 1));
+      cover (watch_out && watch_reused);
+      cover (watch_out && watch_after_wrap);
+      cover (all_back && stuck >= 4'd7);
     end
   end
 

@@ -3,26 +3,30 @@
 # ============================================================================
 
 [tasks]
-large
-small
-large_cover  large  cover
-small_cover  small  cover
+small        one  prove
+large        two  prove
+small_bmc    one  bmc
+large_bmc    two  bmc
+small_cover  one  cover
+large_cover  two  cover
 
 [options]
-large: mode bmc
-small: mode bmc
-large: depth 14
-small: depth 14
+prove: mode prove
+prove: depth 1
+bmc: mode bmc
+bmc: depth 20
 cover: mode cover
-cover: depth 14
+cover: depth 32
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-large: read_slang --top bsk_fetch_complete_fv -G STREAMS=2 bsk_pkg.sv bsk_fetch_pkg.sv bsk_ram_1r1w.sv bsk_ar_issue.sv bsk_rob.sv bsk_beat_router.sv bsk_fetch_complete_fv.sv
-small: read_slang --top bsk_fetch_complete_fv -G STREAMS=1 bsk_pkg.sv bsk_fetch_pkg.sv bsk_ram_1r1w.sv bsk_ar_issue.sv bsk_rob.sv bsk_beat_router.sv bsk_fetch_complete_fv.sv
+one: read_slang --top bsk_fetch_complete_fv -G STREAMS=1 -G READ_IDS=4 -G REORDER_BEATS=16 bsk_pkg.sv bsk_fetch_pkg.sv bsk_ram_1r1w.sv bsk_ar_issue.sv bsk_rob.sv bsk_beat_router.sv bsk_fetch_complete_fv.sv
+two: read_slang --top bsk_fetch_complete_fv -G STREAMS=2 -G READ_IDS=4 -G REORDER_BEATS=32 bsk_pkg.sv bsk_fetch_pkg.sv bsk_ram_1r1w.sv bsk_ar_issue.sv bsk_rob.sv bsk_beat_router.sv bsk_fetch_complete_fv.sv
 prep -top bsk_fetch_complete_fv
+memory_map
+opt -fast
 
 [files]
 rtl/pkg/bsk_pkg.sv
