@@ -124,12 +124,6 @@ The following tests fail and are kept outside ``make test``.
 
 - ``top-top_perf_gqa`` and ``top-top_perf_scattered`` (``make perf``) fail
   on the bandwidth miss of section 2.
-- ``unit-fetch_complete_fv`` does not build. Its harness, the fetch
-  completeness proof's, still connects the read-ID tables that AR issue
-  passed to the reorder buffer. Those tables now sit in the reorder buffer,
-  which takes the issued burst on ``issue_req``, ``issue_translated``,
-  ``issue_epoch``, ``issue_stream`` and ``issue_rob_base``, and the harness
-  must connect these instead.
 
 4. Weaknesses
 -------------
