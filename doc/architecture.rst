@@ -118,10 +118,10 @@ Writeback                       bsk_writeback       shared      Reciprocal, norm
 
 The command processor is split into register file, queue control, arbiter,
 descriptor fetch, dispatch, fault ring and counter modules, and the fetch
-scheduler into run engine, run pool, tile ring, slot release, client request,
-burst translation, burst split, read arbiter and AR issue modules, and the
-translator into its lookup pipeline (bsk_xlate_lookup)
-and invalidate queue (bsk_xlate_inv), to keep each file within its size limit.
+scheduler into run engine, run pool, tile ring, tile retirement, slot release,
+client request, burst translation, burst split, read arbiter and AR issue
+modules, and the translator into its lookup pipeline (bsk_xlate_lookup) and
+invalidate queue (bsk_xlate_inv), to keep each file within its size limit.
 
 The append unit is split into intake, writer and response modules, and the
 write arbiter ``bsk_wr_arb`` joins its writes to those of writeback.
@@ -215,10 +215,9 @@ union of the clusters' windows in the large build. ``m_axi_rready`` is
 A beat takes four cycles from the head of its stream in the reorder buffer to
 the stream's output queue of five entries. The entry is selected, the beat
 and its burst record are read from their RAMs, the record is decoded and the
-slot word looked up, and the beat is loaded. The AR channel and the output of
-each port's read arbiter pass through two-entry register slices, so neither
-``m_axi_arready`` nor the issue decision of a port reaches the run engines in
-the same cycle.
+slot word looked up, and the beat is loaded. The AR channel passes through a
+two-entry register slice, so ``m_axi_arready`` reaches only the slice's
+registers.
 
 Threshold
 =========

@@ -51,14 +51,20 @@ failing the suite. Such tests are listed in section 3.
 -----------------
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
-  4,096 tokens, group 8, H = 128, 200-cycle memory), missed by both
-  profiles: 77.2% with the grouped decode profile and 87.6% with the
-  scattered-survivor profile. The same cases run by the simulator with
-  seeds 2 and 3 gave 74.1% and 77.2% (grouped) and 86.8% and 88.9%
-  (scattered), so the figure moves by a few points with the memory's return
-  order. On the scheduler's own branch, before the testbench changes of the
-  append, invalidate and large-build work were merged, the same target gave
-  78.9% and 91.9%. The read memory model's latency and return rules did not
+  4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
+  decode profile with 75.5% (``top-top_perf_gqa``). The scattered-survivor
+  profile meets it with 90.6% (``top-top_perf_scattered``). The same cases
+  run by the simulator with seeds 2 and 3 gave 76.1% and 77.6% (grouped) and
+  88.8% and 90.2% (scattered), so the figure moves by a few points with the
+  memory's return order, and the scattered profile misses the target with
+  seed 2. Before the reorder buffer's burst records moved into a RAM and the
+  fetch timing changes, the two make targets gave 77.2% and 87.6%, and seeds
+  2 and 3 gave 74.1% and 77.2% (grouped) and 86.8% and 88.9% (scattered).
+  The grouped make target is therefore 1.7 points lower than before, while
+  its mean over seeds 1 to 3 rose from 76.1% to 76.4%.
+  On the scheduler's own branch, before the testbench changes of the append,
+  invalidate and large-build work were merged, the same target gave 78.9%
+  and 91.9%. The read memory model's latency and return rules did not
   change in that merge, and the cause of the difference has not been found.
   Earlier figures were 71.9% and 76.9% (first build) and 73.5% and 84.2%
   (second attempt, slot reservation). The revised window added the tail
@@ -69,8 +75,7 @@ failing the suite. Such tests are listed in section 3.
   phase are about 700 with no ready run while the last tiles' chains run, 350
   with a full reorder buffer, 250 waiting for a translation fill and 140 with
   every read ID in use, in a window of about 7,000 cycles. The
-  offset-maximum figure is 73.4%. ``top-top_perf_gqa`` and
-  ``top-top_perf_scattered`` fail on this miss.
+  offset-maximum figure is 73.4%. ``top-top_perf_gqa`` fails on this miss.
 - Small build timing rests on the synthesis tool's layout estimate
   (``make synth``, met with 44 ps to spare). Its static report before
   placement, which times wires by fan-out without buffers, still shows
@@ -107,23 +112,33 @@ failing the suite. Such tests are listed in section 3.
   allocation, completed runs are read from the run tables a cycle ahead,
   and the lookahead search takes a registered all-opened flag. ``make
   synth`` has not been run on these changes, so the fetch scheduler's row
-  still gives the figure from before them. The slot reservation towards the
-  scoreboard is still formed from the allocation index in the same cycle.
+  still gives the figure from before them. A synthesis of the fetch
+  scheduler alone with the same constraints, run outside the make targets,
+  still showed negative slack inside it on the burst split's address and
+  length update, on the ready-run selection into the run table and the key
+  request, on the translation output register and on the reorder buffer's
+  head entry load. The slot reservation towards the scoreboard is still
+  formed from the allocation index in the same cycle.
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
   its latest path inside the fetch scheduler's run engine. The second gave
   2,933 ps with its latest path from ``m_axi_arready`` into the fetch
-  scheduler. Since then ``m_axi_arready`` and the read clients' ready pass
-  through register slices, and the run engine reads its tables a cycle
-  ahead, but ``make synth-large`` has not been run again.
+  scheduler. Since then ``m_axi_arready`` passes through a register slice
+  and the run engine reads its completed runs a cycle ahead, but ``make
+  synth-large`` has not been run again. The ready of the read clients still
+  comes from AR issue in the same cycle. A register slice at the read
+  arbiter's output cut that path but lowered ``top-top_perf_gqa`` from
+  75.5% to 73.2% (seed 1) and from 76.4% to 74.6% over seeds 1 to 3, so it
+  was taken out.
 
 3. Failing Tests
 ----------------
 
 The following tests fail and are kept outside ``make test``.
 
-- ``top-top_perf_gqa`` and ``top-top_perf_scattered`` (``make perf``) fail
-  on the bandwidth miss of section 2.
+- ``top-top_perf_gqa`` (``make perf``) fails on the bandwidth miss of
+  section 2. ``top-top_perf_scattered`` passes with seed 1 but misses the
+  target with seed 2, so it stays in this list.
 
 4. Weaknesses
 -------------

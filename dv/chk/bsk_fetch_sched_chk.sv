@@ -83,9 +83,9 @@ module bsk_fetch_sched_chk
       m_axi_rvalid[p] |-> g_port[p].u_port.u_issue.id_busy[m_axi_rid[p]]);
 
     // RLAST on exactly the final beat of each burst
-    logic [RD_IDS-1:0][           4:0] beats_seen;
-    logic [RD_IDS-1:0][REQ_BEATS_W-1:0] beats_asked;
-    logic [REQ_BEATS_W-1:0]              r_beats;
+    logic [     RD_IDS-1:0][            4:0] beats_seen;
+    logic [     RD_IDS-1:0][REQ_BEATS_W-1:0] beats_asked;
+    logic [REQ_BEATS_W-1:0]                  r_beats;
 
     assign r_beats = beats_asked[m_axi_rid[p]];
 

@@ -61,15 +61,7 @@ module bsk_rd_arbiter
     end
   end
 
-  // The output register and a skid entry form a full slice, so a grant
-  // waits only on the registered skid flag and the burst path's ready stops
-  // at these registers
-  logic       skid_valid;
-  fetch_req_t skid_req;
-  logic       out_load;
-
-  assign take     = rst_n && grant_valid && !skid_valid;
-  assign out_load = !out_valid || out_ready;
+  assign take = rst_n && grant_valid && (!out_valid || out_ready);
 
   always_comb begin
     for (int i = 0; i < SOURCES; i++) begin
@@ -79,35 +71,22 @@ module bsk_rd_arbiter
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pointer    <= '0;
-      out_valid  <= 1'b0;
-      out_req    <= '0;
-      skid_valid <= 1'b0;
+      pointer   <= '0;
+      out_valid <= 1'b0;
+      out_req   <= '0;
     end else begin
-      if (out_load) begin
-        out_valid  <= skid_valid || take;
-        skid_valid <= 1'b0;
-        if (skid_valid) begin
-          out_req <= skid_req;
-        end else if (take) begin
-          out_req <= grant_req;
-        end
-      end else if (take) begin
-        skid_valid <= 1'b1;
+      if (out_valid && out_ready) begin
+        out_valid <= 1'b0;
       end
       if (take) begin
+        out_valid <= 1'b1;
+        out_req   <= grant_req;
         if (32'(grant) == SOURCES - 1) begin
           pointer <= '0;
         end else begin
           pointer <= grant + SOURCE_W'(1);
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      skid_req <= grant_req;
     end
   end
 

@@ -72,8 +72,6 @@ module bsk_tile_ring
     output logic                                   all_opened
 );
 
-  localparam int unsigned TPS = LANES / GROUP;
-  localparam int unsigned TPS_SHIFT = $clog2(TPS);
   localparam int unsigned TILE_SEC_W = 6;
 
   logic                flush;
@@ -487,106 +485,40 @@ module bsk_tile_ring
   );
 
   // Retirement of the oldest tile
-  typedef enum logic [1:0] {
-    RET_IDLE,
-    RET_FIND,
-    RET_READ,
-    RET_SEND
-  } retire_state_e;
-
-  retire_state_e                    ret_state;
-  logic          [TILE_SECTORS-1:0] ret_mask;
-  logic          [  TILE_SEC_W-1:0] ret_lead;
-  logic          [  TILE_SEC_W-1:0] ret_sector;
-  logic                             ret_rd_req;
-  logic                             ret_rd_grant;
-  logic          [ SLOT_WORD_W-1:0] ret_word;
-  logic          [             1:0] ret_part;
-  logic                             ret_empty;
-  logic                             ret_ready_tile;
-  logic                             ret_last_slot;
-  logic                             walk_prefer_retire;
+  logic ret_ready_tile;
 
   assign ret_ready_tile = job_active && tile_valid[tile_head] && tile_opened[tile_head]
                        && (tile_unfinished[tile_head] == '0);
 
-  always_comb begin
-    ret_lead = '0;
-    for (int i = TILE_SECTORS - 1; i >= 0; i--) begin
-      if (ret_mask[i]) begin
-        ret_lead = TILE_SEC_W'(i);
-      end
-    end
-  end
-
-  assign ret_rd_req = (ret_state == RET_FIND) && (ret_mask != '0);
-  assign ret_rd_grant = ret_rd_req && (!rel_rd_req || walk_prefer_retire);
-  assign rel_rd_grant = rel_rd_req && !ret_rd_grant;
-  assign walk_rd_en = ret_rd_grant || rel_rd_grant;
-  assign walk_rd_addr = ret_rd_grant ? {tile_head, ret_lead} : rel_rd_addr;
-
-  assign ret_last_slot = (ret_part == 2'(sps - 3'd1)) && (ret_mask == '0);
-  assign retire_valid = (ret_state == RET_SEND) || ((ret_state == RET_FIND) && ret_empty);
-  assign retire_tile = tile_head;
-  assign retire_slot_valid = (ret_state == RET_SEND);
-  assign retire_slot = ret_word[ret_part*SB_SLOT_W+:SB_SLOT_W];
-  assign retire_token_base = TOKEN_W'({tile_number[tile_head], ret_sector[5:4], 6'd0})
-                           + (TOKEN_W'(ret_sector[3:0]) << sector_shift)
-                           + (TOKEN_W'(ret_part) << TPS_SHIFT);
-  assign retire_last = (ret_state == RET_SEND) ? ret_last_slot : 1'b1;
-  assign retire_job_last = tile_last[tile_head];
-  assign retire_tile_done = retire_valid && retire_ready && retire_last;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      ret_state          <= RET_IDLE;
-      ret_mask           <= '0;
-      ret_sector         <= '0;
-      ret_word           <= '0;
-      ret_part           <= '0;
-      ret_empty          <= 1'b0;
-      walk_prefer_retire <= 1'b0;
-    end else begin
-      if (ret_rd_req && rel_rd_req) begin
-        walk_prefer_retire <= !walk_prefer_retire;
-      end
-      case (ret_state)
-        RET_IDLE: begin
-          if (ret_ready_tile) begin
-            ret_state <= RET_FIND;
-            ret_mask  <= tile_finished[tile_head];
-            ret_empty <= (tile_finished[tile_head] == '0);
-          end
-        end
-        RET_FIND: begin
-          if (ret_empty) begin
-            if (retire_ready) begin
-              ret_state <= RET_IDLE;
-              ret_empty <= 1'b0;
-            end
-          end else if (ret_rd_grant) begin
-            ret_state          <= RET_READ;
-            ret_sector         <= ret_lead;
-            ret_mask[ret_lead] <= 1'b0;
-          end
-        end
-        RET_READ: begin
-          ret_state <= RET_SEND;
-          ret_word  <= walk_rd_data;
-          ret_part  <= '0;
-        end
-        RET_SEND: begin
-          if (retire_ready) begin
-            ret_part <= ret_part + 2'd1;
-            if (ret_part == 2'(sps - 3'd1)) begin
-              ret_state <= (ret_mask == '0) ? RET_IDLE : RET_FIND;
-            end
-          end
-        end
-        default: ret_state <= RET_IDLE;
-      endcase
-    end
-  end
+  bsk_tile_retire #(
+      .GROUP(GROUP)
+  ) u_retire (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .sps              (sps),
+      .sector_shift     (sector_shift),
+      .ret_ready_tile   (ret_ready_tile),
+      .tile_head        (tile_head),
+      .tile_finished    (tile_finished[tile_head]),
+      .tile_number      (tile_number[tile_head]),
+      .tile_last        (tile_last[tile_head]),
+      .rel_rd_req       (rel_rd_req),
+      .rel_rd_grant     (rel_rd_grant),
+      .rel_rd_addr      (rel_rd_addr),
+      .walk_rd_en       (walk_rd_en),
+      .walk_rd_addr     (walk_rd_addr),
+      .walk_rd_data     (walk_rd_data),
+      .retire_valid     (retire_valid),
+      .retire_ready     (retire_ready),
+      .retire_tile      (retire_tile),
+      .retire_slot_valid(retire_slot_valid),
+      .retire_slot      (retire_slot),
+      .retire_token_base(retire_token_base),
+      .retire_last      (retire_last),
+      .retire_job_last  (retire_job_last),
+      .retire_tile_done (retire_tile_done)
+  );
 
   // ==========================================================================
   // Job state

@@ -12,6 +12,7 @@ rtl/fetch/bsk_key_window.sv
 rtl/fetch/bsk_beat_router.sv
 rtl/fetch/bsk_slot_gate.sv
 rtl/fetch/bsk_slot_release.sv
+rtl/fetch/bsk_tile_retire.sv
 rtl/fetch/bsk_tile_ring.sv
 rtl/fetch/bsk_run_pool.sv
 rtl/fetch/bsk_run_engine.sv
