@@ -874,9 +874,10 @@ module tb_fetch_env
       latency_max          = 20;
       append_enable        = 1'b0;
       inv_enable           = 1'b0;
-      // Only the last cluster holds beats. Its stream is not the one that
-      // carries the block-table fills, and a stream whose reorder space waits
-      // on the gate holds back the translated bursts of its whole port.
+      // Only the last cluster holds beats. In the large build its stream is
+      // not the one that carries the block-table fills, and a stream whose
+      // reorder space waits on the gate holds back the translated bursts of
+      // its whole port.
       for (int c = 0; c < CLUSTERS; c++) begin
         round_mode[c] = (c == CLUSTERS - 1) ? MODE_LANE_HOLD : MODE_NORMAL;
       end
