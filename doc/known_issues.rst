@@ -51,14 +51,20 @@ failing the suite. Such tests are listed in section 3.
 -----------------
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
-  4,096 tokens, group 8, H = 128, 200-cycle memory), missed by both
-  profiles: 77.2% with the grouped decode profile and 87.6% with the
-  scattered-survivor profile. The same cases run by the simulator with
-  seeds 2 and 3 gave 74.1% and 77.2% (grouped) and 86.8% and 88.9%
-  (scattered), so the figure moves by a few points with the memory's return
-  order. On the scheduler's own branch, before the testbench changes of the
-  append, invalidate and large-build work were merged, the same target gave
-  78.9% and 91.9%. The read memory model's latency and return rules did not
+  4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
+  decode profile with 75.5% (``top-top_perf_gqa``). The scattered-survivor
+  profile meets it with 90.6% (``top-top_perf_scattered``). The same cases
+  run by the simulator with seeds 2 and 3 gave 76.1% and 77.6% (grouped) and
+  88.8% and 90.2% (scattered), so the figure moves by a few points with the
+  memory's return order, and the scattered profile misses the target with
+  seed 2. Before the reorder buffer's burst records moved into a RAM and the
+  fetch timing changes, the two make targets gave 77.2% and 87.6%, and seeds
+  2 and 3 gave 74.1% and 77.2% (grouped) and 86.8% and 88.9% (scattered).
+  The grouped make target is therefore 1.7 points lower than before, while
+  its mean over seeds 1 to 3 rose from 76.1% to 76.4%.
+  On the scheduler's own branch, before the testbench changes of the append,
+  invalidate and large-build work were merged, the same target gave 78.9%
+  and 91.9%. The read memory model's latency and return rules did not
   change in that merge, and the cause of the difference has not been found.
   Earlier figures were 71.9% and 76.9% (first build) and 73.5% and 84.2%
   (second attempt, slot reservation). The revised window added the tail
@@ -69,8 +75,62 @@ failing the suite. Such tests are listed in section 3.
   phase are about 700 with no ready run while the last tiles' chains run, 350
   with a full reorder buffer, 250 waiting for a translation fill and 140 with
   every read ID in use, in a window of about 7,000 cycles. The
-  offset-maximum figure is 73.4%. ``top-top_perf_gqa`` and
-  ``top-top_perf_scattered`` fail on this miss.
+  offset-maximum figure is 73.4%. ``top-top_perf_gqa`` fails on this miss.
+- Small build timing rests on the synthesis tool's layout estimate
+  (``make synth``, met with 44 ps to spare). Its static report before
+  placement, which times wires by fan-out without buffers, still shows
+  negative slack. The worst endpoints by unit are given in the following
+  table.
+
+  ================== ============ ==============================================
+  Unit               Worst slack  Cause
+  ================== ============ ==============================================
+  V unit             −5,892 ps    Address, enable and data pins of the 41
+                                  tiles of each accumulator bank, the drain
+                                  and rescale bank select, the forwarding
+                                  compare and the MAC operand registers
+  Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
+                                  the 256-entry ID and index arrays, run
+                                  engine tables (before the changes below)
+  Scoreboard         −1,906 ps    Slot pool counters from the fetch
+                                  scheduler's tile allocation index, and the
+                                  score RAM address pins
+  Lane array         −1,690 ps    Write slot into the 32 score RAM tiles, and
+                                  the beat index that selects every lane's
+                                  key bits
+  Command processor  −1,679 ps    Descriptor address from the queue index,
+                                  dispatch and queue control tables
+  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
+                                  write ID table, normalize stages
+  ================== ============ ==============================================
+
+  These need registered copies of the selects and RAM addresses per group of
+  tiles, which were not made in this release except in the fetch scheduler.
+  There the reorder buffer keeps a registered head entry per stream and
+  writes its entry arrays through a registered port per bank of 64 entries,
+  tile entries and slot words are written from registers a cycle after
+  allocation, completed runs are read from the run tables a cycle ahead,
+  and the lookahead search takes a registered all-opened flag. ``make
+  synth`` has not been run on these changes, so the fetch scheduler's row
+  still gives the figure from before them. A synthesis of the fetch
+  scheduler alone with the same constraints, run outside the make targets,
+  still showed negative slack inside it on the burst split's address and
+  length update, on the ready-run selection into the run table and the key
+  request, on the translation output register and on the reorder buffer's
+  head entry load. The slot reservation towards the scoreboard is still
+  formed from the allocation index in the same cycle.
+- Large build timing (``make synth-large``): the layout estimate misses the
+  2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
+  its latest path inside the fetch scheduler's run engine. The second gave
+  2,933 ps with its latest path from ``m_axi_arready`` into the fetch
+  scheduler. Since then ``m_axi_arready`` passes through a register slice
+  and the run engine reads its completed runs a cycle ahead, but ``make
+  synth-large`` has not been run again. The ready of the read clients still
+  comes from AR issue in the same cycle. A register slice at the read
+  arbiter's output cut that path but lowered ``top-top_perf_gqa`` from
+  75.5% to 73.2% (seed 1) and from 76.4% to 74.6% over seeds 1 to 3, so it
+  was taken out.
+
 - Small build timing rests on the synthesis tool's layout estimate
   (``make synth``, met with 44 ps to spare). Its static report before
   placement, which times wires by fan-out without buffers, still shows
@@ -135,19 +195,14 @@ failing the suite. Such tests are listed in section 3.
   These need registered copies of the selects and RAM addresses per group of
   tiles, which were not made in this release. Writeback has no negative slack
   in that report (``make synth``, worst endpoint 96 ps).
-- Large build timing (``make synth-large``): the layout estimate misses the
-  2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
-  its latest path inside the fetch scheduler's run engine. The second gave
-  2,933 ps with its latest path from ``m_axi_arready`` into the fetch
-  scheduler.
-
 3. Failing Tests
 ----------------
 
 The following tests fail and are kept outside ``make test``.
 
-- ``top-top_perf_gqa`` and ``top-top_perf_scattered`` (``make perf``) fail
-  on the bandwidth miss of section 2.
+- ``top-top_perf_gqa`` (``make perf``) fails on the bandwidth miss of
+  section 2. ``top-top_perf_scattered`` passes with seed 1 but misses the
+  target with seed 2, so it stays in this list.
 
 4. Weaknesses
 -------------
@@ -173,14 +228,15 @@ The following tests fail and are kept outside ``make test``.
   This follows from the design and was not measured.
 - The threshold unit's per-tile bound table (4,352 bits in the small build,
   8,704 in the large) is above 4,096 bits and is kept in flip-flops.
-- The read-ID request table of AR issue (8,384 bits a port) is kept in
-  flip-flops. It is read at three points (reorder-buffer release and the key
-  window's AR and R lookups of the kind), so a one-read RAM needs the kind and
-  stream split into a separate table first.
-- The slot gate that holds a third beat of one slot is reached only in the
-  tail of a job with lookahead on. In ``make unit-fetch_sched`` it held beats
-  twice with seed 1 and never with seeds 2 and 3, and no test forces a hold.
-  Without the gate the same bench reported a slot with three beats in flight.
+- Translated bursts of a read port reach AR issue in one queue. A stream
+  whose reorder space is full, for example because its key beats wait on the
+  lanes or on the slot gate, therefore holds back the key and value bursts of
+  the other streams of its port. Block-table fills return through the
+  reorder order of port 0's first stream, so a key beat of that stream that
+  waits on its lanes delays every translation fill. Both were seen in the
+  lane hold round of ``make unit-fetch_sched``, which scores 400 cycles
+  late, and they are why that round holds beats on one cluster only. Their
+  effect on bandwidth has not been measured.
 - On a 131,072-token job of the grouped decode profile (``make
   top-top_perf_long``, 200-cycle memory) read port 0 carried data on 54.8% of
   the key-phase cycles, against 77.2% for the 4,096-token job of
@@ -213,6 +269,8 @@ The following tests fail and are kept outside ``make test``.
   reading the same pages after an invalidate has flipped the epoch, as in
   top_inv_all_traffic, reads that the invalidate does not wait for count too,
   so the figure can read low. ``make reconfig`` runs the small build only.
+- ``bsk_cmd_proc.sv`` and ``bsk_writeback.sv`` are just over the 600-line
+  split rule.
 - ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
   ``bsk_cmd_proc.sv`` are just over the 600-line split rule.
 - The coverage figures of the README were measured before the append unit

@@ -23,7 +23,7 @@ module bsk_tile_ring
     input logic [          1:0] sps_shift,
 
     // Plane 0 runs towards the ready queue
-    output logic       gen_want,
+    output logic       gen_valid,
     output ready_run_t gen_run,
     input  logic       gen_push,
 
@@ -72,10 +72,6 @@ module bsk_tile_ring
     output logic                                   all_opened
 );
 
-  localparam int unsigned TPS = LANES / GROUP;
-  localparam int unsigned TPS_SHIFT = $clog2(TPS);
-  localparam int unsigned REL_DEPTH = 16;
-  localparam int unsigned REL_PTR_W = 4;
   localparam int unsigned TILE_SEC_W = 6;
 
   logic                flush;
@@ -131,6 +127,8 @@ module bsk_tile_ring
   logic        [            4:0] gen_first;
   logic        [            4:0] gen_page_live;
   logic        [            4:0] gen_len;
+  logic                          gen_want;
+  logic                          gen_take;
   logic        [            4:0] spp;
   logic        [            2:0] sector_shift;
 
@@ -223,12 +221,30 @@ module bsk_tile_ring
               || ((open_state == OPEN_ALLOC) && (alloc_index >= page_start + (TILE_SEC_W + 1)'(gen_page_live)));
   end
 
-  assign gen_want      = page_ready && (gen_first < gen_page_live);
-  assign gen_run.tile  = tile_tail;
-  assign gen_run.page  = gen_page;
-  assign gen_run.first = 4'(gen_first);
-  assign gen_run.count = gen_len;
-  assign gen_run.plane = '0;
+  assign gen_want = page_ready && (gen_first < gen_page_live);
+  assign gen_take = gen_want && (!gen_valid || gen_push);
+
+  // Runs leave through a register, so the slot allocation count does not
+  // reach the ready queue and run table in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      gen_valid <= 1'b0;
+    end else if (gen_take) begin
+      gen_valid <= 1'b1;
+    end else if (gen_push) begin
+      gen_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gen_take) begin
+      gen_run.tile  <= tile_tail;
+      gen_run.page  <= gen_page;
+      gen_run.first <= 4'(gen_first);
+      gen_run.count <= gen_len;
+      gen_run.plane <= '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -284,7 +300,7 @@ module bsk_tile_ring
               end
             end
           end
-          if (gen_push) begin
+          if (gen_take) begin
             gen_first <= gen_first + gen_len;
           end
           if (page_ready && !gen_want) begin
@@ -318,14 +334,36 @@ module bsk_tile_ring
     alloc_word_next[alloc_part*SB_SLOT_W+:SB_SLOT_W] = slot_alloc_slot;
   end
 
+  // A sector's slot word reaches the macros from its own register a cycle
+  // after allocation, so the allocation counters drive no macro pins. Its
+  // first lookup comes many cycles later, after its plane 0 beat returns.
+  logic                   slot_write;
+  logic [SECTOR_ID_W-1:0] slot_write_addr;
+  logic [SLOT_WORD_W-1:0] slot_write_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_write <= 1'b0;
+    end else begin
+      slot_write <= alloc_word_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_word_done) begin
+      slot_write_addr <= alloc_sector_id;
+      slot_write_word <= alloc_word_next;
+    end
+  end
+
   bsk_ram_1r1w #(
       .WIDTH(SLOT_WORD_W),
       .DEPTH(1 << SECTOR_ID_W)
   ) u_beat_slots (
       .clk    (clk),
-      .wr_en  (alloc_word_done),
-      .wr_addr(alloc_sector_id),
-      .wr_data(alloc_word_next),
+      .wr_en  (slot_write),
+      .wr_addr(slot_write_addr),
+      .wr_data(slot_write_word),
       .rd_en  (beat_slot_rd_en),
       .rd_addr(beat_slot_rd_addr),
       .rd_data(beat_slot_rd_data)
@@ -336,9 +374,9 @@ module bsk_tile_ring
       .DEPTH(1 << SECTOR_ID_W)
   ) u_walk_slots (
       .clk    (clk),
-      .wr_en  (alloc_word_done),
-      .wr_addr(alloc_sector_id),
-      .wr_data(alloc_word_next),
+      .wr_en  (slot_write),
+      .wr_addr(slot_write_addr),
+      .wr_data(slot_write_word),
       .rd_en  (walk_rd_en),
       .rd_addr(walk_rd_addr),
       .rd_data(walk_rd_data)
@@ -348,7 +386,33 @@ module bsk_tile_ring
   // Tile bookkeeping
   // ==========================================================================
 
-  logic retire_tile_done;
+  logic                   retire_tile_done;
+
+  // The entries of an opened tile are written a cycle after the open, from
+  // registers, so the open decision does not drive the wide tile arrays. No
+  // run of the tile exists before then.
+  logic                   open_write;
+  logic [OPEN_TILE_W-1:0] open_write_tile;
+  logic                   open_write_last;
+  logic [ TILE_NUM_W-1:0] open_write_number;
+  logic [   TILE_SEC_W:0] open_write_sectors;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      open_write <= 1'b0;
+    end else begin
+      open_write <= open_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_go) begin
+      open_write_tile    <= tile_tail;
+      open_write_last    <= (next_tile + (TILE_NUM_W + 1)'(1) == tile_total);
+      open_write_number  <= TILE_NUM_W'(next_tile);
+      open_write_sectors <= tile_live_sectors;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -361,10 +425,10 @@ module bsk_tile_ring
       if (job_start) begin
         tile_head <= '0;
       end
-      if (open_go) begin
-        tile_valid[tile_tail]  <= 1'b1;
-        tile_opened[tile_tail] <= 1'b0;
-        tile_last[tile_tail]   <= (next_tile + (TILE_NUM_W + 1)'(1) == tile_total);
+      if (open_write) begin
+        tile_valid[open_write_tile]  <= 1'b1;
+        tile_opened[open_write_tile] <= 1'b0;
+        tile_last[open_write_tile]   <= open_write_last;
       end
       if (page_ready && !gen_want && (gen_page == 2'd3)) begin
         tile_opened[tile_tail] <= 1'b1;
@@ -387,10 +451,10 @@ module bsk_tile_ring
         tile_unfinished[done_tile] <= tile_unfinished[done_tile] - done_settled;
         tile_finished[done_tile]   <= tile_finished[done_tile] | done_finished;
       end
-      if (open_go) begin
-        tile_number[tile_tail]     <= TILE_NUM_W'(next_tile);
-        tile_unfinished[tile_tail] <= tile_live_sectors;
-        tile_finished[tile_tail]   <= '0;
+      if (open_write) begin
+        tile_number[open_write_tile]     <= open_write_number;
+        tile_unfinished[open_write_tile] <= open_write_sectors;
+        tile_finished[open_write_tile]   <= '0;
       end
     end
   end
@@ -399,217 +463,62 @@ module bsk_tile_ring
   // Slot walks: dead sector release and tile retirement
   // ==========================================================================
 
-  localparam int unsigned REL_WORDS = 2;
+  logic                   rel_rd_req;
+  logic                   rel_rd_grant;
+  logic [SECTOR_ID_W-1:0] rel_rd_addr;
 
-  logic [REL_DEPTH-1:0][OPEN_TILE_W+2+4+SECTORS_PER_PLANE_MAX-1:0] rel_fifo;
-  logic [REL_PTR_W-1:0]                                            rel_wr_ptr;
-  logic [REL_PTR_W-1:0]                                            rel_rd_ptr;
-  logic [  REL_PTR_W:0]                                            rel_count;
-  logic                                                            rel_pop;
-
-  assign release_room = (rel_count < (REL_PTR_W + 1)'(REL_DEPTH));
-
-  logic [OPEN_TILE_W+2+4+SECTORS_PER_PLANE_MAX-1:0]                  rel_head;
-  logic [                SECTORS_PER_PLANE_MAX-1:0]                  rel_mask;
-  logic [                          OPEN_TILE_W+1:0]                  rel_tile_page;
-  logic [                                      3:0]                  rel_first;
-  logic [                                      3:0]                  rel_lead;
-  logic                                                              rel_rd_req;
-  logic                                                              rel_rd_grant;
-  logic                                                              rel_word_load;
-  logic [                            REL_WORDS-1:0][SLOT_WORD_W-1:0] rel_words;
-  logic [                                      1:0]                  rel_word_count;
-  logic                                                              rel_word_wr;
-  logic                                                              rel_word_rd;
-  logic [                                      1:0]                  rel_part;
-  logic                                                              rel_word_done;
-
-  assign rel_head = rel_fifo[rel_rd_ptr];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      rel_wr_ptr <= '0;
-      rel_rd_ptr <= '0;
-      rel_count  <= '0;
-    end else begin
-      if (rel_push) begin
-        rel_wr_ptr <= rel_wr_ptr + 1'b1;
-      end
-      if (rel_pop) begin
-        rel_rd_ptr <= rel_rd_ptr + 1'b1;
-      end
-      rel_count <= rel_count + (REL_PTR_W + 1)'(rel_push) - (REL_PTR_W + 1)'(rel_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rel_push) begin
-      rel_fifo[rel_wr_ptr] <= rel_entry;
-    end
-  end
-
-  always_comb begin
-    rel_lead = '0;
-    for (int i = SECTORS_PER_PLANE_MAX - 1; i >= 0; i--) begin
-      if (rel_mask[i]) begin
-        rel_lead = 4'(i);
-      end
-    end
-  end
-
-  // Dead sectors are read one a cycle while the word queue has room, and
-  // their slots leave one a cycle from the oldest word
-  assign rel_pop = (rel_mask == '0) && (rel_count != '0);
-  assign rel_rd_req    = (rel_mask != '0)
-                      && ((rel_word_count + 2'(rel_word_load) - 2'(rel_word_done)) < 2'(REL_WORDS));
-  assign rel_word_done = (rel_word_count != '0) && (rel_part == 2'(sps - 3'd1));
-
-  assign slot_release_valid = (rel_word_count != '0);
-  assign slot_release_slot = rel_words[rel_word_rd][rel_part*SB_SLOT_W+:SB_SLOT_W];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      rel_mask       <= '0;
-      rel_tile_page  <= '0;
-      rel_first      <= '0;
-      rel_word_load  <= 1'b0;
-      rel_word_count <= '0;
-      rel_word_wr    <= 1'b0;
-      rel_word_rd    <= 1'b0;
-      rel_part       <= '0;
-    end else begin
-      rel_word_load <= rel_rd_grant;
-      if (rel_pop) begin
-        rel_tile_page <= rel_head[OPEN_TILE_W+2+4+SECTORS_PER_PLANE_MAX-1-:OPEN_TILE_W+2];
-        rel_first     <= rel_head[SECTORS_PER_PLANE_MAX+:4];
-        rel_mask      <= rel_head[SECTORS_PER_PLANE_MAX-1:0];
-      end
-      if (rel_rd_grant) begin
-        rel_mask[rel_lead] <= 1'b0;
-      end
-      if (rel_word_load) begin
-        rel_word_wr <= !rel_word_wr;
-      end
-      if (rel_word_count != '0) begin
-        rel_part <= rel_part + 2'd1;
-      end
-      if (rel_word_done) begin
-        rel_part    <= '0;
-        rel_word_rd <= !rel_word_rd;
-      end
-      rel_word_count <= rel_word_count + 2'(rel_word_load) - 2'(rel_word_done);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rel_word_load) begin
-      rel_words[rel_word_wr] <= walk_rd_data;
-    end
-  end
+  bsk_slot_release u_release (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .sps               (sps),
+      .rel_push          (rel_push),
+      .rel_entry         (rel_entry),
+      .release_room      (release_room),
+      .rel_rd_req        (rel_rd_req),
+      .rel_rd_grant      (rel_rd_grant),
+      .rel_rd_addr       (rel_rd_addr),
+      .walk_rd_data      (walk_rd_data),
+      .slot_release_valid(slot_release_valid),
+      .slot_release_slot (slot_release_slot),
+      .busy              (walks_busy)
+  );
 
   // Retirement of the oldest tile
-  typedef enum logic [1:0] {
-    RET_IDLE,
-    RET_FIND,
-    RET_READ,
-    RET_SEND
-  } retire_state_e;
-
-  retire_state_e                    ret_state;
-  logic          [TILE_SECTORS-1:0] ret_mask;
-  logic          [  TILE_SEC_W-1:0] ret_lead;
-  logic          [  TILE_SEC_W-1:0] ret_sector;
-  logic                             ret_rd_req;
-  logic                             ret_rd_grant;
-  logic          [ SLOT_WORD_W-1:0] ret_word;
-  logic          [             1:0] ret_part;
-  logic                             ret_empty;
-  logic                             ret_ready_tile;
-  logic                             ret_last_slot;
-  logic                             walk_prefer_retire;
+  logic ret_ready_tile;
 
   assign ret_ready_tile = job_active && tile_valid[tile_head] && tile_opened[tile_head]
                        && (tile_unfinished[tile_head] == '0);
 
-  always_comb begin
-    ret_lead = '0;
-    for (int i = TILE_SECTORS - 1; i >= 0; i--) begin
-      if (ret_mask[i]) begin
-        ret_lead = TILE_SEC_W'(i);
-      end
-    end
-  end
-
-  assign ret_rd_req = (ret_state == RET_FIND) && (ret_mask != '0);
-  assign ret_rd_grant = ret_rd_req && (!rel_rd_req || walk_prefer_retire);
-  assign rel_rd_grant = rel_rd_req && !ret_rd_grant;
-  assign walk_rd_en = ret_rd_grant || rel_rd_grant;
-  assign walk_rd_addr = ret_rd_grant
-                      ? {tile_head, ret_lead}
-                      : {rel_tile_page, rel_first + rel_lead};
-
-  assign ret_last_slot = (ret_part == 2'(sps - 3'd1)) && (ret_mask == '0);
-  assign retire_valid = (ret_state == RET_SEND) || ((ret_state == RET_FIND) && ret_empty);
-  assign retire_tile = tile_head;
-  assign retire_slot_valid = (ret_state == RET_SEND);
-  assign retire_slot = ret_word[ret_part*SB_SLOT_W+:SB_SLOT_W];
-  assign retire_token_base = TOKEN_W'({tile_number[tile_head], ret_sector[5:4], 6'd0})
-                           + (TOKEN_W'(ret_sector[3:0]) << sector_shift)
-                           + (TOKEN_W'(ret_part) << TPS_SHIFT);
-  assign retire_last = (ret_state == RET_SEND) ? ret_last_slot : 1'b1;
-  assign retire_job_last = tile_last[tile_head];
-  assign retire_tile_done = retire_valid && retire_ready && retire_last;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      ret_state          <= RET_IDLE;
-      ret_mask           <= '0;
-      ret_sector         <= '0;
-      ret_word           <= '0;
-      ret_part           <= '0;
-      ret_empty          <= 1'b0;
-      walk_prefer_retire <= 1'b0;
-    end else begin
-      if (ret_rd_req && rel_rd_req) begin
-        walk_prefer_retire <= !walk_prefer_retire;
-      end
-      case (ret_state)
-        RET_IDLE: begin
-          if (ret_ready_tile) begin
-            ret_state <= RET_FIND;
-            ret_mask  <= tile_finished[tile_head];
-            ret_empty <= (tile_finished[tile_head] == '0);
-          end
-        end
-        RET_FIND: begin
-          if (ret_empty) begin
-            if (retire_ready) begin
-              ret_state <= RET_IDLE;
-              ret_empty <= 1'b0;
-            end
-          end else if (ret_rd_grant) begin
-            ret_state          <= RET_READ;
-            ret_sector         <= ret_lead;
-            ret_mask[ret_lead] <= 1'b0;
-          end
-        end
-        RET_READ: begin
-          ret_state <= RET_SEND;
-          ret_word  <= walk_rd_data;
-          ret_part  <= '0;
-        end
-        RET_SEND: begin
-          if (retire_ready) begin
-            ret_part <= ret_part + 2'd1;
-            if (ret_part == 2'(sps - 3'd1)) begin
-              ret_state <= (ret_mask == '0) ? RET_IDLE : RET_FIND;
-            end
-          end
-        end
-        default: ret_state <= RET_IDLE;
-      endcase
-    end
-  end
+  bsk_tile_retire #(
+      .GROUP(GROUP)
+  ) u_retire (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .sps              (sps),
+      .sector_shift     (sector_shift),
+      .ret_ready_tile   (ret_ready_tile),
+      .tile_head        (tile_head),
+      .tile_finished    (tile_finished[tile_head]),
+      .tile_number      (tile_number[tile_head]),
+      .tile_last        (tile_last[tile_head]),
+      .rel_rd_req       (rel_rd_req),
+      .rel_rd_grant     (rel_rd_grant),
+      .rel_rd_addr      (rel_rd_addr),
+      .walk_rd_en       (walk_rd_en),
+      .walk_rd_addr     (walk_rd_addr),
+      .walk_rd_data     (walk_rd_data),
+      .retire_valid     (retire_valid),
+      .retire_ready     (retire_ready),
+      .retire_tile      (retire_tile),
+      .retire_slot_valid(retire_slot_valid),
+      .retire_slot      (retire_slot),
+      .retire_token_base(retire_token_base),
+      .retire_last      (retire_last),
+      .retire_job_last  (retire_job_last),
+      .retire_tile_done (retire_tile_done)
+  );
 
   // ==========================================================================
   // Job state
@@ -627,10 +536,14 @@ module bsk_tile_ring
     end
   end
 
-  assign all_opened = job_active && (next_tile == tile_total);
-
-  // Dead-sector releases may still be walking after the last tile retires
-  assign walks_busy = (rel_count != '0) || (rel_mask != '0) || rel_word_load
-                   || (rel_word_count != '0);
+  // Registered, because it qualifies every run of the lookahead search. A
+  // cycle of lag only delays the first lookahead of a lookahead run.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      all_opened <= 1'b0;
+    end else begin
+      all_opened <= job_active && (next_tile == tile_total);
+    end
+  end
 
 endmodule
