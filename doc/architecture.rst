@@ -221,6 +221,17 @@ query. The broadcast can lag the bounds by a few cycles, which is safe because
 thresholds only rise. When the oldest tile retires, the scoreboard asks for
 M(t) = max(G, T(t)) and the old G, and the threshold unit updates G.
 
+T(t) is held in a RAM of one word per tile index, with GROUP maxima of
+BOUND_W + 1 bits in a word. Each lower bound is read on the bus cycle, merged
+in the next cycle and written back, and the word written in the cycle before
+is forwarded over the read. An opened tile reads as minus infinity until its
+first write, so opening takes no write port. A second copy of the RAM takes
+the same writes and is read every cycle at the tile that will be oldest in
+the next cycle, so the word is ready on the first cycle of a commit. This
+relies on the scoreboard committing only the oldest tile. The running maximum
+of each tile index takes the word just written as its own term, because it
+already holds every earlier word of the tile.
+
 Retirement and Final Filter
 ===========================
 
@@ -621,13 +632,15 @@ Weight buffer           per cluster     256 × 761 (small),              24     
 Beat slot table         per cluster     1,024 × 32                      8       8
 Walk slot table         per cluster     1,024 × 32                      8       8
 Ready runs              per cluster     256 × 19                        2       2
+Threshold tile maxima   2 per cluster   16 × 264 (small),               6       12
+                                        16 × 528 (large)
 Reorder buffer          per read port   256 × 512                       16      16
 Descriptor buffer       1               16 × 512                        12      12
 Writeback beat buffer   1               64 × 512                        8       8
 Append packet buffer    1               64 × 512                        8       8
 ======================= =============== =============================== ======= =======
 
-The small build therefore holds 298 macros and the large build 1,124. A
+The small build therefore holds 310 macros and the large build 1,220. A
 scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
 bits. Value staging holds 20 sectors of 12 beats in 240 of its words. A weight
 buffer record holds a 16-bit mantissa, a 6-bit exponent and a keep bit for
@@ -637,15 +650,16 @@ build and 128 in the large build, with their tile start and end marks,
 rounded up to whole rows of 128 words. A tile start record carries the
 rescale factor of query q in lane q. The two slot tables of a run engine give
 the scoreboard slots of every sector of the open tiles, one copy for the beat
-path and one for the release walk. The descriptor buffer and the
-accumulator banks hold 16 words or fewer and take the 32-word tiles.
+path and one for the release walk. The descriptor buffer, the
+accumulator banks and the threshold tile maxima hold 16 words or fewer and
+take the 32-word tiles.
 
 =========
 Storage
 =========
 
 Every array of more than 4,096 bits in the lane array, query loader,
-scoreboard, softmax, V unit and writeback is listed in the following table
+threshold unit, scoreboard, softmax, V unit and writeback is listed in the following table
 with the way it is stored. Pipeline registers are not listed. The sizes are
 per cluster for the small and the large build.
 
@@ -664,11 +678,15 @@ Margin table             6,144, 12,288       Flip-flops   Written a query at a t
                                                           a plane at a time for all queries
 Value sector buffers     12,288              Flip-flops   Every cycle reads two 64-bit slices of all 12
                                                           planes at positions set by the pair
+Threshold tile maxima     4,224, 8,448        RAM          One tile read and written per lower bound, and
+                         (two copies)                     the oldest tile read for a commit
+Threshold running maxima 4,224, 8,448        Flip-flops   Every tile index is read and written every cycle
+Threshold broadcast      4,352, 8,704        Flip-flops   Every lane compares against every open tile's
+                                                          threshold each cycle
 ======================== =================== ============ ======================================================
 
-Outside these units, the threshold unit's per-tile thresholds (16 tiles of
-GROUP 34-bit values, 4,352 and 8,704 bits), the translation cache and the
-fill table are flip-flops.
+Outside these units, the translation cache and the fill table are
+flip-flops.
 
 =====================
 Bandwidth Budget

@@ -129,8 +129,6 @@ The following tests fail and are kept outside ``make test``.
   pair. The value-phase rate at H = 64 has not been measured since.
 - The accumulator chunk sent to writeback comes from the accumulator RAM's
   read register through a bank multiplexer, not from a flip-flop.
-- The threshold unit's per-tile bound table (4,352 bits in the small build,
-  8,704 in the large) is above 4,096 bits and is kept in flip-flops.
 - The read-ID request table of AR issue (8,384 bits a port) is kept in
   flip-flops. It is read at three points (reorder-buffer release and the key
   window's AR and R lookups of the kind), so a one-read RAM needs the kind and

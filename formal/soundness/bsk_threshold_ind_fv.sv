@@ -264,6 +264,28 @@ module bsk_threshold_ind_fv
   // Invariants for the induction
   // ==========================================================================
 
+  // Both copies of the table, and a tile's value as the unit reads it:
+  // minus infinity while fresh, else the last write or the stored word
+  localparam int unsigned WORD_W = GROUP * MAX_W;
+
+  logic [WORD_W-1:0] bound_copy [TILES];
+  logic [WORD_W-1:0] oldest_copy[TILES];
+
+  always_comb begin
+    for (int tile = 0; tile < TILES; tile++) begin
+      bound_copy[tile]  = u_threshold.u_bound_table.g_array.mem[tile];
+      oldest_copy[tile] = u_threshold.u_oldest_table.g_array.mem[tile];
+    end
+  end
+
+  function automatic max_t table_value(input int tile, input int query_index,
+                                       input logic [WORD_W-1:0] stored);
+    if (u_threshold.fresh[tile]) begin
+      return MINUS_INF;
+    end
+    return stored[query_index*MAX_W+:MAX_W];
+  endfunction
+
   always_comb begin
     if (!first_cycle) begin
       assert (open_count <= COUNT_W'(TILES));
@@ -276,17 +298,32 @@ module bsk_threshold_ind_fv
         assert (open_mask[u_threshold.bound_tile]);
         assert (u_threshold.bound_present != '0);
       end
+      // A read register may miss the write of a clearing cycle, which only a
+      // fresh tile can see
+      if (u_threshold.bound_valid && !u_threshold.bound_forward
+          && !u_threshold.fresh[u_threshold.bound_tile]) begin
+        assert (u_threshold.bound_read == bound_copy[u_threshold.bound_tile]);
+      end
+      if (!tile_ctrl.commit_done && !u_threshold.oldest_forward && !u_threshold.fresh[oldest]) begin
+        assert (u_threshold.oldest_read == oldest_copy[oldest]);
+      end
+      if (u_threshold.written_valid) begin
+        assert (bound_copy[u_threshold.written_tile] == u_threshold.written_word);
+        assert (oldest_copy[u_threshold.written_tile] == u_threshold.written_word);
+      end
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         assert (u_threshold.committed[query_index] == global_best[query_index]);
         for (int tile = 0; tile < TILES; tile++) begin
           max_t merged;
-          merged = u_threshold.tile_max[tile][query_index];
+          merged = table_value(tile, query_index, bound_copy[tile]);
           if (u_threshold.bound_valid && u_threshold.bound_tile == TILE_W'(tile)
               && u_threshold.bound_present[query_index]) begin
             merged = max2(merged, u_threshold.bound_value[query_index]);
           end
           if (open_mask[tile]) begin
             assert (merged == tile_best[tile][query_index]);
+            assert (table_value(tile, query_index, oldest_copy[tile])
+                    == table_value(tile, query_index, bound_copy[tile]));
           end
           assert (u_threshold.ring_max[tile][query_index] <= rule[tile][query_index]);
         end

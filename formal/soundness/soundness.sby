@@ -47,7 +47,7 @@ maxtree: read_slang --top bsk_lane_max_fv bsk_pkg.sv bsk_job_if.sv bsk_query_if.
 maxtree: prep -top bsk_lane_max_fv
 maxtree: memory_map
 maxtree: opt -fast
-thr: read_slang --top bsk_threshold_ind_fv bsk_pkg.sv bsk_job_if.sv bsk_lb_if.sv bsk_tile_ctrl_if.sv bsk_threshold.sv bsk_threshold_ind_fv.sv
+thr: read_slang --top bsk_threshold_ind_fv bsk_pkg.sv bsk_job_if.sv bsk_lb_if.sv bsk_tile_ctrl_if.sv bsk_ram_1r1w.sv bsk_threshold.sv bsk_threshold_ind_fv.sv
 thr: prep -top bsk_threshold_ind_fv
 thr: memory_map
 thr: opt -fast
@@ -66,6 +66,7 @@ rtl/if/bsk_beat_result_if.sv
 rtl/if/bsk_tile_ctrl_if.sv
 rtl/lane/bsk_lane_tree.sv
 rtl/lane/bsk_lane_array.sv
+rtl/common/bsk_ram_1r1w.sv
 rtl/lane/bsk_threshold.sv
 rtl/lane/bsk_query_loader.sv
 formal/soundness/bsk_margin_fv.sv

@@ -33,7 +33,9 @@ module bsk_threshold
   localparam logic signed [MAX_W-1:0] MINUS_INF = {1'b1, {BOUND_BITS{1'b0}}};
 
   if (TILES > OPEN_TILES || TILES != 2 ** TILE_W || BOUND_BITS > BOUND_W) begin : g_bad_size
-    $error("bsk_threshold: TILES must be a power of two up to OPEN_TILES, BOUND_BITS at most BOUND_W");
+    $error(
+        "bsk_threshold: TILES must be a power of two up to OPEN_TILES, BOUND_BITS at most BOUND_W"
+    );
   end
 
   logic [TILE_W-1:0] bus_tile;
@@ -74,10 +76,10 @@ module bsk_threshold
   // Lower-bound input register
   // ==========================================================================
 
-  logic                   bound_valid;
-  logic [     TILE_W-1:0] bound_tile;
-  logic [      GROUP-1:0] bound_present;
-  max_t                   bound_value   [GROUP];
+  logic              bound_valid;
+  logic [TILE_W-1:0] bound_tile;
+  logic [ GROUP-1:0] bound_present;
+  max_t              bound_value   [GROUP];
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -99,11 +101,11 @@ module bsk_threshold
   // Open tiles
   // ==========================================================================
 
-  logic [          TILES-1:0] open_mask;
-  logic [         TILE_W-1:0] oldest;
-  logic [    COUNT_W-1:0] open_count;
-  logic                   commit_take;
-  logic [    COUNT_W-1:0] count_after_commit;
+  logic [  TILES-1:0] open_mask;
+  logic [ TILE_W-1:0] oldest;
+  logic [COUNT_W-1:0] open_count;
+  logic               commit_take;
+  logic [COUNT_W-1:0] count_after_commit;
 
   assign count_after_commit = open_count - COUNT_W'(commit_take);
 
@@ -115,7 +117,7 @@ module bsk_threshold
     end else begin
       if (commit_take) begin
         open_mask[commit_tile] <= 1'b0;
-        oldest                           <= oldest + 1'b1;
+        oldest                 <= oldest + 1'b1;
       end
       if (tile_ctrl.open_valid) begin
         open_mask[open_tile] <= 1'b1;
@@ -133,28 +135,100 @@ module bsk_threshold
   // Largest lower bound per open tile
   // ==========================================================================
 
-  max_t tile_max[TILES][GROUP];
-  max_t bound_merged[GROUP];
+  // Two copies of the table take the same writes. One is read for the
+  // read-modify-write of each lower bound, the other every cycle at the
+  // oldest tile, so a commit finds its word ready. The bound read is enabled
+  // from the registered present mask and not from the stall.
+  localparam int unsigned WORD_W = GROUP * MAX_W;
 
-  // Addressed tile read, merged and written back
-  always_comb begin
-    for (int query_index = 0; query_index < GROUP; query_index++) begin
-      bound_merged[query_index] = max2(tile_max[bound_tile][query_index], bound_value[query_index]);
+  logic              bus_bound;
+  logic [WORD_W-1:0] bound_read;
+  logic [WORD_W-1:0] oldest_read;
+  logic [WORD_W-1:0] merged_word;
+
+  assign bus_bound = lb.lb_valid && (lb.lb_present != '0);
+
+  bsk_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(TILES)
+  ) u_bound_table (
+      .clk    (clk),
+      .wr_en  (bound_valid),
+      .wr_addr(bound_tile),
+      .wr_data(merged_word),
+      .rd_en  (lb.lb_present != '0),
+      .rd_addr(bus_tile),
+      .rd_data(bound_read)
+  );
+
+  bsk_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(TILES)
+  ) u_oldest_table (
+      .clk    (clk),
+      .wr_en  (bound_valid),
+      .wr_addr(bound_tile),
+      .wr_data(merged_word),
+      .rd_en  (1'b1),
+      .rd_addr(oldest),
+      .rd_data(oldest_read)
+  );
+
+  // An opened tile reads as minus infinity until its first write, so opening
+  // never takes a write port
+  logic [TILES-1:0] fresh;
+
+  always_ff @(posedge clk) begin
+    for (int tile = 0; tile < TILES; tile++) begin
+      if (clear) begin
+        fresh[tile] <= 1'b1;
+      end else if (tile_ctrl.open_valid && open_tile == TILE_W'(tile)) begin
+        fresh[tile] <= 1'b1;
+      end else if (bound_valid && bound_tile == TILE_W'(tile)) begin
+        fresh[tile] <= 1'b0;
+      end
+    end
+  end
+
+  // Last write, forwarded over the read that missed it
+  logic              written_valid;
+  logic [TILE_W-1:0] written_tile;
+  logic [WORD_W-1:0] written_word;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      written_valid <= 1'b0;
+    end else begin
+      written_valid <= bound_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int tile = 0; tile < TILES; tile++) begin
-      for (int query_index = 0; query_index < GROUP; query_index++) begin
-        if (clear) begin
-          tile_max[tile][query_index] <= MINUS_INF;
-        end else if (tile_ctrl.open_valid && open_tile == TILE_W'(tile)) begin
-          tile_max[tile][query_index] <= MINUS_INF;
-        end else if (bound_valid && bound_present[query_index]
-                     && bound_tile == TILE_W'(tile)) begin
-          tile_max[tile][query_index] <= bound_merged[query_index];
-        end
+    if (bound_valid) begin
+      written_tile <= bound_tile;
+      written_word <= merged_word;
+    end
+  end
+
+  // Addressed tile read, merged and written back
+  logic bound_forward;
+  max_t bound_old[GROUP];
+  max_t bound_merged[GROUP];
+
+  assign bound_forward = written_valid && written_tile == bound_tile;
+
+  always_comb begin
+    for (int query_index = 0; query_index < GROUP; query_index++) begin
+      if (fresh[bound_tile]) begin
+        bound_old[query_index] = MINUS_INF;
+      end else if (bound_forward) begin
+        bound_old[query_index] = written_word[query_index*MAX_W+:MAX_W];
+      end else begin
+        bound_old[query_index] = bound_read[query_index*MAX_W+:MAX_W];
       end
+      bound_merged[query_index] = bound_present[query_index] ?
+          max2(bound_old[query_index], bound_value[query_index]) : bound_old[query_index];
+      merged_word[query_index*MAX_W+:MAX_W] = bound_merged[query_index];
     end
   end
 
@@ -165,16 +239,28 @@ module bsk_threshold
   max_t committed[GROUP];
   max_t commit_tile_max[GROUP];
   logic bound_hazard;
+  logic oldest_forward;
 
   // A lower bound of the committing tile still in the input register or on
   // the bus would be missed, so the commit waits for it.
   assign bound_hazard = (bound_valid && bound_tile == commit_tile)
-                        || (lb.lb_valid && lb.lb_present != '0 && bus_tile == commit_tile);
+                        || (bus_bound && bus_tile == commit_tile);
   assign commit_take = tile_ctrl.commit_valid && !tile_ctrl.commit_done && !bound_hazard && !clear;
+
+  // The commit names the oldest tile. When the oldest index moves, the word
+  // read in that cycle is of the tile before, but a commit, an open of a
+  // fresh tile and a clear all keep the next cycle from committing from it.
+  assign oldest_forward = written_valid && written_tile == oldest;
 
   always_comb begin
     for (int query_index = 0; query_index < GROUP; query_index++) begin
-      commit_tile_max[query_index] = tile_max[commit_tile][query_index];
+      if (fresh[oldest]) begin
+        commit_tile_max[query_index] = MINUS_INF;
+      end else if (oldest_forward) begin
+        commit_tile_max[query_index] = written_word[query_index*MAX_W+:MAX_W];
+      end else begin
+        commit_tile_max[query_index] = oldest_read[query_index*MAX_W+:MAX_W];
+      end
     end
   end
 
@@ -214,23 +300,24 @@ module bsk_threshold
   // Each tile index takes the maximum of its older neighbour (or G at the
   // oldest), its own tile and its previous value, one hop a cycle. Every
   // value is at or below the exact threshold, so the lag is safe, and the
-  // own term keeps a reopened index from falling.
+  // own term keeps a reopened index from falling. The own term is the word
+  // just written, because a tile's maximum only changes by a write and the
+  // index already holds every earlier one.
   max_t ring_max[TILES][GROUP];
 
   always_ff @(posedge clk) begin
     for (int tile = 0; tile < TILES; tile++) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         max_t older;
+        max_t own;
         older = (TILE_W'(tile) == oldest) ? committed[query_index]
                                           : ring_max[(tile+TILES-1)%TILES][query_index];
+        own = (written_valid && written_tile == TILE_W'(tile) && open_mask[tile] && !fresh[tile])
+              ? written_word[query_index*MAX_W+:MAX_W] : MINUS_INF;
         if (clear) begin
           ring_max[tile][query_index] <= MINUS_INF;
         end else begin
-          ring_max[tile][query_index] <= max3(
-              ring_max[tile][query_index],
-              older,
-              open_mask[tile] ? tile_max[tile][query_index] : MINUS_INF
-          );
+          ring_max[tile][query_index] <= max3(ring_max[tile][query_index], older, own);
         end
       end
     end
