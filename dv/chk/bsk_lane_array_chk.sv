@@ -28,6 +28,7 @@ module bsk_lane_array_chk
     input logic                 sb_rd_valid,
     input logic                 sb_wr_valid,
     input logic [SB_SLOT_W-1:0] sb_wr_slot,
+    input logic                 sb_wr_copies_agree,
     input logic [    LANES-1:0] sb_wr_live,
 
     input logic               lb_valid,
@@ -41,6 +42,7 @@ module bsk_lane_array_chk
     input logic [PLANE_W-1:0]                write_plane,
     input logic [  LANES-1:0]                write_live_in,
 
+    input logic                                   index_copies_agree,
     input logic                                   advance,
     input logic signed [BOUND_W-1:0]              lower_6   [LANES],
     input logic        [  GROUP-1:0]              lb_present,
@@ -157,6 +159,14 @@ module bsk_lane_array_chk
     end
   end
 
+  a_write_slot_copies :
+  assert property (sb_wr_valid |-> sb_wr_copies_agree)
+  else $error("a column-group copy of the write slot differs from the write slot");
+
+  a_beat_index_copies :
+  assert property (index_copies_agree)
+  else $error("a lane-group copy of the beat index differs from the beat index");
+
   a_dead_stays_dead :
   assert property (
     sb_wr_valid && write_plane != '0 && shadow_known[sb_wr_slot]
@@ -230,6 +240,7 @@ bind bsk_lane_array bsk_lane_array_chk #(
     .sb_rd_valid(sb.rd_valid),
     .sb_wr_valid(sb.wr_valid),
     .sb_wr_slot(sb.wr_slot),
+    .sb_wr_copies_agree(sb.wr_slot_copy == {SB_WRITE_COPIES{sb.wr_slot}}),
     .sb_wr_live(sb.wr_live),
     .lb_valid(lb.lb_valid),
     .result_valid(beat_result.valid),
@@ -249,6 +260,7 @@ bind bsk_lane_array bsk_lane_array_chk #(
     }),
     .write_plane(stage_item[6].plane),
     .write_live_in(live_in_6),
+    .index_copies_agree(beat_index_lanes == {LANE_GROUPS{beat_index}}),
     .advance(advance),
     .lower_6(lower_6),
     .lb_present(lb.lb_present),

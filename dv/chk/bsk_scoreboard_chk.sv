@@ -20,6 +20,7 @@ module bsk_scoreboard_chk
 
     input logic sb_stall,
     input logic sb_stall_copies_agree,
+    input logic pool_head_agrees,
     input logic sb_rd_valid,
     input logic sb_wr_valid,
 
@@ -205,6 +206,10 @@ module bsk_scoreboard_chk
   assert property (sb_stall_copies_agree)
   else $error("a lane copy of the stall differs from the stall");
 
+  a_pool_head :
+  assert property (pool_head_agrees)
+  else $error("the slot pool's head register differs from the head of its list");
+
   a_stall_spacing :
   assert property (sb_stall |=> !sb_stall [* RETIRE_WAIT])
   else $error("stall raised again within %0d cycles", RETIRE_WAIT);
@@ -363,6 +368,8 @@ bind bsk_scoreboard bsk_scoreboard_chk #(
     .sb_stall         (sb.stall),
     .sb_stall_copies_agree(sb.stall_lanes == {$bits(sb.stall_lanes){sb.stall}}
                            && sb.stall_shared == sb.stall),
+    .pool_head_agrees (u_pool.list_count_q == '0
+                       || u_pool.list_head_q == u_pool.list_q[u_pool.head_q]),
     .sb_rd_valid      (sb.rd_valid),
     .sb_wr_valid      (sb.wr_valid),
     .free_count       (slot.free_count),

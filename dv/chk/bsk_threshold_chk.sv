@@ -27,6 +27,7 @@ module bsk_threshold_chk
 
     input logic [ OPEN_TILES-1:0] open_mask,
     input logic [OPEN_TILE_W-1:0] oldest,
+    input logic                   oldest_mask_agrees,
     input logic [  OPEN_TILE_W:0] open_count,
     input logic                   commit_take
 );
@@ -66,6 +67,9 @@ module bsk_threshold_chk
   // ==========================================================================
   // Tile ring
   // ==========================================================================
+
+  a_oldest_mask :
+  assert property (oldest_mask_agrees);
 
   a_open_free :
   assert property (
@@ -133,6 +137,7 @@ bind bsk_threshold bsk_threshold_chk #(
     .commit_done (tile_ctrl.commit_done),
     .open_mask   (open_mask),
     .oldest      (oldest),
+    .oldest_mask_agrees(oldest_mask == TILES'(1) << oldest),
     .open_count  (open_count),
     .commit_take (commit_take)
 );

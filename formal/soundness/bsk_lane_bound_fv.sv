@@ -501,7 +501,10 @@ module bsk_lane_bound_fv
     end
   end
 
-  assign sb.stall = rst_n && stall_in && !stall_last;
+  // The scoreboard's registered copies of the stall equal the stall
+  assign sb.stall        = rst_n && stall_in && !stall_last;
+  assign sb.stall_lanes  = {(LANES / SB_STALL_LANES) {sb.stall}};
+  assign sb.stall_shared = sb.stall;
 
   // Write counts of the read data kept in stages 2 and 3
   logic               held_from_2;
@@ -597,6 +600,11 @@ module bsk_lane_bound_fv
           assert (visible[slot] || !store_live[slot]);
           assert (!safe[slot] || store_live[slot]);
         end
+      end
+      assert (u_lane_array.h128_lanes == '1);
+      assert (u_lane_array.write_slot == u_lane_array.stage_item[6].slot);
+      for (int group = 0; group < LANES / SB_STALL_LANES; group++) begin
+        assert (u_lane_array.beat_index_lanes[group] == u_lane_array.beat_index);
       end
       if (u_lane_array.beat_valid) begin
         logic beat_slot;

@@ -90,7 +90,9 @@ module bsk_lane_max_fv
 
     sb.rd_scores = read_scores;
     sb.rd_live   = read_live;
-    sb.stall     = stall;
+    sb.stall        = stall;
+    sb.stall_lanes  = {(LANES / SB_STALL_LANES) {stall}};
+    sb.stall_shared = stall;
 
     lb.eta       = eta;
     lb.eta_valid = eta_valid;

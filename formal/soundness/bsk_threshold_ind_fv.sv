@@ -289,6 +289,7 @@ module bsk_threshold_ind_fv
   always_comb begin
     if (!first_cycle) begin
       assert (open_count <= COUNT_W'(TILES));
+      assert (u_threshold.oldest_mask == TILES'(1) << oldest);
       assert (!tile_ctrl.commit_done || commit_pending);
       assert (!commit_pending || tile_ctrl.commit_done || open_count != '0);
       for (int tile = 0; tile < TILES; tile++) begin

@@ -14,8 +14,10 @@ interface bsk_sb_port_if
   logic signed [NLANES-1:0][SCORE_W-1:0]    rd_scores;
   logic [NLANES-1:0]                        rd_live;
 
+  // wr_slot_copy repeats wr_slot for each column group of the banks
   logic                                     wr_valid;
   logic [SB_SLOT_W-1:0]                     wr_slot;
+  logic [SB_WRITE_COPIES-1:0][SB_SLOT_W-1:0] wr_slot_copy;
   logic signed [NLANES-1:0][SCORE_W-1:0]    wr_scores;
   logic [NLANES-1:0]                        wr_live;
 
@@ -28,13 +30,13 @@ interface bsk_sb_port_if
 
   modport lanes(
     output rd_valid, output rd_slot, input rd_scores, input rd_live,
-    output wr_valid, output wr_slot, output wr_scores, output wr_live,
+    output wr_valid, output wr_slot, output wr_slot_copy, output wr_scores, output wr_live,
     input stall, input stall_lanes, input stall_shared
   );
 
   modport sb(
     input rd_valid, input rd_slot, output rd_scores, output rd_live,
-    input wr_valid, input wr_slot, input wr_scores, input wr_live,
+    input wr_valid, input wr_slot, input wr_slot_copy, input wr_scores, input wr_live,
     output stall, output stall_lanes, output stall_shared
   );
 

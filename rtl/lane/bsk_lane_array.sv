@@ -12,6 +12,7 @@ module bsk_lane_array
   import bsk_pkg::Q_W;
   import bsk_pkg::SB_SLOT_W;
   import bsk_pkg::SB_STALL_LANES;
+  import bsk_pkg::SB_WRITE_COPIES;
   import bsk_pkg::SCORE_W;
   import bsk_pkg::SLOTS_PER_BEAT_MAX;
   import bsk_pkg::THR_W;
@@ -104,16 +105,25 @@ module bsk_lane_array
 
   assign key_beat.ready = query.valid && !job.stop && (!beat_valid || (advance && beat_last));
 
+  // Each group of lanes selects its key bits with its own copy of the beat
+  // index, so that the index register does not load every lane's mux.
+  (* dont_touch = "true" *) logic [LANE_GROUPS-1:0][INDEX_W-1:0] beat_index_lanes;
+
   always_ff @(posedge clk) begin
     if (!rst_n || job.stop) begin
-      beat_valid <= 1'b0;
-      beat_index <= '0;
+      beat_valid       <= 1'b0;
+      beat_index       <= '0;
+      beat_index_lanes <= '0;
     end else if (beat_take) begin
-      beat_valid <= 1'b1;
-      beat_index <= '0;
+      beat_valid       <= 1'b1;
+      beat_index       <= '0;
+      beat_index_lanes <= '0;
     end else if (beat_valid && advance) begin
       beat_valid <= !beat_last;
       beat_index <= beat_index + 1'b1;
+      for (int group = 0; group < LANE_GROUPS; group++) begin
+        beat_index_lanes[group] <= beat_index_lanes[group] + 1'b1;
+      end
     end
   end
 
@@ -149,7 +159,7 @@ module bsk_lane_array
     for (int lane = 0; lane < LANES; lane++) begin
       key_bits[lane] = '0;
       for (int index = 0; index < SLOTS_MAX; index++) begin
-        if (beat_index == INDEX_W'(index)) begin
+        if (beat_index_lanes[lane/SB_STALL_LANES] == INDEX_W'(index)) begin
           for (int h = 0; h < H_MAX; h++) begin
             if (h128_lanes[lane/SB_STALL_LANES]) begin
               key_bits[lane][h] = padded_data[(index*TPS+lane/GROUP)*H_MAX+h];
@@ -202,8 +212,10 @@ module bsk_lane_array
   end
 
   // The write slot is a copy of stage 6's slot, so that the scoreboard
-  // macros' address pins do not load the forwarding compares.
+  // macros' address pins do not load the forwarding compares. The
+  // scoreboard takes one further copy for each column group of its banks.
   (* dont_touch = "true" *) logic [SB_SLOT_W-1:0] write_slot;
+  (* dont_touch = "true" *) logic [SB_WRITE_COPIES-1:0][SB_SLOT_W-1:0] write_slot_copy;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -211,7 +223,8 @@ module bsk_lane_array
       for (int stage = FIRST_STAGE + 1; stage <= LAST_STAGE; stage++) begin
         stage_item[stage] <= stage_item[stage-1];
       end
-      write_slot <= stage_item[5].slot;
+      write_slot      <= stage_item[5].slot;
+      write_slot_copy <= {SB_WRITE_COPIES{stage_item[5].slot}};
     end
   end
 
@@ -446,9 +459,10 @@ module bsk_lane_array
     end
   end
 
-  assign sb.wr_valid = stage_valid[6] && advance && !job.stop;
-  assign sb.wr_slot  = write_slot;
-  assign sb.wr_live  = live_out_6;
+  assign sb.wr_valid     = stage_valid[6] && advance && !job.stop;
+  assign sb.wr_slot      = write_slot;
+  assign sb.wr_slot_copy = write_slot_copy;
+  assign sb.wr_live      = live_out_6;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin

@@ -103,6 +103,7 @@ module bsk_threshold
 
   logic [  TILES-1:0] open_mask;
   logic [ TILE_W-1:0] oldest;
+  logic [  TILES-1:0] oldest_mask;
   logic [COUNT_W-1:0] open_count;
   logic               commit_take;
   logic [COUNT_W-1:0] count_after_commit;
@@ -111,18 +112,21 @@ module bsk_threshold
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      open_mask  <= '0;
-      oldest     <= '0;
-      open_count <= '0;
+      open_mask   <= '0;
+      oldest      <= '0;
+      oldest_mask <= TILES'(1);
+      open_count  <= '0;
     end else begin
       if (commit_take) begin
         open_mask[commit_tile] <= 1'b0;
         oldest                 <= oldest + 1'b1;
+        oldest_mask            <= {oldest_mask[TILES-2:0], oldest_mask[TILES-1]};
       end
       if (tile_ctrl.open_valid) begin
         open_mask[open_tile] <= 1'b1;
         if (count_after_commit == '0) begin
-          oldest <= open_tile;
+          oldest      <= open_tile;
+          oldest_mask <= TILES'(1) << open_tile;
         end
       end
       open_count <= count_after_commit + COUNT_W'(tile_ctrl.open_valid);
@@ -298,11 +302,12 @@ module bsk_threshold
   // ==========================================================================
 
   // Each tile index takes the maximum of its older neighbour (or G at the
-  // oldest), its own tile and its previous value, one hop a cycle. Every
-  // value is at or below the exact threshold, so the lag is safe, and the
-  // own term keeps a reopened index from falling. The own term is the word
-  // just written, because a tile's maximum only changes by a write and the
-  // index already holds every earlier one.
+  // oldest, marked by a one-hot copy of the oldest index), its own tile and
+  // its previous value, one hop a cycle. Every value is at or below the
+  // exact threshold, so the lag is safe, and the own term keeps a reopened
+  // index from falling. The own term is the word just written, because a
+  // tile's maximum only changes by a write and the index already holds every
+  // earlier one.
   max_t ring_max[TILES][GROUP];
 
   always_ff @(posedge clk) begin
@@ -310,7 +315,7 @@ module bsk_threshold
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         max_t older;
         max_t own;
-        older = (TILE_W'(tile) == oldest) ? committed[query_index]
+        older = oldest_mask[tile] ? committed[query_index]
                                           : ring_max[(tile+TILES-1)%TILES][query_index];
         own = (written_valid && written_tile == TILE_W'(tile) && open_mask[tile] && !fresh[tile])
               ? written_word[query_index*MAX_W+:MAX_W] : MINUS_INF;

@@ -54,6 +54,7 @@ package bsk_pkg;
   localparam int unsigned SB_SLOT_W         = 8;
   localparam int unsigned SB_BANKS          = 2;
   localparam int unsigned SB_STALL_LANES    = 2;
+  localparam int unsigned SB_WRITE_COPIES   = 4;
   localparam int unsigned OPEN_TILES        = 16;
   localparam int unsigned OPEN_TILE_W       = 4;
   localparam int unsigned SLOTS_PER_BEAT_MAX = 4;

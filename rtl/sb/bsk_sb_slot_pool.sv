@@ -42,6 +42,7 @@ module bsk_sb_slot_pool
   logic [ SLOT_W-1:0] head_q;
   logic [ SLOT_W-1:0] tail_q;
   logic [COUNT_W-1:0] list_count_q;
+  logic [ SLOT_W-1:0] list_head_q;
   logic [COUNT_W-1:0] avail_q;
   logic [COUNT_W-1:0] reserved_q;
 
@@ -65,7 +66,7 @@ module bsk_sb_slot_pool
 
   assign fresh_left  = fresh_q < COUNT_W'(SLOTS);
   assign alloc_ready = reserved_q != '0;
-  assign alloc_slot  = fresh_left ? SB_SLOT_W'(fresh_q) : SB_SLOT_W'(list_q[head_q]);
+  assign alloc_slot  = fresh_left ? SB_SLOT_W'(fresh_q) : SB_SLOT_W'(list_head_q);
   assign take        = alloc_valid && alloc_ready;
   assign take_fresh  = take && fresh_left;
   assign take_list   = take && !fresh_left;
@@ -90,9 +91,36 @@ module bsk_sb_slot_pool
     end
   end
 
+  // The head entry is held in a register of its own, so that the list's
+  // read mux is off the path to the scheduler's slot tables. A list that
+  // empties takes the first slot returned in the same cycle as its head.
+  logic [SLOT_W-1:0] head_after_take;
+
+  assign head_after_take = list_q[head_q+SLOT_W'(1)];
+
+  always_ff @(posedge clk) begin
+    if (list_count_q == COUNT_W'(take_list)) begin
+      list_head_q <= push_first;
+    end else if (take_list) begin
+      list_head_q <= head_after_take;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Pointers and counts
   // --------------------------------------------------------------------------
+
+  // The reservation arrives late from the scheduler's page count, so both
+  // outcomes are summed beforehand and reserve_valid only selects.
+  logic [COUNT_W-1:0] avail_kept;
+  logic [COUNT_W-1:0] avail_reserved;
+  logic [COUNT_W-1:0] reserved_kept;
+  logic [COUNT_W-1:0] reserved_added;
+
+  assign avail_kept     = avail_q + COUNT_W'(push_count);
+  assign avail_reserved = avail_kept - reserve_count;
+  assign reserved_kept  = reserved_q - COUNT_W'(take);
+  assign reserved_added = reserved_kept + reserve_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -111,8 +139,8 @@ module bsk_sb_slot_pool
       end
       tail_q <= tail_q + SLOT_W'(push_count);
       list_count_q <= list_count_q + COUNT_W'(push_count) - COUNT_W'(take_list);
-      avail_q <= avail_q + COUNT_W'(push_count) - (reserve_valid ? reserve_count : COUNT_W'(0));
-      reserved_q <= reserved_q - COUNT_W'(take) + (reserve_valid ? reserve_count : COUNT_W'(0));
+      avail_q      <= reserve_valid ? avail_reserved : avail_kept;
+      reserved_q   <= reserve_valid ? reserved_added : reserved_kept;
     end
   end
 

@@ -89,34 +89,46 @@ module bsk_scoreboard
   word_t                                  lane_wr_word;
 
   logic                                   retire_issue;
+  logic                                   read_ready;
   logic  [SB_SLOT_W-1:0]                  retire_slot;
 
   assign lane_wr_word.live   = sb.wr_live;
   assign lane_wr_word.scores = sb.wr_scores;
 
+  // Each bank is split into column groups, each written at its own copy of
+  // the write slot, so that no register drives the address pins of every
+  // tile. A bank reads at the lane slot whenever the lanes read it, because
+  // retirement only takes a bank the lanes leave free. The address select
+  // therefore waits on neither the stall nor the retirement arbitration.
+  localparam int unsigned GROUP_W = WORD_W / SB_WRITE_COPIES;
+
+  if (WORD_W % SB_WRITE_COPIES != 0) begin : g_bad_copies
+    $error("SB_WRITE_COPIES must divide the scoreboard word");
+  end
+
   for (genvar b = 0; b < SB_BANKS; b++) begin : g_bank
-    logic retire_here;
     logic lane_here;
 
-    assign retire_here = retire_issue && retire_slot[0] == 1'(b);
     assign lane_here = sb.rd_valid && sb.rd_slot[0] == 1'(b);
-    assign bank_rd_en[b] = retire_here || lane_here;
-    assign bank_rd_addr[b] = retire_here ? BANK_ADDR_W'(retire_slot[SLOT_W-1:1])
-                                         : BANK_ADDR_W'(sb.rd_slot[SLOT_W-1:1]);
+    assign bank_rd_en[b] = lane_here || (read_ready && retire_slot[0] == 1'(b));
+    assign bank_rd_addr[b] = lane_here ? BANK_ADDR_W'(sb.rd_slot[SLOT_W-1:1])
+                                       : BANK_ADDR_W'(retire_slot[SLOT_W-1:1]);
     assign bank_wr_en[b] = sb.wr_valid && sb.wr_slot[0] == 1'(b);
 
-    bsk_ram_1r1w #(
-        .WIDTH(WORD_W),
-        .DEPTH(BANK_DEPTH)
-    ) u_ram (
-        .clk    (clk),
-        .wr_en  (bank_wr_en[b]),
-        .wr_addr(BANK_ADDR_W'(sb.wr_slot[SLOT_W-1:1])),
-        .wr_data(lane_wr_word),
-        .rd_en  (bank_rd_en[b]),
-        .rd_addr(bank_rd_addr[b]),
-        .rd_data(bank_rd_data[b])
-    );
+    for (genvar g = 0; g < SB_WRITE_COPIES; g++) begin : g_columns
+      bsk_ram_1r1w #(
+          .WIDTH(GROUP_W),
+          .DEPTH(BANK_DEPTH)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (bank_wr_en[b]),
+          .wr_addr(BANK_ADDR_W'(sb.wr_slot_copy[g][SLOT_W-1:1])),
+          .wr_data(lane_wr_word[g*GROUP_W+:GROUP_W]),
+          .rd_en  (bank_rd_en[b]),
+          .rd_addr(bank_rd_addr[b]),
+          .rd_data(bank_rd_data[b][g*GROUP_W+:GROUP_W])
+      );
+    end
   end
 
   // Lane read return
@@ -219,7 +231,6 @@ module bsk_scoreboard
   logic                                               end_job_last_q;
 
   logic                                               credit;
-  logic                                               read_ready;
   logic                                               bank_busy;
   logic                                               commit_take;
   logic                                               issue_start;

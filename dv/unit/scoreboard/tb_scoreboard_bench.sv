@@ -696,10 +696,11 @@ module tb_scoreboard_bench
           state[s] = SL_FINISHED;
         end
       end
-      sb.wr_valid  <= 1'b1;
-      sb.wr_slot   <= SB_SLOT_W'(s);
-      sb.wr_scores <= scores;
-      sb.wr_live   <= live;
+      sb.wr_valid     <= 1'b1;
+      sb.wr_slot      <= SB_SLOT_W'(s);
+      sb.wr_slot_copy <= {SB_WRITE_COPIES{SB_SLOT_W'(s)}};
+      sb.wr_scores    <= scores;
+      sb.wr_live      <= live;
       mem_scores[s]  = scores;
       mem_live[s]    = live;
       written[s]     = 1'b1;
