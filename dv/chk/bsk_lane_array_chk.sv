@@ -29,6 +29,7 @@ module bsk_lane_array_chk
     input logic                 sb_wr_valid,
     input logic [SB_SLOT_W-1:0] sb_wr_slot,
     input logic                 sb_wr_copies_agree,
+    input logic                 sb_rd_slot_agrees,
     input logic [    LANES-1:0] sb_wr_live,
 
     input logic               lb_valid,
@@ -163,6 +164,10 @@ module bsk_lane_array_chk
   assert property (sb_wr_valid |-> sb_wr_copies_agree)
   else $error("a column-group copy of the write slot differs from the write slot");
 
+  a_read_slot_copy :
+  assert property (sb_rd_valid |-> sb_rd_slot_agrees)
+  else $error("the scoreboard read slot differs from the stage 1 slot");
+
   a_beat_index_copies :
   assert property (index_copies_agree)
   else $error("a lane-group copy of the beat index differs from the beat index");
@@ -241,6 +246,7 @@ bind bsk_lane_array bsk_lane_array_chk #(
     .sb_wr_valid(sb.wr_valid),
     .sb_wr_slot(sb.wr_slot),
     .sb_wr_copies_agree(sb.wr_slot_copy == {SB_WRITE_COPIES{sb.wr_slot}}),
+    .sb_rd_slot_agrees(sb.rd_slot == stage_item[1].slot),
     .sb_wr_live(sb.wr_live),
     .lb_valid(lb.lb_valid),
     .result_valid(beat_result.valid),

@@ -410,6 +410,6 @@ bind bsk_scoreboard bsk_scoreboard_chk #(
     .pipe_valid       (pipe_valid_q),
     .pool_fresh       (u_pool.fresh_q),
     .pool_list_count  (u_pool.list_count_q),
-    .pool_avail       (u_pool.avail_q),
-    .pool_reserved    (u_pool.reserved_q)
+    .pool_avail       (u_pool.avail),
+    .pool_reserved    (u_pool.reserved)
 );

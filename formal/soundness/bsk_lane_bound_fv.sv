@@ -603,6 +603,7 @@ module bsk_lane_bound_fv
       end
       assert (u_lane_array.h128_lanes == '1);
       assert (u_lane_array.write_slot == u_lane_array.stage_item[6].slot);
+      assert (u_lane_array.read_slot == u_lane_array.stage_item[1].slot);
       for (int group = 0; group < LANES / SB_STALL_LANES; group++) begin
         assert (u_lane_array.beat_index_lanes[group] == u_lane_array.beat_index);
       end

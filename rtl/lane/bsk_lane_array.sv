@@ -214,8 +214,11 @@ module bsk_lane_array
   // The write slot is a copy of stage 6's slot, so that the scoreboard
   // macros' address pins do not load the forwarding compares. The
   // scoreboard takes one further copy for each column group of its banks.
+  // The read slot is likewise a copy of stage 1's slot, whose bank bit
+  // selects the read address of both banks.
   (* dont_touch = "true" *) logic [SB_SLOT_W-1:0] write_slot;
   (* dont_touch = "true" *) logic [SB_WRITE_COPIES-1:0][SB_SLOT_W-1:0] write_slot_copy;
+  (* dont_touch = "true" *) logic [SB_SLOT_W-1:0] read_slot;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -225,6 +228,7 @@ module bsk_lane_array
       end
       write_slot      <= stage_item[5].slot;
       write_slot_copy <= {SB_WRITE_COPIES{stage_item[5].slot}};
+      read_slot       <= issue_item.slot;
     end
   end
 
@@ -275,7 +279,7 @@ module bsk_lane_array
   logic        [  LANES-1:0] old_live_3;
 
   assign sb.rd_valid = stage_valid[1] && (stage_item[1].plane != '0) && advance && !job.stop;
-  assign sb.rd_slot  = stage_item[1].slot;
+  assign sb.rd_slot  = read_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job.stop) begin

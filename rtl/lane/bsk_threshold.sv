@@ -214,16 +214,23 @@ module bsk_threshold
     end
   end
 
-  // Addressed tile read, merged and written back
+  // Addressed tile read, merged and written back. Whether the word is fresh
+  // or forwarded is decided on the bus cycle, so that the merge does not wait
+  // on a compare and a select by the tile index.
+  logic bound_fresh;
   logic bound_forward;
   max_t bound_old[GROUP];
   max_t bound_merged[GROUP];
 
-  assign bound_forward = written_valid && written_tile == bound_tile;
+  always_ff @(posedge clk) begin
+    bound_fresh   <= clear || (tile_ctrl.open_valid && open_tile == bus_tile)
+                     || (fresh[bus_tile] && !(bound_valid && bound_tile == bus_tile));
+    bound_forward <= !clear && bound_valid && bound_tile == bus_tile;
+  end
 
   always_comb begin
     for (int query_index = 0; query_index < GROUP; query_index++) begin
-      if (fresh[bound_tile]) begin
+      if (bound_fresh) begin
         bound_old[query_index] = MINUS_INF;
       end else if (bound_forward) begin
         bound_old[query_index] = written_word[query_index*MAX_W+:MAX_W];

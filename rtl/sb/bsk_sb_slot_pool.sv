@@ -43,8 +43,8 @@ module bsk_sb_slot_pool
   logic [ SLOT_W-1:0] tail_q;
   logic [COUNT_W-1:0] list_count_q;
   logic [ SLOT_W-1:0] list_head_q;
-  logic [COUNT_W-1:0] avail_q;
-  logic [COUNT_W-1:0] reserved_q;
+  logic [COUNT_W-1:0] avail;
+  logic [COUNT_W-1:0] reserved;
 
   logic               fresh_left;
   logic               take;
@@ -65,7 +65,7 @@ module bsk_sb_slot_pool
   // --------------------------------------------------------------------------
 
   assign fresh_left  = fresh_q < COUNT_W'(SLOTS);
-  assign alloc_ready = reserved_q != '0;
+  assign alloc_ready = reserved != '0;
   assign alloc_slot  = fresh_left ? SB_SLOT_W'(fresh_q) : SB_SLOT_W'(list_head_q);
   assign take        = alloc_valid && alloc_ready;
   assign take_fresh  = take && fresh_left;
@@ -110,26 +110,33 @@ module bsk_sb_slot_pool
   // Pointers and counts
   // --------------------------------------------------------------------------
 
-  // The reservation arrives late from the scheduler's page count, so both
-  // outcomes are summed beforehand and reserve_valid only selects.
-  logic [COUNT_W-1:0] avail_kept;
-  logic [COUNT_W-1:0] avail_reserved;
-  logic [COUNT_W-1:0] reserved_kept;
-  logic [COUNT_W-1:0] reserved_added;
+  // A reservation is registered as it arrives and counted a cycle later,
+  // so the scheduler's page count ends at a register here. The counters
+  // run ahead of or behind the true counts by the registered reservation,
+  // which is taken off or added back combinationally.
+  logic               pending_valid;
+  logic [COUNT_W-1:0] pending_count;
+  logic [COUNT_W-1:0] pending;
+  logic [COUNT_W-1:0] avail_ahead_q;
+  logic [COUNT_W-1:0] reserved_behind_q;
 
-  assign avail_kept     = avail_q + COUNT_W'(push_count);
-  assign avail_reserved = avail_kept - reserve_count;
-  assign reserved_kept  = reserved_q - COUNT_W'(take);
-  assign reserved_added = reserved_kept + reserve_count;
+  assign pending  = pending_valid ? pending_count : '0;
+  assign avail    = avail_ahead_q - pending;
+  assign reserved = reserved_behind_q + pending;
+
+  always_ff @(posedge clk) begin
+    pending_count <= reserve_count;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      fresh_q      <= '0;
-      head_q       <= '0;
-      tail_q       <= '0;
-      list_count_q <= '0;
-      avail_q      <= COUNT_W'(SLOTS);
-      reserved_q   <= '0;
+      fresh_q           <= '0;
+      head_q            <= '0;
+      tail_q            <= '0;
+      list_count_q      <= '0;
+      pending_valid     <= 1'b0;
+      avail_ahead_q     <= COUNT_W'(SLOTS);
+      reserved_behind_q <= '0;
     end else begin
       if (take_fresh) begin
         fresh_q <= fresh_q + COUNT_W'(1);
@@ -137,14 +144,15 @@ module bsk_sb_slot_pool
       if (take_list) begin
         head_q <= head_q + SLOT_W'(1);
       end
-      tail_q <= tail_q + SLOT_W'(push_count);
-      list_count_q <= list_count_q + COUNT_W'(push_count) - COUNT_W'(take_list);
-      avail_q      <= reserve_valid ? avail_reserved : avail_kept;
-      reserved_q   <= reserve_valid ? reserved_added : reserved_kept;
+      tail_q            <= tail_q + SLOT_W'(push_count);
+      list_count_q      <= list_count_q + COUNT_W'(push_count) - COUNT_W'(take_list);
+      pending_valid     <= reserve_valid;
+      avail_ahead_q     <= avail_ahead_q + COUNT_W'(push_count) - pending;
+      reserved_behind_q <= reserved_behind_q + pending - COUNT_W'(take);
     end
   end
 
-  assign free_count = avail_q;
-  assign full       = avail_q == COUNT_W'(SLOTS) && reserved_q == '0;
+  assign free_count = avail;
+  assign full       = avail == COUNT_W'(SLOTS) && reserved == '0;
 
 endmodule
