@@ -202,6 +202,10 @@ array reports whether any pair of the slot is still live, and the scheduler
 combines the slots of a sector. A sector with no live pair releases its slot
 once no beat for it is in flight.
 
+The beat index that picks a lane's token from the beat register is repeated
+once for every two lanes, like the head size and the stall, so that each copy
+selects the key bits of two lanes only.
+
 After a read error the scheduler withholds every later key beat of the job
 from the lanes, so a lookahead plane never arrives without the plane below it.
 A key window per read port opens at the address handshake of a job's first
@@ -230,7 +234,8 @@ the same writes and is read every cycle at the tile that will be oldest in
 the next cycle, so the word is ready on the first cycle of a commit. This
 relies on the scoreboard committing only the oldest tile. The running maximum
 of each tile index takes the word just written as its own term, because it
-already holds every earlier word of the tile.
+already holds every earlier word of the tile. The index that takes G is marked
+by a one-hot copy of the oldest index.
 
 Retirement and Final Filter
 ===========================
@@ -245,6 +250,19 @@ takes its bank and stalls the lane pipeline for one cycle, so retirement
 cannot starve. The stall register is repeated in the scoreboard, once for
 every two lanes and once for the lane array's per-query registers, so that
 each copy enables about 1,400 of the lane array's 23,000 registers.
+
+Each bank is built as SB_WRITE_COPIES column groups of 256 bits. The lane
+array registers the write slot once for each group, and each group takes its
+write address from its own copy, so that no register drives the address pins
+of more than eight macros. A bank reads at the lane slot whenever the lanes
+read it and at the retirement slot otherwise, so its read address does not
+wait on the retirement arbitration. The lane slot comes from a register copy
+of the stage 1 slot. The slot pool holds the head of its free list in a
+register, which keeps the list's read multiplexer off the path to the
+scheduler's slot tables. It also registers each reservation as it arrives
+and adds it to its counters a cycle later, while the free count and the
+allocation ready signal take the registered reservation into account at
+once, so the scheduler sees the same counts in every cycle.
 
 Softmax
 =======
@@ -623,7 +641,7 @@ build.
 ======================= =============== =============================== ======= =======
 RAM                     Instances       Words × bits                    Small   Large
 ======================= =============== =============================== ======= =======
-Scoreboard              2 per cluster   128 × 1,024                     16      16
+Scoreboard              8 per cluster   128 × 256                       4       4
 Accumulator banks       4 per cluster   8 × 1,856 (small),              41      41
                                         16 × 1,856 (large)
 Value staging           per cluster     256 × 512                       16      16
