@@ -291,6 +291,7 @@ module bsk_threshold_ind_fv
       assert (open_count <= COUNT_W'(TILES));
       assert (u_threshold.oldest_mask == TILES'(1) << oldest);
       assert (u_threshold.bound_fresh == u_threshold.fresh[u_threshold.bound_tile]);
+      assert (u_threshold.write_tile == u_threshold.bound_tile);
       assert (u_threshold.bound_forward
               == (u_threshold.written_valid && u_threshold.written_tile == u_threshold.bound_tile));
       assert (!tile_ctrl.commit_done || commit_pending);

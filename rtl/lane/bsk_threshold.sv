@@ -89,8 +89,13 @@ module bsk_threshold
     end
   end
 
+  // The RAM write address is a copy of the input tile, so that the macro
+  // pins do not load the tile compares of the commit and the merge.
+  (* dont_touch = "true" *) logic [TILE_W-1:0] write_tile;
+
   always_ff @(posedge clk) begin
     bound_tile    <= bus_tile;
+    write_tile    <= bus_tile;
     bound_present <= lb.lb_present;
     for (int query_index = 0; query_index < GROUP; query_index++) begin
       bound_value[query_index] <= MAX_W'($signed(lb.lb[query_index][BOUND_BITS-1:0]));
@@ -158,7 +163,7 @@ module bsk_threshold
   ) u_bound_table (
       .clk    (clk),
       .wr_en  (bound_valid),
-      .wr_addr(bound_tile),
+      .wr_addr(write_tile),
       .wr_data(merged_word),
       .rd_en  (lb.lb_present != '0),
       .rd_addr(bus_tile),
@@ -171,7 +176,7 @@ module bsk_threshold
   ) u_oldest_table (
       .clk    (clk),
       .wr_en  (bound_valid),
-      .wr_addr(bound_tile),
+      .wr_addr(write_tile),
       .wr_data(merged_word),
       .rd_en  (1'b1),
       .rd_addr(oldest),
