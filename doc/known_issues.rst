@@ -87,12 +87,15 @@ failing the suite. Such tests are listed in section 3.
   Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
                                   the 256-entry ID and index arrays, run
                                   engine tables
-  Scoreboard         −1,906 ps    Slot pool counters from the fetch
-                                  scheduler's tile allocation index, and the
-                                  score RAM address pins
-  Lane array         −1,690 ps    Write slot into the 32 score RAM tiles, and
-                                  the beat index that selects every lane's
-                                  key bits
+  Scoreboard         −994 ps      Reservation from the fetch scheduler's
+                                  tile allocation index into the slot pool's
+                                  input register, and the score RAM read
+                                  address from the scoreboard's stall
+                                  register (−462 ps)
+  Threshold unit     −350 ps      Input tile through the commit hazard
+                                  compare into the oldest-tile registers
+  Lane array         −302 ps      Key beat plane from the fetch scheduler's
+                                  reorder-buffer read pointer
   Command processor  −1,679 ps    Descriptor address from the queue index,
                                   dispatch and queue control tables
   Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
@@ -100,7 +103,16 @@ failing the suite. Such tests are listed in section 3.
   ================== ============ ==============================================
 
   These need registered copies of the selects and RAM addresses per group of
-  tiles, which were not made in this release.
+  tiles, which were not made in this release for the other units. The
+  scoreboard, threshold and lane array rows are from ``make synth`` after
+  their copies were added, against −2,201 ps, −4 ps and −2,173 ps for the
+  same units in a run before. The threshold unit's RAM write address was
+  then given a register copy of its own, which takes the macro pins off the
+  input tile, and the unit has not been synthesized since. The scoreboard's
+  read address select still follows the stall through the lane array's read
+  valid, and a read request from the lanes without the stall term would take
+  it off that path. The reservation and the key beat plane paths start in
+  the fetch scheduler.
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
   its latest path inside the fetch scheduler's run engine. The second gave
