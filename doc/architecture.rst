@@ -206,6 +206,10 @@ array reports whether any pair of the slot is still live, and the scheduler
 combines the slots of a sector. A sector with no live pair releases its slot
 once no beat for it is in flight.
 
+The beat index that picks a lane's token from the beat register is repeated
+once for every two lanes, like the head size and the stall, so that each copy
+selects the key bits of two lanes only.
+
 After a read error the scheduler withholds every later key beat of the job
 from the lanes, so a lookahead plane never arrives without the plane below it.
 A key window per read port opens at the address handshake of a job's first
@@ -232,6 +236,18 @@ query. The broadcast can lag the bounds by a few cycles, which is safe because
 thresholds only rise. When the oldest tile retires, the scoreboard asks for
 M(t) = max(G, T(t)) and the old G, and the threshold unit updates G.
 
+T(t) is held in a RAM of one word per tile index, with GROUP maxima of
+BOUND_W + 1 bits in a word. Each lower bound is read on the bus cycle, merged
+in the next cycle and written back, and the word written in the cycle before
+is forwarded over the read. An opened tile reads as minus infinity until its
+first write, so opening takes no write port. A second copy of the RAM takes
+the same writes and is read every cycle at the tile that will be oldest in
+the next cycle, so the word is ready on the first cycle of a commit. This
+relies on the scoreboard committing only the oldest tile. The running maximum
+of each tile index takes the word just written as its own term, because it
+already holds every earlier word of the tile. The index that takes G is marked
+by a one-hot copy of the oldest index.
+
 Retirement and Final Filter
 ===========================
 
@@ -245,6 +261,19 @@ takes its bank and stalls the lane pipeline for one cycle, so retirement
 cannot starve. The stall register is repeated in the scoreboard, once for
 every two lanes and once for the lane array's per-query registers, so that
 each copy enables about 1,400 of the lane array's 23,000 registers.
+
+Each bank is built as SB_WRITE_COPIES column groups of 256 bits. The lane
+array registers the write slot once for each group, and each group takes its
+write address from its own copy, so that no register drives the address pins
+of more than eight macros. A bank reads at the lane slot whenever the lanes
+read it and at the retirement slot otherwise, so its read address does not
+wait on the retirement arbitration. The lane slot comes from a register copy
+of the stage 1 slot. The slot pool holds the head of its free list in a
+register, which keeps the list's read multiplexer off the path to the
+scheduler's slot tables. It also registers each reservation as it arrives
+and adds it to its counters a cycle later, while the free count and the
+allocation ready signal take the registered reservation into account at
+once, so the scheduler sees the same counts in every cycle.
 
 Softmax
 =======
@@ -673,7 +702,7 @@ build.
 ======================= =============== =============================== ======= =======
 RAM                     Instances       Words × bits                    Small   Large
 ======================= =============== =============================== ======= =======
-Scoreboard              2 per cluster   128 × 1,024                     16      16
+Scoreboard              8 per cluster   128 × 256                       4       4
 Accumulator banks       4 per cluster   8 × 1,856 (small),              41      41
                                         16 × 1,856 (large), in three
                                         RAMs of 638, 638 and 580 bits
@@ -685,6 +714,8 @@ Weight buffer           per cluster     256 × 761 (small),              24     
 Beat slot table         per cluster     1,024 × 32                      8       8
 Walk slot table         per cluster     1,024 × 32                      8       8
 Ready runs              per cluster     256 × 19                        2       2
+Threshold tile maxima   2 per cluster   16 × 264 (small),               6       12
+                                        16 × 528 (large)
 Reorder buffer          per read port   256 × 512                       16      16
 Burst records           per read port   64 × 128                        2       2
 Descriptor buffer       1               16 × 512                        12      12
@@ -692,7 +723,7 @@ Writeback beat buffer   1               64 × 512                        8      
 Append packet buffer    1               64 × 512                        8       8
 ======================= =============== =============================== ======= =======
 
-The small build therefore holds 300 macros and the large build 1,128. A
+The small build therefore holds 312 macros and the large build 1,224. A
 scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
 bits. Value staging holds 20 sectors of 12 beats in 240 of its words. A weight
 buffer record holds a 16-bit mantissa, a 6-bit exponent and a keep bit for
@@ -702,18 +733,19 @@ build and 128 in the large build, with their tile start and end marks,
 rounded up to whole rows of 128 words. A tile start record carries the
 rescale factor of query q in lane q. The two slot tables of a run engine give
 the scoreboard slots of every sector of the open tiles, one copy for the beat
-path and one for the release walk. The descriptor buffer and the
-accumulator banks hold 16 words or fewer and take the 32-word tiles.
+path and one for the release walk. The descriptor buffer, the
+accumulator banks and the threshold tile maxima hold 16 words or fewer and
+take the 32-word tiles.
 
 =========
 Storage
 =========
 
 Every array of more than 4,096 bits in the fetch scheduler, lane array,
-query loader, scoreboard, softmax, V unit and writeback is listed in the
-following table with the way it is stored. Pipeline registers are not listed.
-The sizes are per cluster for the small and the large build, and per read
-port for the fetch scheduler.
+query loader, threshold unit, scoreboard, softmax, V unit and writeback is
+listed in the following table with the way it is stored. Pipeline registers
+are not listed. The sizes are per cluster for the small and the large build,
+and per read port for the fetch scheduler.
 
 ======================== =================== ============ ======================================================
 Array                    Bits                Storage      Reason
@@ -738,11 +770,15 @@ Margin table             6,144, 12,288       Flip-flops   Written a query at a t
                                                           a plane at a time for all queries
 Value sector buffers     12,288              Flip-flops   Every cycle reads two 64-bit slices of all 12
                                                           planes at positions set by the pair
+Threshold tile maxima     4,224, 8,448        RAM          One tile read and written per lower bound, and
+                         (two copies)                     the oldest tile read for a commit
+Threshold running maxima 4,224, 8,448        Flip-flops   Every tile index is read and written every cycle
+Threshold broadcast      4,352, 8,704        Flip-flops   Every lane compares against every open tile's
+                                                          threshold each cycle
 ======================== =================== ============ ======================================================
 
-Outside these units, the threshold unit's per-tile thresholds (16 tiles of
-GROUP 34-bit values, 4,352 and 8,704 bits), the translation cache and the
-fill table are flip-flops.
+Outside these units, the translation cache and the fill table are
+flip-flops.
 
 =====================
 Bandwidth Budget

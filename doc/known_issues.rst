@@ -50,6 +50,48 @@ failing the suite. Such tests are listed in section 3.
 2. Missed Targets
 -----------------
 
+- Small build timing rests on the synthesis tool's layout estimate
+  (``make synth``, met with 44 ps to spare). Its static report before
+  placement, which times wires by fan-out without buffers, still shows
+  negative slack. The worst endpoints by unit are given in the following
+  table.
+
+  ================== ============ ==============================================
+  Unit               Worst slack  Cause
+  ================== ============ ==============================================
+  V unit             −5,892 ps    Address, enable and data pins of the 41
+                                  tiles of each accumulator bank, the drain
+                                  and rescale bank select, the forwarding
+                                  compare and the MAC operand registers
+  Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
+                                  the 256-entry ID and index arrays, run
+                                  engine tables
+  Scoreboard         −994 ps      Reservation from the fetch scheduler's
+                                  tile allocation index into the slot pool's
+                                  input register, and the score RAM read
+                                  address from the scoreboard's stall
+                                  register (−462 ps)
+  Threshold unit     −350 ps      Input tile through the commit hazard
+                                  compare into the oldest-tile registers
+  Lane array         −302 ps      Key beat plane from the fetch scheduler's
+                                  reorder-buffer read pointer
+  Command processor  −1,679 ps    Descriptor address from the queue index,
+                                  dispatch and queue control tables
+  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
+                                  write ID table, normalize stages
+  ================== ============ ==============================================
+
+  These need registered copies of the selects and RAM addresses per group of
+  tiles, which were not made in this release for the other units. The
+  scoreboard, threshold and lane array rows are from ``make synth`` after
+  their copies were added, against −2,201 ps, −4 ps and −2,173 ps for the
+  same units in a run before. The threshold unit's RAM write address was
+  then given a register copy of its own, which takes the macro pins off the
+  input tile, and the unit has not been synthesized since. The scoreboard's
+  read address select still follows the stall through the lane array's read
+  valid, and a read request from the lanes without the stall term would take
+  it off that path. The reservation and the key beat plane paths start in
+  the fetch scheduler.
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
   4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
   decode profile with 75.5% (``top-top_perf_gqa``). The scattered-survivor
@@ -226,8 +268,6 @@ The following tests fail and are kept outside ``make test``.
   the chunk register can tell whether writeback will take its chunk. A job of
   group 8 at H = 128 drains its 32 chunks in about 48 cycles instead of 32.
   This follows from the design and was not measured.
-- The threshold unit's per-tile bound table (4,352 bits in the small build,
-  8,704 in the large) is above 4,096 bits and is kept in flip-flops.
 - Translated bursts of a read port reach AR issue in one queue. A stream
   whose reorder space is full, for example because its key beats wait on the
   lanes or on the slot gate, therefore holds back the key and value bursts of
