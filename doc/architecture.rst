@@ -562,7 +562,10 @@ runs, every issued read returns and is dropped at the reorder buffer, and the
 job's slots, tiles, staging sectors, epoch counts and read IDs are released. A
 quiesced or fenced job returns to its ring and is fetched again later. An
 aborted job gets an ABORTED record. A job already in writeback retires with
-its own record, so write latency never delays the stop. Exactly one record is
+its own record, so write latency never delays the stop. The done bit is set
+once no cluster holds a job of the queue that a stop can reach or that is
+still stopping. A completion record that has left its cluster and waits for
+the write channel keeps only the busy bit set. Exactly one record is
 written per retired job, and when an error and an abort meet, the first to
 reach the command processor decides the status.
 

@@ -18,13 +18,6 @@ failing the suite. Such tests are listed in section 3.
   queue control and dispatch only, with the descriptor fetch, arbiter and
   record writer replaced by assumptions. It does not cover a queue that is
   also aborted, nor the fence and invalidate drains.
-- A quiesce can wait on the write request of a completion record. Once a
-  record of a job that finished writeback, or was stopped by an error, has
-  left its cluster, the queue counts as affected until the record writer's
-  request is accepted, so the done bit waits on the write channel although
-  the queue holds no job that the quiesce stops. The datasheet requires done
-  at once in that case. The quiesce proof counts this wait as one the
-  environment controls.
 - Fetch completeness (``make formal``, tasks ``small`` and ``large``) passes
   bounded at depth 14 only. That depth does not reach a reorder-buffer wrap,
   and the invariants an unbounded run needs have not been written, so the

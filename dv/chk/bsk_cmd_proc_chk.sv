@@ -75,7 +75,6 @@ module bsk_cmd_proc_chk
     input logic [CLUSTERS-1:0] stop,
     input job_t                job         [CLUSTERS],
     input logic [CLUSTERS-1:0] cluster_idle,
-    input logic [CLUSTERS-1:0] crec_accept,
 
     // Quiesce and abort
     input logic [QUEUES-1:0] quiesce_pend,
@@ -396,19 +395,17 @@ module bsk_cmd_proc_chk
   // Quiesce bound
   // ==========================================================================
 
-  // A quiesce waits only on its descriptor read, on the cluster going idle
-  // after the stop, and on the write request of a record already taken from
-  // the cluster. Every other cycle of the wait counts against the bound.
+  // A quiesce waits only on its descriptor read and on the cluster going
+  // idle after the stop. Every other cycle of the wait, including one spent
+  // on the write of a record, counts against the bound.
   logic [  QUEUES-1:0] fetch_open;
-  logic [  QUEUES-1:0] record_wait;
   logic [  QUEUES-1:0] quiesce_wait;
   logic [CLUSTERS-1:0] stop_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_open  <= '0;
-      record_wait <= '0;
-      stop_seen   <= '0;
+      fetch_open <= '0;
+      stop_seen  <= '0;
     end else begin
       if (end_valid) begin
         fetch_open[end_queue] <= 1'b0;
@@ -416,13 +413,7 @@ module bsk_cmd_proc_chk
       if (fetch_start) begin
         fetch_open[fetch_queue] <= 1'b1;
       end
-      if (rec_req_valid && rec_req_ready && !rec_req_fault) begin
-        record_wait[rec_req_queue] <= 1'b0;
-      end
       for (int c = 0; c < CLUSTERS; c++) begin
-        if (crec_accept[c]) begin
-          record_wait[job[c].qid] <= 1'b1;
-        end
         if (start[c] || (stop_seen[c] && cluster_idle[c])) begin
           stop_seen[c] <= 1'b0;
         end else if (stop[c]) begin
@@ -433,7 +424,7 @@ module bsk_cmd_proc_chk
   end
 
   always_comb begin
-    quiesce_wait = fetch_open | record_wait | abort_pend;
+    quiesce_wait = fetch_open | abort_pend;
     for (int c = 0; c < CLUSTERS; c++) begin
       if ((stop[c] || stop_seen[c]) && !cluster_idle[c]) begin
         quiesce_wait[job[c].qid] = 1'b1;
@@ -522,7 +513,6 @@ bind bsk_cmd_proc bsk_cmd_proc_chk #(
     .stop          (u_dispatch.stop_reg),
     .job           (u_dispatch.job_reg),
     .cluster_idle  (cluster_idle),
-    .crec_accept   (crec_accept),
     .quiesce_pend  (quiesce_pend),
     .quiesce_done  (u_queue_ctrl.quiesce_done),
     .abort_pend    (abort_pend),

@@ -101,7 +101,7 @@ module bsk_quiesce_fv
   logic [QUEUE_W-1:0]     dispatch_queue;
   logic [QUEUES-1:0]      quiesce_pend;
   logic [QUEUES-1:0]      abort_pend;
-  logic [QUEUES-1:0]      released;
+  logic [QUEUES-1:0]      stoppable;
   logic [QUEUES-1:0]      running;
   logic [CLUSTERS-1:0]    requeue_valid;
   logic [QUEUE_W-1:0]     requeue_queue[CLUSTERS];
@@ -153,7 +153,7 @@ module bsk_quiesce_fv
     .dispatch_queue  (dispatch_queue),
     .quiesce_pend    (quiesce_pend),
     .abort_pend      (abort_pend),
-    .released        (released),
+    .stoppable       (stoppable),
     .requeue_valid   (requeue_valid),
     .requeue_queue   (requeue_queue),
     .requeue_index   (requeue_index),
@@ -217,7 +217,7 @@ module bsk_quiesce_fv
     .sq_head          (sq_head),
     .cluster_available(cluster_available),
     .running          (running),
-    .released         (released),
+    .stoppable        (stoppable),
     .dispatch_valid   (dispatch_valid),
     .dispatch_queue   (dispatch_queue),
     .quiesce_pend     (quiesce_pend),
@@ -293,22 +293,23 @@ module bsk_quiesce_fv
   // Waits the environment controls
   // ==========================================================================
 
-  // A record taken from a cluster holds its queue until the write request is
-  // accepted, which depends on the memory's write channel.
-  logic [QUEUES-1:0] record_wait;
+  // A quiesce may wait on a descriptor read in flight and on a stopped
+  // cluster going idle. The write of a record taken from its cluster is no
+  // such wait, so it is tracked only for the cover below.
+  logic [QUEUES-1:0] record_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      record_wait <= '0;
+      record_out <= '0;
     end else begin
       for (int q = 0; q < QUEUES; q++) begin
         if (cpl_accept && cpl_queue == QUEUE_W'(q)) begin
-          record_wait[q] <= 1'b0;
+          record_out[q] <= 1'b0;
         end
       end
       for (int c = 0; c < CLUSTERS; c++) begin
         if (crec_accept[c]) begin
-          record_wait[crec[c].qid[QUEUE_W-1:0]] <= 1'b1;
+          record_out[crec[c].qid[QUEUE_W-1:0]] <= 1'b1;
         end
       end
     end
@@ -317,7 +318,7 @@ module bsk_quiesce_fv
   logic env_wait;
 
   always_comb begin
-    env_wait = u_queue_ctrl.state[watch] == 3'd1 || record_wait[watch];
+    env_wait = u_queue_ctrl.state[watch] == 3'd1;
     for (int c = 0; c < CLUSTERS; c++) begin
       if (u_dispatch.state[c] == 3'd3 && u_dispatch.job_reg[c].qid == watch && !cluster_idle[c]) begin
         env_wait = 1'b1;
@@ -356,7 +357,7 @@ module bsk_quiesce_fv
     if (!first_cycle && rst_n) begin
       cover (quiesce_pend[watch] && u_dispatch.state[0] == 3'd3 && u_dispatch.reason[0] == 3'd2);
       cover (quiesce_pend[watch] && waited == 8'(BOUND - 1));
-      cover (quiesce_pend[watch] && record_wait[watch] && u_dispatch.state[0] == 3'd0);
+      cover (pend_prev && !quiesce_pend[watch] && record_out[watch]);
     end
   end
 

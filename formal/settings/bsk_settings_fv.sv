@@ -142,7 +142,7 @@ module bsk_settings_fv
   logic [31:0]               sq_head      [QUEUES];
   logic                      cluster_available;
   logic [QUEUES-1:0]         running;
-  logic [QUEUES-1:0]         released;
+  logic [QUEUES-1:0]         stoppable;
   logic                      dispatch_valid;
   logic [QUEUE_W-1:0]        dispatch_queue;
   logic                      buf_rd_en;
@@ -185,7 +185,7 @@ module bsk_settings_fv
     .sq_head          (sq_head),
     .cluster_available(cluster_available),
     .running          (running),
-    .released         (released),
+    .stoppable        (stoppable),
     .dispatch_valid   (dispatch_valid),
     .dispatch_queue   (dispatch_queue),
     .quiesce_pend     (quiesce_pend),

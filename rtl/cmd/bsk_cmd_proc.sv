@@ -95,7 +95,7 @@ module bsk_cmd_proc
   logic       [     QUEUES-1:0] eligible;
   logic       [     QUEUES-1:0] backlog;
   logic       [     QUEUES-1:0] running;
-  logic       [     QUEUES-1:0] released;
+  logic       [     QUEUES-1:0] stoppable;
   logic                         cluster_available;
   logic                         grant_valid;
   logic       [    QUEUE_W-1:0] grant_queue;
@@ -305,7 +305,7 @@ module bsk_cmd_proc
       .dispatch_queue  (dispatch_queue),
       .quiesce_pend    (quiesce_pend),
       .abort_pend      (abort_pend),
-      .released        (released),
+      .stoppable       (stoppable),
       .requeue_valid   (requeue_valid),
       .requeue_queue   (requeue_queue),
       .requeue_index   (requeue_index),
@@ -395,7 +395,7 @@ module bsk_cmd_proc
       .sq_head          (sq_head),
       .cluster_available(cluster_available),
       .running          (running),
-      .released         (released),
+      .stoppable        (stoppable),
       .dispatch_valid   (dispatch_valid),
       .dispatch_queue   (dispatch_queue),
       .quiesce_pend     (quiesce_pend),

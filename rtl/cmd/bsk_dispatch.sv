@@ -26,7 +26,7 @@ module bsk_dispatch
     input  logic [       31:0] sq_head          [QUEUES],
     output logic               cluster_available,
     output logic [ QUEUES-1:0] running,
-    output logic [ QUEUES-1:0] released,
+    output logic [ QUEUES-1:0] stoppable,
     output logic               dispatch_valid,
     output logic [QUEUE_W-1:0] dispatch_queue,
     input  logic [ QUEUES-1:0] quiesce_pend,
@@ -132,13 +132,15 @@ module bsk_dispatch
     end
   end
 
-  // Queues whose job a stop can no longer reach: in writeback, or stopped
-  // with its cluster idle and waiting to write its record
+  // Queues whose job a stop can still reach or is still stopping. A job in
+  // writeback and a record on its way out are not counted.
   always_comb begin
-    released = '0;
+    stoppable = '0;
     for (int c = 0; c < CLUSTERS; c++) begin
-      if ((state[c] == C_RUN && entered[c]) || state[c] == C_REC) begin
-        released[job_reg[c].qid] = 1'b1;
+      if (state[c] == C_LOAD) begin
+        stoppable[load_queue] = 1'b1;
+      end else if ((state[c] == C_RUN && !entered[c]) || state[c] == C_STOP) begin
+        stoppable[job_reg[c].qid] = 1'b1;
       end
     end
   end

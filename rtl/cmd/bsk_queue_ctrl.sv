@@ -55,7 +55,7 @@ module bsk_queue_ctrl
     input  logic [QUEUE_W-1:0] dispatch_queue,
     output logic [ QUEUES-1:0] quiesce_pend,
     output logic [ QUEUES-1:0] abort_pend,
-    input  logic [ QUEUES-1:0] released,
+    input  logic [ QUEUES-1:0] stoppable,
 
     // Job left in its ring by a quiesce or fence
     input logic [CLUSTERS-1:0] requeue_valid,
@@ -177,7 +177,7 @@ module bsk_queue_ctrl
       dispatch_ready[q] = state[q] == Q_WAIT && fence_met[q] && !quiesce_pend[q] && !abort_pend[q];
       wait_abort[q] = state[q] == Q_WAIT && abort_pend[q];
       affected[q]       = state[q] == Q_FETCH || state[q] == Q_WAIT ||
-                          (state[q] == Q_RUN && !released[q]);
+                          (state[q] == Q_RUN && stoppable[q]);
       done_quiesce[q] = quiesce_pend[q] && !affected[q];
       done_abort[q] = abort_pend[q] && !affected[q];
       cpl_written[q] = rsp_valid && !rsp_fault && !rsp_err && rsp_queue == QUEUE_W'(q);
@@ -343,8 +343,9 @@ module bsk_queue_ctrl
         end
 
         // Quiesce and abort end once the queue's job is out of their reach. A
-        // job in writeback keeps only busy set until its record responds, to
-        // keep write latency out of the done time.
+        // job in writeback, or a record already taken from its cluster, keeps
+        // only busy set until the record responds, to keep write latency out
+        // of the done time.
         if (done_quiesce[q]) begin
           quiesce_pend[q] <= 1'b0;
           quiesce_done[q] <= 1'b1;

@@ -1898,6 +1898,75 @@ module tb_cmd_proc_bench
   endtask
 
   // ==========================================================================
+  // Quiesce and abort with the record write held off
+  // ==========================================================================
+
+  // Waits for the completion record of a queue to be offered on the write
+  // channel, which the bench holds off
+  task automatic wait_record_offered(input int unsigned q, input string what);
+    int unsigned waited = 0;
+    while (!(rec.req_valid && !rec.req_fault && rec.req_queue == QUEUE_W'(q)) &&
+           waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!rec.req_valid) fail($sformatf("%s: no record offered for queue %0d", what, q));
+  endtask
+
+  task automatic test_record_held();
+    int unsigned tag;
+    int unsigned next_tag;
+    int unsigned cycles;
+    int unsigned done_bit;
+    logic [31:0] status;
+    $display("[%s %0d] %s", NAME, now, "test_record_held");
+    apply_reset(2);
+    setup_queue(1, 8, 8);
+
+    // Writeback done, writeback error, read error, then an abort after
+    // writeback. The second job of each pair waits in the ring.
+    for (int n = 0; n < 4; n++) begin
+      plan_e plan = (n == 1) ? PLAN_WRITE_ERROR : (n == 2) ? PLAN_READ_ERROR : PLAN_OK;
+      done_bit = (n == 3) ? 3 : 2;
+      rec_ready_pct = 0;
+      submit(1, plan, 10 + 7 * n, tag);
+      submit(1, PLAN_OK, 10, next_tag);
+      wait_record_offered(1, "record held off");
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+      if (jobs[tag].retired) fail("held record was taken");
+
+      write_reg(qreg(1, 6'h28), (n == 3) ? 32'h5 : 32'h3);
+      time_done(1, done_bit, cycles, status);
+      if (!status[done_bit]) fail("done never set with the record write held off");
+      else if (cycles > 20)
+        fail($sformatf("done took %0d cycles with the record write held off", cycles));
+      expect_eq("busy while the record is held", status[1], 1);
+      if (jobs[tag].retired) fail("record taken before the done check");
+
+      // Nothing more leaves the ring while the record waits
+      repeat (50) @(posedge clk);
+      if (jobs[next_tag].starts != 0) fail("job left the ring of a quiesced queue");
+      read_reg(qreg(1, 6'h2C), status);
+      expect_eq("busy still set", status[1], 1);
+
+      rec_ready_pct = 70;
+      wait_retired(tag, "held record");
+      wait_not_busy(1, "held record");
+      if (!jobs[tag].landed) fail("busy cleared before the held record landed");
+      if (n == 3) expect_eq("writeback job status under abort", jobs[tag].status, ST_OK);
+      if (jobs[next_tag].starts != 0) fail("job started before the queue was enabled again");
+
+      write_reg(qreg(1, 6'h2C), 32'h1 << done_bit);
+      write_reg(qreg(1, 6'h28), 32'h1);
+      wait_retired(next_tag, "job after the held record");
+      expect_eq("one start for the job after the held record", jobs[next_tag].starts, 1);
+      wait_not_busy(1, "job after the held record");
+      drain_completions(1);
+    end
+    wait_all_retired("record held off");
+  endtask
+
+  // ==========================================================================
   // Fault ring: records in flight
   // ==========================================================================
 
@@ -2368,6 +2437,7 @@ module tb_cmd_proc_bench
     test_fault_ring();
     test_fault_in_flight();
     test_slow_writes();
+    test_record_held();
     test_irq();
     if (BUILD == BUILD_LARGE) test_cluster_fence();
     test_perf();
