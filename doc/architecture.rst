@@ -98,7 +98,7 @@ The units and what each holds are listed in the following table.
 Unit                            Module              Instances   Holds
 =============================== =================== =========== ==============================================================
 Command processor and CSRs      bsk_cmd_proc        shared      Registers, 8 queues, arbiter, dispatch, settings, interrupt,
-                                                                fault ring, performance counters
+                                                                fault ring, record writer, performance counters
 Block-table translator          bsk_bt_xlate        shared      64-entry translation cache, checks, fills, invalidate, epochs
 KV append unit                  bsk_kv_append       shared      Stream parser, row-to-plane transpose, strobed writes,
                                                                 in-flight packet table

@@ -156,9 +156,8 @@ The following tests fail and are kept outside ``make test``.
   reading the same pages after an invalidate has flipped the epoch, as in
   top_inv_all_traffic, reads that the invalidate does not wait for count too,
   so the figure can read low. ``make reconfig`` runs the small build only.
-- ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv``,
-  ``bsk_cmd_proc.sv`` and ``bsk_writeback.sv`` are just over the 600-line
-  split rule.
+- ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
+  ``bsk_writeback.sv`` are just over the 600-line split rule.
 - The coverage figures of the README were measured before the append unit
   and the invalidate command joined the top-level runs, and ``make coverage``
   has not been run since.

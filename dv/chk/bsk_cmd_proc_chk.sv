@@ -55,6 +55,9 @@ module bsk_cmd_proc_chk
     input logic [           31:0] cq_tail    [QUEUES],
     input logic [           31:0] cq_head    [QUEUES],
     input logic [           31:0] cq_size    [QUEUES],
+    input logic [           31:0] sq_head    [QUEUES],
+    input logic [           31:0] sq_tail    [QUEUES],
+    input logic [           31:0] sq_size    [QUEUES],
     input logic                   fetch_start,
     input logic [    QUEUE_W-1:0] fetch_queue,
     input logic                   end_valid,
@@ -80,6 +83,11 @@ module bsk_cmd_proc_chk
     input logic [QUEUES-1:0] quiesce_pend,
     input logic [QUEUES-1:0] quiesce_done,
     input logic [QUEUES-1:0] abort_pend,
+
+    // Dispatch readiness and the queue state it is registered from
+    input logic [QUEUES-1:0] dispatch_ready,
+    input logic [QUEUES-1:0] parked,
+    input logic [QUEUES-1:0] fence_met,
 
     // Interrupt and settings
     input logic             irq,
@@ -284,6 +292,15 @@ module bsk_cmd_proc_chk
                      cq_size[q] != 32'd0 &&
                      ((cq_tail[q] + 32'd1 == cq_size[q]) ? 32'd0 : cq_tail[q] + 32'd1) != cq_head[q])
     else $error("queue %0d fetched with its completion ring full", q);
+
+    // Ring arithmetic and the descriptor address take 17-bit sizes and
+    // 16-bit indices
+    a_ring_range :
+    assert property (@(posedge clk) disable iff (!active)
+                     sq_size[q] <= 32'd65536 && cq_size[q] <= 32'd65536 &&
+                     sq_head[q] < 32'd65536 && sq_tail[q] < 32'd65536 &&
+                     cq_head[q] < 32'd65536 && cq_tail[q] < 32'd65536)
+    else $error("ring register of queue %0d out of range", q);
   end
 
   a_fault_tail :
@@ -453,6 +470,15 @@ module bsk_cmd_proc_chk
     else $error("quiesce of queue %0d ended without setting quiesce_done", q);
   end
 
+  // ==========================================================================
+  // Dispatch readiness
+  // ==========================================================================
+
+  a_dispatch_ready :
+  assert property (@(posedge clk) disable iff (!active) dispatch_ready == (parked & fence_met &
+                   ~quiesce_pend & ~abort_pend))
+  else $error("registered dispatch readiness 0x%0h differs from the queue state", dispatch_ready);
+
 endmodule
 
 bind bsk_cmd_proc bsk_cmd_proc_chk #(
@@ -497,6 +523,9 @@ bind bsk_cmd_proc bsk_cmd_proc_chk #(
     .cq_tail       (cq_tail),
     .cq_head       (u_queue_ctrl.cq_head),
     .cq_size       (u_queue_ctrl.cq_size),
+    .sq_head       (sq_head),
+    .sq_tail       (u_queue_ctrl.sq_tail),
+    .sq_size       (u_queue_ctrl.sq_size),
     .fetch_start   (grant_valid),
     .fetch_queue   (grant_queue),
     .end_valid     (end_valid),
@@ -516,6 +545,9 @@ bind bsk_cmd_proc bsk_cmd_proc_chk #(
     .quiesce_pend  (quiesce_pend),
     .quiesce_done  (u_queue_ctrl.quiesce_done),
     .abort_pend    (abort_pend),
+    .dispatch_ready(dispatch_ready),
+    .parked        (u_queue_ctrl.parked),
+    .fence_met     (u_queue_ctrl.fence_met),
     .irq           (irq),
     .irq_cause     (u_csr.irq_cause),
     .irq_enable    (u_csr.irq_enable),

@@ -35,6 +35,7 @@ module bsk_settings_fv
   input  logic                     entered_valid,
   input  logic [CLUSTER_W-1:0]     entered_cluster,
   input  logic [QUEUES-1:0]        dispatch_ready,
+  input  logic [QUEUES-1:0]        dispatch_ready_next,
   input  logic [QUEUES-1:0]        quiesce_pend,
   input  logic [QUEUES-1:0]        abort_pend,
   input  logic [DATA_W-1:0]        buf_rd_data,
@@ -152,7 +153,6 @@ module bsk_settings_fv
   logic [31:0]               requeue_index[CLUSTERS];
   logic [CLUSTERS-1:0]       crec_valid;
   cpl_rec_t                  crec         [CLUSTERS];
-  logic                      drain_start;
 
   always_comb begin
     stats   = '{default: '0};
@@ -170,36 +170,36 @@ module bsk_settings_fv
   bsk_dispatch #(
     .CLUSTERS(CLUSTERS)
   ) u_dispatch (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .job              (job),
-    .cluster_idle     (cluster_idle),
-    .stats            (stats),
-    .job_err          (job_err),
-    .wb_done          (wb_done),
-    .fence            (fence),
-    .fence_done       (fence_done),
-    .commit_pending   (commit_pending),
-    .commit_allowed   (commit_allowed),
-    .dispatch_ready   (dispatch_ready),
-    .sq_head          (sq_head),
-    .cluster_available(cluster_available),
-    .running          (running),
-    .stoppable        (stoppable),
-    .dispatch_valid   (dispatch_valid),
-    .dispatch_queue   (dispatch_queue),
-    .quiesce_pend     (quiesce_pend),
-    .abort_pend       (abort_pend),
-    .buf_rd_en        (buf_rd_en),
-    .buf_rd_addr      (buf_rd_addr),
-    .buf_rd_data      (buf_rd_data),
-    .requeue_valid    (requeue_valid),
-    .requeue_queue    (requeue_queue),
-    .requeue_index    (requeue_index),
-    .crec_valid       (crec_valid),
-    .crec             (crec),
-    .crec_accept      (crec_accept),
-    .drain_start      (drain_start)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .job                (job),
+    .cluster_idle       (cluster_idle),
+    .stats              (stats),
+    .job_err            (job_err),
+    .wb_done            (wb_done),
+    .fence              (fence),
+    .fence_done         (fence_done),
+    .commit_pending     (commit_pending),
+    .commit_allowed     (commit_allowed),
+    .dispatch_ready     (dispatch_ready),
+    .dispatch_ready_next(dispatch_ready_next),
+    .sq_head            (sq_head),
+    .cluster_available  (cluster_available),
+    .running            (running),
+    .stoppable          (stoppable),
+    .dispatch_valid     (dispatch_valid),
+    .dispatch_queue     (dispatch_queue),
+    .quiesce_pend       (quiesce_pend),
+    .abort_pend         (abort_pend),
+    .buf_rd_en          (buf_rd_en),
+    .buf_rd_addr        (buf_rd_addr),
+    .buf_rd_data        (buf_rd_data),
+    .requeue_valid      (requeue_valid),
+    .requeue_queue      (requeue_queue),
+    .requeue_index      (requeue_index),
+    .crec_valid         (crec_valid),
+    .crec               (crec),
+    .crec_accept        (crec_accept)
   );
 
   // ==========================================================================

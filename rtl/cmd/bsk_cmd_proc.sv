@@ -101,10 +101,10 @@ module bsk_cmd_proc
   logic       [    QUEUE_W-1:0] grant_queue;
   logic                         fetch_idle;
 
-  logic       [     ADDR_W-1:0] sq_base           [  QUEUES];
-  logic       [           31:0] sq_head           [  QUEUES];
-  logic       [     ADDR_W-1:0] cq_base           [  QUEUES];
-  logic       [           31:0] cq_tail           [  QUEUES];
+  logic       [     ADDR_W-1:0] sq_base             [  QUEUES];
+  logic       [           31:0] sq_head             [  QUEUES];
+  logic       [     ADDR_W-1:0] cq_base             [  QUEUES];
+  logic       [           31:0] cq_tail             [  QUEUES];
 
   logic                         end_valid;
   logic       [    QUEUE_W-1:0] end_queue;
@@ -127,16 +127,17 @@ module bsk_cmd_proc
   logic       [     DATA_W-1:0] buf_rd_data;
 
   logic       [     QUEUES-1:0] dispatch_ready;
+  logic       [     QUEUES-1:0] dispatch_ready_next;
   logic                         dispatch_valid;
   logic       [    QUEUE_W-1:0] dispatch_queue;
   logic       [     QUEUES-1:0] quiesce_pend;
   logic       [     QUEUES-1:0] abort_pend;
   logic       [   CLUSTERS-1:0] requeue_valid;
-  logic       [    QUEUE_W-1:0] requeue_queue     [CLUSTERS];
-  logic       [           31:0] requeue_index     [CLUSTERS];
+  logic       [    QUEUE_W-1:0] requeue_queue       [CLUSTERS];
+  logic       [           31:0] requeue_index       [CLUSTERS];
 
   logic       [   CLUSTERS-1:0] crec_valid;
-  cpl_rec_t                     crec              [CLUSTERS];
+  cpl_rec_t                     crec                [CLUSTERS];
   logic       [   CLUSTERS-1:0] crec_accept;
   logic                         qrec_valid;
   cpl_rec_t                     qrec;
@@ -166,7 +167,8 @@ module bsk_cmd_proc
   logic       [            3:0] fence_prev;
 
   logic                         cpl_accept;
-  logic                         rec_handshake;
+  logic                         job_written;
+  logic       [           31:0] underflow_step;
 
   // ==========================================================================
   // Registers and host interface
@@ -269,61 +271,62 @@ module bsk_cmd_proc
   bsk_queue_ctrl #(
       .CLUSTERS(CLUSTERS)
   ) u_queue_ctrl (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .reg_wr          (reg_wr),
-      .reg_waddr       (reg_waddr),
-      .reg_wdata       (reg_wdata),
-      .reg_wstrb       (reg_wstrb),
-      .reg_raddr       (reg_raddr),
-      .reg_rdata       (queue_rdata),
-      .eligible        (eligible),
-      .backlog         (backlog),
-      .fetch_start     (grant_valid),
-      .fetch_queue     (grant_queue),
-      .sq_base         (sq_base),
-      .sq_head         (sq_head),
-      .cq_base         (cq_base),
-      .cq_tail         (cq_tail),
-      .end_valid       (end_valid),
-      .end_queue       (end_queue),
-      .end_error       (end_error),
-      .end_drop        (end_drop),
-      .end_record      (end_record),
-      .end_park        (end_park),
-      .end_status      (end_status),
-      .end_tag         (end_tag),
-      .end_fence_en    (end_fence_en),
-      .end_fence       (end_fence),
-      .qrec_free       (qrec_free),
-      .qrec_valid      (qrec_valid),
-      .qrec            (qrec),
-      .qrec_accept     (qrec_accept),
-      .append_count    (append_count),
-      .dispatch_ready  (dispatch_ready),
-      .dispatch_valid  (dispatch_valid),
-      .dispatch_queue  (dispatch_queue),
-      .quiesce_pend    (quiesce_pend),
-      .abort_pend      (abort_pend),
-      .stoppable       (stoppable),
-      .requeue_valid   (requeue_valid),
-      .requeue_queue   (requeue_queue),
-      .requeue_index   (requeue_index),
-      .cpl_accept      (cpl_accept),
-      .cpl_queue       (rec.req_queue),
-      .rsp_valid       (rec.rsp_valid),
-      .rsp_fault       (rec.rsp_fault),
-      .rsp_queue       (rec.rsp_queue),
-      .rsp_err         (rec.rsp_err),
-      .fault_stop      (fault_stop),
-      .fault_stop_queue(fault_stop_queue),
-      .irq_complete    (irq_complete),
-      .irq_quiesce     (irq_quiesce),
-      .irq_abort       (irq_abort),
-      .irq_record_error(irq_cpl_error),
-      .irq_queue_stop  (irq_queue_stop),
-      .irq_idle        (irq_idle),
-      .error_set       (error_set)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .reg_wr             (reg_wr),
+      .reg_waddr          (reg_waddr),
+      .reg_wdata          (reg_wdata),
+      .reg_wstrb          (reg_wstrb),
+      .reg_raddr          (reg_raddr),
+      .reg_rdata          (queue_rdata),
+      .eligible           (eligible),
+      .backlog            (backlog),
+      .fetch_start        (grant_valid),
+      .fetch_queue        (grant_queue),
+      .sq_base            (sq_base),
+      .sq_head            (sq_head),
+      .cq_base            (cq_base),
+      .cq_tail            (cq_tail),
+      .end_valid          (end_valid),
+      .end_queue          (end_queue),
+      .end_error          (end_error),
+      .end_drop           (end_drop),
+      .end_record         (end_record),
+      .end_park           (end_park),
+      .end_status         (end_status),
+      .end_tag            (end_tag),
+      .end_fence_en       (end_fence_en),
+      .end_fence          (end_fence),
+      .qrec_free          (qrec_free),
+      .qrec_valid         (qrec_valid),
+      .qrec               (qrec),
+      .qrec_accept        (qrec_accept),
+      .append_count       (append_count),
+      .dispatch_ready     (dispatch_ready),
+      .dispatch_ready_next(dispatch_ready_next),
+      .dispatch_valid     (dispatch_valid),
+      .dispatch_queue     (dispatch_queue),
+      .quiesce_pend       (quiesce_pend),
+      .abort_pend         (abort_pend),
+      .stoppable          (stoppable),
+      .requeue_valid      (requeue_valid),
+      .requeue_queue      (requeue_queue),
+      .requeue_index      (requeue_index),
+      .cpl_accept         (cpl_accept),
+      .cpl_queue          (rec.req_queue),
+      .rsp_valid          (rec.rsp_valid),
+      .rsp_fault          (rec.rsp_fault),
+      .rsp_queue          (rec.rsp_queue),
+      .rsp_err            (rec.rsp_err),
+      .fault_stop         (fault_stop),
+      .fault_stop_queue   (fault_stop_queue),
+      .irq_complete       (irq_complete),
+      .irq_quiesce        (irq_quiesce),
+      .irq_abort          (irq_abort),
+      .irq_record_error   (irq_cpl_error),
+      .irq_queue_stop     (irq_queue_stop),
+      .irq_idle           (irq_idle),
+      .error_set          (error_set)
   );
 
   // A fetched job waiting for a cluster holds the next fetch back, so the
@@ -380,35 +383,36 @@ module bsk_cmd_proc
   bsk_dispatch #(
       .CLUSTERS(CLUSTERS)
   ) u_dispatch (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .job              (job),
-      .cluster_idle     (cluster_idle),
-      .stats            (stats),
-      .job_err          (job_err),
-      .wb_done          (wb_done),
-      .fence            (fence),
-      .fence_done       (fence_done),
-      .commit_pending   (commit_pending),
-      .commit_allowed   (commit_allowed),
-      .dispatch_ready   (dispatch_ready),
-      .sq_head          (sq_head),
-      .cluster_available(cluster_available),
-      .running          (running),
-      .stoppable        (stoppable),
-      .dispatch_valid   (dispatch_valid),
-      .dispatch_queue   (dispatch_queue),
-      .quiesce_pend     (quiesce_pend),
-      .abort_pend       (abort_pend),
-      .buf_rd_en        (buf_rd_en),
-      .buf_rd_addr      (buf_rd_addr),
-      .buf_rd_data      (buf_rd_data),
-      .requeue_valid    (requeue_valid),
-      .requeue_queue    (requeue_queue),
-      .requeue_index    (requeue_index),
-      .crec_valid       (crec_valid),
-      .crec             (crec),
-      .crec_accept      (crec_accept)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job                (job),
+      .cluster_idle       (cluster_idle),
+      .stats              (stats),
+      .job_err            (job_err),
+      .wb_done            (wb_done),
+      .fence              (fence),
+      .fence_done         (fence_done),
+      .commit_pending     (commit_pending),
+      .commit_allowed     (commit_allowed),
+      .dispatch_ready     (dispatch_ready),
+      .dispatch_ready_next(dispatch_ready_next),
+      .sq_head            (sq_head),
+      .cluster_available  (cluster_available),
+      .running            (running),
+      .stoppable          (stoppable),
+      .dispatch_valid     (dispatch_valid),
+      .dispatch_queue     (dispatch_queue),
+      .quiesce_pend       (quiesce_pend),
+      .abort_pend         (abort_pend),
+      .buf_rd_en          (buf_rd_en),
+      .buf_rd_addr        (buf_rd_addr),
+      .buf_rd_data        (buf_rd_data),
+      .requeue_valid      (requeue_valid),
+      .requeue_queue      (requeue_queue),
+      .requeue_index      (requeue_index),
+      .crec_valid         (crec_valid),
+      .crec               (crec),
+      .crec_accept        (crec_accept)
   );
 
   // ==========================================================================
@@ -448,140 +452,29 @@ module bsk_cmd_proc
   // Record writes
   // ==========================================================================
 
-  localparam int unsigned SOURCES = CLUSTERS + 1;
-
-  logic                             hold_valid;
-  logic                             hold_fault;
-  logic     [          QUEUE_W-1:0] hold_queue;
-  logic     [                255:0] hold_data;
-  logic     [           ADDR_W-1:0] hold_fault_addr;
-  logic                             hold_take;
-  logic                             fault_turn;
-  logic     [          SOURCES-1:0] cpl_request;
-  logic                             cpl_any;
-  logic     [$clog2(SOURCES+1)-1:0] cpl_select;
-  cpl_rec_t                         cpl_chosen;
-  logic                             choose_fault;
-  logic                             choose_cpl;
-
-  logic                             req_valid;
-  logic     [           ADDR_W-1:0] req_addr;
-  logic     [                255:0] req_data;
-  logic                             req_fault;
-  logic     [          QUEUE_W-1:0] req_queue;
-
-  assign cpl_request = {qrec_valid, crec_valid};
-
-  always_comb begin
-    cpl_any    = 1'b0;
-    cpl_select = '0;
-    for (int source = SOURCES - 1; source >= 0; source--) begin
-      if (cpl_request[source]) begin
-        cpl_any    = 1'b1;
-        cpl_select = ($clog2(SOURCES+1))'(source);
-      end
-    end
-    cpl_chosen = qrec;
-    for (int c = 0; c < CLUSTERS; c++) begin
-      if (32'(cpl_select) == c) begin
-        cpl_chosen = crec[c];
-      end
-    end
-  end
-
-  // Completion and fault records take turns
-  assign hold_take    = !hold_valid || (!req_valid || rec_handshake);
-  assign choose_fault = hold_take && frec_valid && (fault_turn || !cpl_any);
-  assign choose_cpl   = hold_take && cpl_any && !choose_fault;
-  assign frec_accept  = choose_fault;
-  assign qrec_accept  = choose_cpl && 32'(cpl_select) == CLUSTERS;
-
-  always_comb begin
-    for (int c = 0; c < CLUSTERS; c++) begin
-      crec_accept[c] = choose_cpl && 32'(cpl_select) == c;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid      <= 1'b0;
-      hold_fault      <= 1'b0;
-      hold_queue      <= '0;
-      hold_data       <= '0;
-      hold_fault_addr <= '0;
-      fault_turn      <= 1'b0;
-      req_valid       <= 1'b0;
-      req_addr        <= '0;
-      req_data        <= '0;
-      req_fault       <= 1'b0;
-      req_queue       <= '0;
-    end else begin
-      // Second stage: completion address from the queue's ring
-      if (hold_valid && (!req_valid || rec_handshake)) begin
-        req_valid <= 1'b1;
-        req_data <= hold_data;
-        req_fault <= hold_fault;
-        req_queue <= hold_queue;
-        req_addr  <= hold_fault ? hold_fault_addr : cq_base[hold_queue] + {27'd0, cq_tail[hold_queue], 5'd0};
-      end else if (rec_handshake) begin
-        req_valid <= 1'b0;
-      end
-
-      // First stage: source choice
-      if (choose_fault) begin
-        hold_valid      <= 1'b1;
-        hold_fault      <= 1'b1;
-        hold_queue      <= QUEUE_W'(frec.qid);
-        hold_data       <= frec;
-        hold_fault_addr <= frec_addr;
-        fault_turn      <= 1'b0;
-      end else if (choose_cpl) begin
-        hold_valid <= 1'b1;
-        hold_fault <= 1'b0;
-        hold_queue <= QUEUE_W'(cpl_chosen.qid);
-        hold_data  <= cpl_chosen;
-        fault_turn <= 1'b1;
-      end else if (hold_take) begin
-        hold_valid <= 1'b0;
-      end
-    end
-  end
-
-  assign rec.req_valid = req_valid;
-  assign rec.req_addr  = req_addr;
-  assign rec.req_data  = req_data;
-  assign rec.req_fault = req_fault;
-  assign rec.req_queue = req_queue;
-
-  assign rec_handshake = rec.req_valid && rec.req_ready;
-  assign cpl_accept    = rec_handshake && !req_fault;
-
-  // Job counts follow the record's write response, and the underflow count
-  // of the record in flight is kept per queue until then.
-  /* verilator lint_off UNUSEDSIGNAL */  // only weight_underflow of the record is used
-  cpl_rec_t        written;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     [31:0] underflow_held [QUEUES];
-  logic            job_written;
-  logic     [31:0] underflow_step;
-
-  assign written = cpl_rec_t'(req_data);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int q = 0; q < QUEUES; q++) begin
-        underflow_held[q] <= '0;
-      end
-      job_written    <= 1'b0;
-      underflow_step <= '0;
-    end else begin
-      if (cpl_accept) begin
-        underflow_held[req_queue] <= written.weight_underflow;
-      end
-      job_written    <= rec.rsp_valid && !rec.rsp_fault && !rec.rsp_err;
-      underflow_step <= underflow_held[rec.rsp_queue] + perf_underflow_add;
-    end
-  end
+  bsk_rec_writer #(
+      .CLUSTERS(CLUSTERS)
+  ) u_rec_writer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cq_base       (cq_base),
+      .cq_tail       (cq_tail),
+      .qrec_valid    (qrec_valid),
+      .qrec          (qrec),
+      .qrec_accept   (qrec_accept),
+      .crec_valid    (crec_valid),
+      .crec          (crec),
+      .crec_accept   (crec_accept),
+      .frec_valid    (frec_valid),
+      .frec_addr     (frec_addr),
+      .frec          (frec),
+      .frec_accept   (frec_accept),
+      .rec           (rec),
+      .cpl_accept    (cpl_accept),
+      .underflow_add (perf_underflow_add),
+      .job_written   (job_written),
+      .underflow_step(underflow_step)
+  );
 
   // ==========================================================================
   // Performance counters

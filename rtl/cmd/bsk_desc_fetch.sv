@@ -51,6 +51,11 @@ module bsk_desc_fetch
   localparam logic [31:0] CONTEXT_MAX = 32'(MAX_CONTEXT);
   localparam logic [7:0] CLUSTER_NONE = 8'hFF;
 
+  // Ring indices stay below the largest ring of 65,536 entries
+  localparam int unsigned INDEX_W = 16;
+  localparam int unsigned SLOT_LSB = 7;
+  localparam int unsigned BASE_W = ADDR_W - SLOT_LSB;
+
   typedef enum logic [2:0] {
     F_IDLE,
     F_ADDR,
@@ -66,6 +71,11 @@ module bsk_desc_fetch
   logic                         beat;
   logic                         read_error;
   logic         [   ADDR_W-1:0] error_addr;
+
+  // Address select, a one-hot copy of the granted queue
+  logic         [   QUEUES-1:0] addr_select;
+  logic         [   BASE_W-1:0] base_chosen;
+  logic         [  INDEX_W-1:0] head_chosen;
 
   // Beat 0 fields and checks
   logic         [         31:0] tag;
@@ -98,6 +108,31 @@ module bsk_desc_fetch
   assign desc_rd.req_tag   = '0;
 
   assign pages_needed      = ({1'b0, context_length} + 33'd63) >> 6;
+
+  // ==========================================================================
+  // Descriptor address
+  // ==========================================================================
+
+  // The select is loaded in every idle cycle and not only at the start, so
+  // that synthesis keeps it apart from the queue register and its loads.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      addr_select <= '0;
+    end else if (state == F_IDLE) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        addr_select[q] <= start_queue == QUEUE_W'(q);
+      end
+    end
+  end
+
+  always_comb begin
+    base_chosen = '0;
+    head_chosen = '0;
+    for (int q = 0; q < QUEUES; q++) begin
+      base_chosen |= sq_base[q][ADDR_W-1:SLOT_LSB] & {BASE_W{addr_select[q]}};
+      head_chosen |= sq_head[q][INDEX_W-1:0] & {INDEX_W{addr_select[q]}};
+    end
+  end
 
   // ==========================================================================
   // Fetch sequence
@@ -136,7 +171,7 @@ module bsk_desc_fetch
 
         F_ADDR: begin
           state <= F_REQ;
-          addr  <= {sq_base[queue][ADDR_W-1:7], 7'd0} + {25'd0, sq_head[queue], 7'd0};
+          addr  <= {base_chosen + BASE_W'(head_chosen), SLOT_LSB'(0)};
         end
 
         F_REQ: begin

@@ -23,7 +23,8 @@ module bsk_dispatch
 
     // Jobs ready in their queues
     input  logic [ QUEUES-1:0] dispatch_ready,
-    input  logic [       31:0] sq_head          [QUEUES],
+    input  logic [ QUEUES-1:0] dispatch_ready_next,
+    input  logic [       31:0] sq_head            [QUEUES],
     output logic               cluster_available,
     output logic [ QUEUES-1:0] running,
     output logic [ QUEUES-1:0] stoppable,
@@ -71,11 +72,11 @@ module bsk_dispatch
 
   localparam int unsigned CLUSTER_SEL_W = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1;
 
-  cluster_state_e                     state        [CLUSTERS];
-  stop_reason_e                       reason       [CLUSTERS];
-  job_t                               job_reg      [CLUSTERS];
-  job_stats_t                         stats_reg    [CLUSTERS];
-  status_e                            status       [CLUSTERS];
+  cluster_state_e                     state            [CLUSTERS];
+  stop_reason_e                       reason           [CLUSTERS];
+  job_t                               job_reg          [CLUSTERS];
+  job_stats_t                         stats_reg        [CLUSTERS];
+  status_e                            status           [CLUSTERS];
   logic           [     CLUSTERS-1:0] start_reg;
   logic           [     CLUSTERS-1:0] stop_reg;
   logic           [     CLUSTERS-1:0] stop_armed;
@@ -95,6 +96,8 @@ module bsk_dispatch
   logic           [CLUSTER_SEL_W-1:0] free_cluster;
   logic                               any_ready;
   logic           [      QUEUE_W-1:0] ready_queue;
+  logic                               any_ready_next;
+  logic           [      QUEUE_W-1:0] ready_queue_next;
 
   always_comb begin
     for (int c = 0; c < CLUSTERS; c++) begin
@@ -108,12 +111,18 @@ module bsk_dispatch
         free_cluster = CLUSTER_SEL_W'(c);
       end
     end
-    any_ready   = 1'b0;
-    ready_queue = '0;
+    any_ready        = 1'b0;
+    ready_queue      = '0;
+    any_ready_next   = 1'b0;
+    ready_queue_next = '0;
     for (int q = QUEUES - 1; q >= 0; q--) begin
       if (dispatch_ready[q]) begin
         any_ready   = 1'b1;
         ready_queue = QUEUE_W'(q);
+      end
+      if (dispatch_ready_next[q]) begin
+        any_ready_next   = 1'b1;
+        ready_queue_next = QUEUE_W'(q);
       end
     end
   end
@@ -150,14 +159,19 @@ module bsk_dispatch
 
   // Two buffer reads fill the job register. The first word is read whenever
   // a job is ready, so that the cluster idle inputs stay off the read enable.
-  always_comb begin
-    buf_rd_en   = 1'b0;
-    buf_rd_addr = {ready_queue, 1'b0};
-    if (load_state == D_IDLE) begin
-      buf_rd_en = any_ready;
-    end else if (load_state == D_BEAT0) begin
-      buf_rd_en   = 1'b1;
-      buf_rd_addr = {load_queue, 1'b1};
+  // The read address and enable are registered from the next cycle's load
+  // state and ready queue, because the address fans out to every tile of the
+  // buffer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buf_rd_en   <= 1'b0;
+      buf_rd_addr <= '0;
+    end else if (load_state == D_IDLE && dispatch_valid) begin
+      buf_rd_en   <= 1'b1;
+      buf_rd_addr <= {ready_queue, 1'b1};
+    end else begin
+      buf_rd_en   <= load_state != D_BEAT0 && any_ready_next;
+      buf_rd_addr <= {ready_queue_next, 1'b0};
     end
   end
 

@@ -51,6 +51,7 @@ module bsk_queue_ctrl
     // Dispatch
     input  logic [       31:0] append_count,
     output logic [ QUEUES-1:0] dispatch_ready,
+    output logic [ QUEUES-1:0] dispatch_ready_next,
     input  logic               dispatch_valid,
     input  logic [QUEUE_W-1:0] dispatch_queue,
     output logic [ QUEUES-1:0] quiesce_pend,
@@ -100,10 +101,16 @@ module bsk_queue_ctrl
   localparam int unsigned STATUS_ABORT_DONE = 3;
 
   localparam logic [31:0] RING_MAX = 32'd65536;
+  localparam int unsigned RING_W = 17;
   localparam logic [7:0] CLUSTER_NONE = 8'hFF;
 
-  function automatic logic [31:0] ring_next(input logic [31:0] index, input logic [31:0] size);
-    return (index + 32'd1 == size) ? 32'd0 : index + 32'd1;
+  // Indices stay below their ring size, and sizes at or below RING_MAX, so
+  // the step is taken on RING_W bits to keep 32-bit carries off these paths.
+  function automatic logic [31:0] ring_next(input logic [RING_W-1:0] index,
+                                            input logic [RING_W-1:0] size);
+    logic [RING_W-1:0] step;
+    step = index + RING_W'(1);
+    return (step == size) ? 32'd0 : 32'(step);
   endfunction
 
   function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] value,
@@ -139,6 +146,7 @@ module bsk_queue_ctrl
   logic         [ QUEUES-1:0] busy;
   logic         [ QUEUES-1:0] busy_prev;
   logic         [ QUEUES-1:0] busy_fall;
+  logic         [ QUEUES-1:0] parked;
 
   // ==========================================================================
   // Decode and events
@@ -159,6 +167,12 @@ module bsk_queue_ctrl
   logic         [ QUEUES-1:0] cpl_written;
   logic         [ QUEUES-1:0] cpl_failed;
   logic         [ QUEUES-1:0] self_stall;
+  logic         [ QUEUES-1:0] ctrl_write;
+
+  queue_state_e               state_next       [QUEUES];
+  logic         [ QUEUES-1:0] quiesce_next;
+  logic         [ QUEUES-1:0] abort_next;
+  logic         [ QUEUES-1:0] fence_met_next;
 
   assign queue_write  = reg_wr && (reg_waddr[11:9] == REG_QUEUE_BASE[11:9]);
   assign write_queue  = reg_waddr[8:6];
@@ -169,19 +183,20 @@ module bsk_queue_ctrl
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       busy[q] = state[q] != Q_IDLE;
+      parked[q] = state[q] == Q_WAIT;
       ctrl_ok[q]        = ctrl[q][CTRL_ENABLE] && !ctrl[q][CTRL_QUIESCE] && !ctrl[q][CTRL_ABORT] &&
                           !quiesce_pend[q] && !abort_pend[q] && !stopped[q];
-      fence_wait[q] = state[q] == Q_WAIT && fence_en[q] && !fence_met[q];
+      fence_wait[q] = parked[q] && fence_en[q] && !fence_met[q];
       backlog[q] = ctrl_ok[q] && ring_has_desc[q] && cq_has_space[q] && !fence_wait[q];
       eligible[q] = backlog[q] && !busy[q] && !busy_prev[q];
-      dispatch_ready[q] = state[q] == Q_WAIT && fence_met[q] && !quiesce_pend[q] && !abort_pend[q];
-      wait_abort[q] = state[q] == Q_WAIT && abort_pend[q];
-      affected[q]       = state[q] == Q_FETCH || state[q] == Q_WAIT ||
-                          (state[q] == Q_RUN && stoppable[q]);
+      wait_abort[q] = parked[q] && abort_pend[q];
+      affected[q] = state[q] == Q_FETCH || parked[q] || (state[q] == Q_RUN && stoppable[q]);
       done_quiesce[q] = quiesce_pend[q] && !affected[q];
       done_abort[q] = abort_pend[q] && !affected[q];
       cpl_written[q] = rsp_valid && !rsp_fault && !rsp_err && rsp_queue == QUEUE_W'(q);
       cpl_failed[q] = rsp_valid && !rsp_fault && rsp_err && rsp_queue == QUEUE_W'(q);
+      ctrl_write[q] = queue_write && write_queue == QUEUE_W'(q) && write_offset == QREG_CTRL &&
+                      reg_wstrb[0];
       self_stall[q]     = !ring_has_desc[q] || !ctrl[q][CTRL_ENABLE] || stopped[q] ||
                           ctrl[q][CTRL_QUIESCE] || ctrl[q][CTRL_ABORT] || quiesce_pend[q] ||
                           abort_pend[q];
@@ -235,6 +250,84 @@ module bsk_queue_ctrl
   end
 
   // ==========================================================================
+  // Next queue state
+  // ==========================================================================
+
+  // Dispatch readiness is registered from the next state, so that the
+  // descriptor buffer address in dispatch can be registered as well.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      state_next[q]     = state[q];
+      quiesce_next[q]   = quiesce_pend[q];
+      abort_next[q]     = abort_pend[q];
+      fence_met_next[q] = !fence_en[q] || (append_count >= fence_count[q]);
+
+      // Stop requests
+      if (ctrl_write[q]) begin
+        if (reg_wdata[CTRL_QUIESCE] && !ctrl[q][CTRL_QUIESCE]) begin
+          quiesce_next[q] = 1'b1;
+        end
+        if (reg_wdata[CTRL_ABORT] && !ctrl[q][CTRL_ABORT]) begin
+          abort_next[q] = 1'b1;
+        end
+      end
+      if (done_quiesce[q]) begin
+        quiesce_next[q] = 1'b0;
+      end
+      if (done_abort[q]) begin
+        abort_next[q] = 1'b0;
+      end
+
+      // Fetch start and outcome
+      if (fetch_start && fetch_queue == QUEUE_W'(q)) begin
+        state_next[q] = Q_FETCH;
+      end
+      if (end_valid && end_queue == QUEUE_W'(q)) begin
+        if (end_error || end_drop) begin
+          state_next[q] = Q_IDLE;
+        end else if (end_record) begin
+          state_next[q] = Q_REC;
+        end else if (end_park) begin
+          state_next[q]     = Q_WAIT;
+          fence_met_next[q] = 1'b0;
+        end
+      end
+
+      // Parked or staged job removed
+      if (parked[q]) begin
+        if (abort_pend[q]) begin
+          if (!qrec_valid && !qrec_fill && wait_abort_queue == QUEUE_W'(q)) begin
+            state_next[q] = Q_REC;
+          end
+        end else if (quiesce_pend[q]) begin
+          state_next[q] = Q_IDLE;
+        end
+      end
+
+      // Dispatch and requeue
+      if (dispatch_valid && dispatch_queue == QUEUE_W'(q)) begin
+        state_next[q] = Q_RUN;
+      end
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (requeue_valid[c] && requeue_queue[c] == QUEUE_W'(q)) begin
+          state_next[q] = Q_IDLE;
+        end
+      end
+
+      // Completion record landed or failed
+      if (cpl_accept && cpl_queue == QUEUE_W'(q)) begin
+        state_next[q] = Q_REC;
+      end
+      if (cpl_written[q] || cpl_failed[q]) begin
+        state_next[q] = Q_IDLE;
+      end
+
+      dispatch_ready_next[q] = state_next[q] == Q_WAIT && fence_met_next[q] && !quiesce_next[q] &&
+                               !abort_next[q];
+    end
+  end
+
+  // ==========================================================================
   // Queue state
   // ==========================================================================
 
@@ -256,27 +349,33 @@ module bsk_queue_ctrl
         fence_count[q] <= '0;
         job_tag[q]     <= '0;
       end
-      quiesce_done  <= '0;
-      abort_done    <= '0;
-      stopped       <= '0;
-      quiesce_pend  <= '0;
-      abort_pend    <= '0;
-      fence_en      <= '0;
-      fence_met     <= '0;
-      ring_has_desc <= '0;
-      cq_has_space  <= '0;
-      busy_prev     <= '0;
-      busy_fall     <= '0;
+      quiesce_done   <= '0;
+      abort_done     <= '0;
+      stopped        <= '0;
+      quiesce_pend   <= '0;
+      abort_pend     <= '0;
+      fence_en       <= '0;
+      fence_met      <= '0;
+      dispatch_ready <= '0;
+      ring_has_desc  <= '0;
+      cq_has_space   <= '0;
+      busy_prev      <= '0;
+      busy_fall      <= '0;
     end else begin
-      busy_prev <= busy;
-      busy_fall <= busy_prev & ~busy;
+      busy_prev      <= busy;
+      busy_fall      <= busy_prev & ~busy;
+      quiesce_pend   <= quiesce_next;
+      abort_pend     <= abort_next;
+      fence_met      <= fence_met_next;
+      dispatch_ready <= dispatch_ready_next;
 
       for (int q = 0; q < QUEUES; q++) begin
-        ring_has_desc[q] <= (sq_size[q] != 32'd0) && (sq_head[q] != sq_tail[q]);
-        cq_has_space[q] <= (cq_size[q] != 32'd0) && (ring_next(
-            cq_tail[q], cq_size[q]
+        ring_has_desc[q] <= (sq_size[q][RING_W-1:0] != '0) &&
+                            (sq_head[q][RING_W-1:0] != sq_tail[q][RING_W-1:0]);
+        cq_has_space[q] <= (cq_size[q][RING_W-1:0] != '0) && (ring_next(
+            cq_tail[q][RING_W-1:0], cq_size[q][RING_W-1:0]
         ) != cq_head[q]);
-        fence_met[q] <= !fence_en[q] || (append_count >= fence_count[q]);
+        state[q] <= state_next[q];
 
         // Host writes
         if (queue_write && write_queue == QUEUE_W'(q)) begin
@@ -322,12 +421,6 @@ module bsk_queue_ctrl
                   abort_done[q]   <= 1'b0;
                   stopped[q]      <= 1'b0;
                 end
-                if (reg_wdata[CTRL_QUIESCE] && !ctrl[q][CTRL_QUIESCE]) begin
-                  quiesce_pend[q] <= 1'b1;
-                end
-                if (reg_wdata[CTRL_ABORT] && !ctrl[q][CTRL_ABORT]) begin
-                  abort_pend[q] <= 1'b1;
-                end
               end
             end
             QREG_STATUS: begin
@@ -347,70 +440,46 @@ module bsk_queue_ctrl
         // only busy set until the record responds, to keep write latency out
         // of the done time.
         if (done_quiesce[q]) begin
-          quiesce_pend[q] <= 1'b0;
           quiesce_done[q] <= 1'b1;
         end
         if (done_abort[q]) begin
-          abort_pend[q] <= 1'b0;
           abort_done[q] <= 1'b1;
         end
 
-        // Fetch start and outcome
-        if (fetch_start && fetch_queue == QUEUE_W'(q)) begin
-          state[q] <= Q_FETCH;
-        end
+        // Fetch outcome
         if (end_valid && end_queue == QUEUE_W'(q)) begin
           if (end_error) begin
-            state[q]   <= Q_IDLE;
             stopped[q] <= 1'b1;
-          end else if (end_drop) begin
-            state[q] <= Q_IDLE;
-          end else if (end_record) begin
-            state[q]   <= Q_REC;
-            sq_head[q] <= ring_next(sq_head[q], sq_size[q]);
-          end else if (end_park) begin
-            state[q]       <= Q_WAIT;
+          end else if (end_record && !end_drop) begin
+            sq_head[q] <= ring_next(sq_head[q][RING_W-1:0], sq_size[q][RING_W-1:0]);
+          end else if (end_park && !end_drop) begin
             job_tag[q]     <= end_tag;
             fence_en[q]    <= end_fence_en;
             fence_count[q] <= end_fence;
-            fence_met[q]   <= 1'b0;
           end
         end
 
-        // Parked or staged job removed
-        if (state[q] == Q_WAIT) begin
-          if (abort_pend[q]) begin
-            if (!qrec_valid && !qrec_fill && wait_abort_queue == QUEUE_W'(q)) begin
-              state[q]   <= Q_REC;
-              sq_head[q] <= ring_next(sq_head[q], sq_size[q]);
-            end
-          end else if (quiesce_pend[q]) begin
-            state[q] <= Q_IDLE;
-          end
+        // Staged job retired by an abort
+        if (parked[q] && abort_pend[q] && !qrec_valid && !qrec_fill &&
+            wait_abort_queue == QUEUE_W'(q)) begin
+          sq_head[q] <= ring_next(sq_head[q][RING_W-1:0], sq_size[q][RING_W-1:0]);
         end
 
         // Dispatch and requeue
         if (dispatch_valid && dispatch_queue == QUEUE_W'(q)) begin
-          state[q]   <= Q_RUN;
-          sq_head[q] <= ring_next(sq_head[q], sq_size[q]);
+          sq_head[q] <= ring_next(sq_head[q][RING_W-1:0], sq_size[q][RING_W-1:0]);
         end
         for (int c = 0; c < CLUSTERS; c++) begin
           if (requeue_valid[c] && requeue_queue[c] == QUEUE_W'(q)) begin
-            state[q]   <= Q_IDLE;
             sq_head[q] <= requeue_index[c];
           end
         end
 
         // Completion record landed or failed
-        if (cpl_accept && cpl_queue == QUEUE_W'(q)) begin
-          state[q] <= Q_REC;
-        end
         if (cpl_written[q]) begin
-          cq_tail[q] <= ring_next(cq_tail[q], cq_size[q]);
-          state[q]   <= Q_IDLE;
+          cq_tail[q] <= ring_next(cq_tail[q][RING_W-1:0], cq_size[q][RING_W-1:0]);
         end
         if (cpl_failed[q]) begin
-          state[q]   <= Q_IDLE;
           stopped[q] <= 1'b1;
         end
         if (fault_stop && fault_stop_queue == QUEUE_W'(q)) begin

@@ -1967,6 +1967,63 @@ module tb_cmd_proc_bench
   endtask
 
   // ==========================================================================
+  // Quiesce and abort of a job staged for a cluster
+  // ==========================================================================
+
+  task automatic test_staged_stop();
+    int unsigned tag;
+    int unsigned long_tags[CLUSTERS];
+    int unsigned waited;
+    logic [31:0] data;
+    $display("[%s %0d] %s", NAME, now, "test_staged_stop");
+    apply_reset(2);
+    setup_queue(1, 8, 8);
+    for (int c = 0; c < CLUSTERS; c++) setup_queue(2 + c, 8, 8);
+
+    for (int n = 0; n < 2; n++) begin
+      // Every cluster busy, so the next job is fetched and staged
+      for (int c = 0; c < CLUSTERS; c++) begin
+        submit(2 + c, PLAN_LONG, 2500, long_tags[c]);
+        wait_started(long_tags[c], "long job");
+      end
+      submit(1, PLAN_OK, 20, tag);
+      waited = 0;
+      while (!u_dut.dispatch_ready[1] && waited < WAIT_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!u_dut.dispatch_ready[1]) fail("job never staged");
+      repeat ($urandom_range(0, 5)) @(posedge clk);
+
+      if (n == 0) begin
+        jobs[tag].allow_requeue = 1'b1;
+        write_reg(qreg(1, 6'h28), 32'h3);
+        wait_status_bit(1, 2, 1'b1, "quiesce of a staged job");
+        read_reg(qreg(1, 6'h2C), data);
+        expect_eq("busy after quiesce of a staged job", data[1], 0);
+        check_reg(qreg(1, 6'h10), jobs[tag].sq_index, "SQ_HEAD after quiesce of a staged job");
+        if (jobs[tag].starts != 0) fail("quiesced staged job started");
+        write_reg(qreg(1, 6'h2C), 32'h4);
+        write_reg(qreg(1, 6'h28), 32'h1);
+        wait_retired(tag, "staged job after quiesce");
+        expect_eq("starts of a requeued staged job", jobs[tag].starts, 1);
+        jobs[tag].allow_requeue = 1'b0;
+      end else begin
+        jobs[tag].allow_aborted = 1'b1;
+        write_reg(qreg(1, 6'h28), 32'h5);
+        wait_retired(tag, "abort of a staged job");
+        expect_eq("staged abort status", jobs[tag].status, ST_ABORTED);
+        expect_eq("aborted staged job starts", jobs[tag].starts, 0);
+        wait_status_bit(1, 3, 1'b1, "abort done of a staged job");
+        write_reg(qreg(1, 6'h2C), 32'h8);
+        write_reg(qreg(1, 6'h28), 32'h1);
+      end
+      for (int c = 0; c < CLUSTERS; c++) wait_retired(long_tags[c], "long job");
+    end
+    wait_all_retired("staged stop");
+  endtask
+
+  // ==========================================================================
   // Fault ring: records in flight
   // ==========================================================================
 
@@ -2438,6 +2495,7 @@ module tb_cmd_proc_bench
     test_fault_in_flight();
     test_slow_writes();
     test_record_held();
+    test_staged_stop();
     test_irq();
     if (BUILD == BUILD_LARGE) test_cluster_fence();
     test_perf();
