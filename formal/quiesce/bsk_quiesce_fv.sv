@@ -242,7 +242,8 @@ module bsk_quiesce_fv
 
   // The arbiter grants only an eligible queue, one descriptor read is in
   // flight at a time, and a fetch ends only for the queue that started it.
-  // The record writer takes a record only from a source that offers one.
+  // The record writer takes a record only from a source that offers one, and
+  // names in its request and response only a queue whose record it holds.
   logic fetch_busy;
   logic [QUEUE_W-1:0] fetch_owner;
 
@@ -266,6 +267,12 @@ module bsk_quiesce_fv
       if (end_valid) begin
         assume (fetch_busy && end_queue == fetch_owner);
         assume (32'(end_error) + 32'(end_drop) + 32'(end_record) + 32'(end_park) == 32'd1);
+      end
+      if (cpl_accept) begin
+        assume (u_queue_ctrl.state[cpl_queue] == 3'd3 || u_queue_ctrl.state[cpl_queue] == 3'd4);
+      end
+      if (rsp_valid && !rsp_fault) begin
+        assume (u_queue_ctrl.state[rsp_queue] == 3'd4);
       end
       assume ((crec_accept & ~crec_valid) == '0);
       assume ((crec_accept & (crec_accept - 1'b1)) == '0);

@@ -72,8 +72,8 @@ module bsk_desc_fetch
   logic                         read_error;
   logic         [   ADDR_W-1:0] error_addr;
 
-  // Address select, a one-hot copy of the granted queue
-  logic         [   QUEUES-1:0] addr_select;
+  // One-hot copy of the granted queue
+  logic         [   QUEUES-1:0] queue_select;
   logic         [   BASE_W-1:0] base_chosen;
   logic         [  INDEX_W-1:0] head_chosen;
 
@@ -117,10 +117,10 @@ module bsk_desc_fetch
   // that synthesis keeps it apart from the queue register and its loads.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      addr_select <= '0;
+      queue_select <= '0;
     end else if (state == F_IDLE) begin
       for (int q = 0; q < QUEUES; q++) begin
-        addr_select[q] <= start_queue == QUEUE_W'(q);
+        queue_select[q] <= start_queue == QUEUE_W'(q);
       end
     end
   end
@@ -129,8 +129,8 @@ module bsk_desc_fetch
     base_chosen = '0;
     head_chosen = '0;
     for (int q = 0; q < QUEUES; q++) begin
-      base_chosen |= sq_base[q][ADDR_W-1:SLOT_LSB] & {BASE_W{addr_select[q]}};
-      head_chosen |= sq_head[q][INDEX_W-1:0] & {INDEX_W{addr_select[q]}};
+      base_chosen |= sq_base[q][ADDR_W-1:SLOT_LSB] & {BASE_W{queue_select[q]}};
+      head_chosen |= sq_head[q][INDEX_W-1:0] & {INDEX_W{queue_select[q]}};
     end
   end
 
@@ -255,11 +255,11 @@ module bsk_desc_fetch
         fault_valid = 1'b1;
         end_error   = 1'b1;
         end_valid   = fault_ready;
-      end else if (abort_pend[queue]) begin
+      end else if (|(abort_pend & queue_select)) begin
         end_record = 1'b1;
         end_status = ST_ABORTED;
         end_valid  = qrec_free;
-      end else if (quiesce_pend[queue]) begin
+      end else if (|(quiesce_pend & queue_select)) begin
         end_drop  = 1'b1;
         end_valid = 1'b1;
       end else if (!check_ok) begin

@@ -173,6 +173,7 @@ module bsk_queue_ctrl
   logic         [ QUEUES-1:0] quiesce_next;
   logic         [ QUEUES-1:0] abort_next;
   logic         [ QUEUES-1:0] fence_met_next;
+  logic         [ QUEUES-1:0] fence_reached;
 
   assign queue_write  = reg_wr && (reg_waddr[11:9] == REG_QUEUE_BASE[11:9]);
   assign write_queue  = reg_waddr[8:6];
@@ -253,14 +254,13 @@ module bsk_queue_ctrl
   // Next queue state
   // ==========================================================================
 
-  // Dispatch readiness is registered from the next state, so that the
-  // descriptor buffer address in dispatch can be registered as well.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
+      fence_reached[q]  = !fence_en[q] || (append_count >= fence_count[q]);
       state_next[q]     = state[q];
       quiesce_next[q]   = quiesce_pend[q];
       abort_next[q]     = abort_pend[q];
-      fence_met_next[q] = !fence_en[q] || (append_count >= fence_count[q]);
+      fence_met_next[q] = fence_reached[q];
 
       // Stop requests
       if (ctrl_write[q]) begin
@@ -321,9 +321,17 @@ module bsk_queue_ctrl
       if (cpl_written[q] || cpl_failed[q]) begin
         state_next[q] = Q_IDLE;
       end
+    end
+  end
 
-      dispatch_ready_next[q] = state_next[q] == Q_WAIT && fence_met_next[q] && !quiesce_next[q] &&
-                               !abort_next[q];
+  // Dispatch readiness is registered from its next value, so that dispatch
+  // can register the descriptor buffer address as well. No fetch outcome,
+  // requeue or record event reaches a parked queue, so the prediction leaves
+  // them out and keeps the fetch outcome off the buffer address.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      dispatch_ready_next[q] = parked[q] && !(dispatch_valid && dispatch_queue == QUEUE_W'(q)) &&
+                               fence_reached[q] && !quiesce_next[q] && !abort_next[q];
     end
   end
 
