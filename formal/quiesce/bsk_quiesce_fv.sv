@@ -246,6 +246,7 @@ module bsk_quiesce_fv
   // names in its request and response only a queue whose record it holds.
   logic fetch_busy;
   logic [QUEUE_W-1:0] fetch_owner;
+  logic [QUEUES-1:0] record_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -269,7 +270,8 @@ module bsk_quiesce_fv
         assume (32'(end_error) + 32'(end_drop) + 32'(end_record) + 32'(end_park) == 32'd1);
       end
       if (cpl_accept) begin
-        assume (u_queue_ctrl.state[cpl_queue] == 3'd3 || u_queue_ctrl.state[cpl_queue] == 3'd4);
+        assume ((u_queue_ctrl.state[cpl_queue] == 3'd3 && record_out[cpl_queue]) ||
+                u_queue_ctrl.state[cpl_queue] == 3'd4);
       end
       if (rsp_valid && !rsp_fault) begin
         assume (u_queue_ctrl.state[rsp_queue] == 3'd4);
@@ -305,9 +307,8 @@ module bsk_quiesce_fv
 
   // A quiesce may wait on a descriptor read in flight and on a stopped
   // cluster going idle. The write of a record taken from its cluster is no
-  // such wait, so it is tracked only for the cover below.
-  logic [QUEUES-1:0] record_out;
-
+  // such wait, and it is tracked only for the record writer's assumption and
+  // the cover below.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record_out <= '0;
