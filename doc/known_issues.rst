@@ -86,14 +86,20 @@ failing the suite. Such tests are listed in section 3.
   Lane array         −1,690 ps    Write slot into the 32 score RAM tiles, and
                                   the beat index that selects every lane's
                                   key bits
-  Command processor  −1,679 ps    Descriptor address from the queue index,
-                                  dispatch and queue control tables
+  Command processor  −246 ps      Fetch outcome from the descriptor fetch's
+                                  queue register into the queue control
+                                  tables (SQ_HEAD, record slot, fence and tag
+                                  registers)
   Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
                                   write ID table, normalize stages
   ================== ============ ==============================================
 
   These need registered copies of the selects and RAM addresses per group of
-  tiles, which were not made in this release.
+  tiles, which were not made in this release. The command processor's row is
+  from a ``make synth`` run of its own branch, in which the descriptor buffer
+  address and the descriptor address were registered. That removed those
+  paths, and the remaining miss was left after two attempts (−858 ps, then
+  −246 ps), against −749 ps in the run of the branch before them.
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
   its latest path inside the fetch scheduler's run engine. The second gave

@@ -157,11 +157,10 @@ module bsk_dispatch
   assign dispatch_valid = load_state == D_IDLE && any_ready && any_free && !commit_pending;
   assign dispatch_queue = ready_queue;
 
-  // Two buffer reads fill the job register. The first word is read whenever
-  // a job is ready, so that the cluster idle inputs stay off the read enable.
-  // The read address and enable are registered from the next cycle's load
-  // state and ready queue, because the address fans out to every tile of the
-  // buffer.
+  // Two buffer reads fill the job register, and the first word is read
+  // whenever a job is ready. The read address and enable are registered from
+  // the next cycle's load state and ready queue, because the address fans
+  // out to every tile of the buffer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buf_rd_en   <= 1'b0;
