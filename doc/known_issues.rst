@@ -18,13 +18,6 @@ failing the suite. Such tests are listed in section 3.
   queue control and dispatch only, with the descriptor fetch, arbiter and
   record writer replaced by assumptions. It does not cover a queue that is
   also aborted, nor the fence and invalidate drains.
-- A quiesce can wait on the write request of a completion record. Once a
-  record of a job that finished writeback, or was stopped by an error, has
-  left its cluster, the queue counts as affected until the record writer's
-  request is accepted, so the done bit waits on the write channel although
-  the queue holds no job that the quiesce stops. The datasheet requires done
-  at once in that case. The quiesce proof counts this wait as one the
-  environment controls.
 - Fetch completeness (``make formal``, tasks ``small`` and ``large``) passes
   bounded at depth 14 only. That depth does not reach a reorder-buffer wrap,
   and the invariants an unbounded run needs have not been written, so the
@@ -50,6 +43,42 @@ failing the suite. Such tests are listed in section 3.
 2. Missed Targets
 -----------------
 
+- Small build timing rests on the synthesis tool's layout estimate
+  (``make synth``, met with 44 ps to spare). Its static report before
+  placement, which times wires by fan-out without buffers, still shows
+  negative slack. The worst endpoints by unit are given in the following
+  table.
+
+  ================== ============ ==============================================
+  Unit               Worst slack  Cause
+  ================== ============ ==============================================
+  V unit             −5,892 ps    Address, enable and data pins of the 41
+                                  tiles of each accumulator bank, the drain
+                                  and rescale bank select, the forwarding
+                                  compare and the MAC operand registers
+  Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
+                                  the 256-entry ID and index arrays, run
+                                  engine tables
+  Scoreboard         −1,906 ps    Slot pool counters from the fetch
+                                  scheduler's tile allocation index, and the
+                                  score RAM address pins
+  Lane array         −1,690 ps    Write slot into the 32 score RAM tiles, and
+                                  the beat index that selects every lane's
+                                  key bits
+  Command processor  −246 ps      Fetch outcome from the descriptor fetch's
+                                  queue register into the queue control
+                                  tables (SQ_HEAD, record slot, fence and tag
+                                  registers)
+  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
+                                  write ID table, normalize stages
+  ================== ============ ==============================================
+
+  These need registered copies of the selects and RAM addresses per group of
+  tiles, which were not made in this release. The command processor's row is
+  from a ``make synth`` run of its own branch, in which the descriptor buffer
+  address and the descriptor address were registered. That removed those
+  paths, and the remaining miss was left after two attempts (−858 ps, then
+  −246 ps), against −749 ps in the run of the branch before them.
 - Small build timing rests on the synthesis tool's layout estimate
   (``make synth``, met with 44 ps to spare). Its static report before
   placement, which times wires by fan-out without buffers, still shows
@@ -309,6 +338,8 @@ The following tests fail and are kept outside ``make test``.
   reading the same pages after an invalidate has flipped the epoch, as in
   top_inv_all_traffic, reads that the invalidate does not wait for count too,
   so the figure can read low. ``make reconfig`` runs the small build only.
+- ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
+  ``bsk_writeback.sv`` are just over the 600-line split rule.
 - ``bsk_cmd_proc.sv`` and ``bsk_writeback.sv`` are just over the 600-line
   split rule.
 - ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and

@@ -55,6 +55,9 @@ module bsk_cmd_proc_chk
     input logic [           31:0] cq_tail    [QUEUES],
     input logic [           31:0] cq_head    [QUEUES],
     input logic [           31:0] cq_size    [QUEUES],
+    input logic [           31:0] sq_head    [QUEUES],
+    input logic [           31:0] sq_tail    [QUEUES],
+    input logic [           31:0] sq_size    [QUEUES],
     input logic                   fetch_start,
     input logic [    QUEUE_W-1:0] fetch_queue,
     input logic                   end_valid,
@@ -75,12 +78,16 @@ module bsk_cmd_proc_chk
     input logic [CLUSTERS-1:0] stop,
     input job_t                job         [CLUSTERS],
     input logic [CLUSTERS-1:0] cluster_idle,
-    input logic [CLUSTERS-1:0] crec_accept,
 
     // Quiesce and abort
     input logic [QUEUES-1:0] quiesce_pend,
     input logic [QUEUES-1:0] quiesce_done,
     input logic [QUEUES-1:0] abort_pend,
+
+    // Dispatch readiness and the queue state it is registered from
+    input logic [QUEUES-1:0] dispatch_ready,
+    input logic [QUEUES-1:0] parked,
+    input logic [QUEUES-1:0] fence_met,
 
     // Interrupt and settings
     input logic             irq,
@@ -285,6 +292,15 @@ module bsk_cmd_proc_chk
                      cq_size[q] != 32'd0 &&
                      ((cq_tail[q] + 32'd1 == cq_size[q]) ? 32'd0 : cq_tail[q] + 32'd1) != cq_head[q])
     else $error("queue %0d fetched with its completion ring full", q);
+
+    // Ring arithmetic and the descriptor address take 17-bit sizes and
+    // 16-bit indices
+    a_ring_range :
+    assert property (@(posedge clk) disable iff (!active)
+                     sq_size[q] <= 32'd65536 && cq_size[q] <= 32'd65536 &&
+                     sq_head[q] < 32'd65536 && sq_tail[q] < 32'd65536 &&
+                     cq_head[q] < 32'd65536 && cq_tail[q] < 32'd65536)
+    else $error("ring register of queue %0d out of range", q);
   end
 
   a_fault_tail :
@@ -396,19 +412,17 @@ module bsk_cmd_proc_chk
   // Quiesce bound
   // ==========================================================================
 
-  // A quiesce waits only on its descriptor read, on the cluster going idle
-  // after the stop, and on the write request of a record already taken from
-  // the cluster. Every other cycle of the wait counts against the bound.
+  // A quiesce waits only on its descriptor read and on the cluster going
+  // idle after the stop. Every other cycle of the wait, including one spent
+  // on the write of a record, counts against the bound.
   logic [  QUEUES-1:0] fetch_open;
-  logic [  QUEUES-1:0] record_wait;
   logic [  QUEUES-1:0] quiesce_wait;
   logic [CLUSTERS-1:0] stop_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_open  <= '0;
-      record_wait <= '0;
-      stop_seen   <= '0;
+      fetch_open <= '0;
+      stop_seen  <= '0;
     end else begin
       if (end_valid) begin
         fetch_open[end_queue] <= 1'b0;
@@ -416,13 +430,7 @@ module bsk_cmd_proc_chk
       if (fetch_start) begin
         fetch_open[fetch_queue] <= 1'b1;
       end
-      if (rec_req_valid && rec_req_ready && !rec_req_fault) begin
-        record_wait[rec_req_queue] <= 1'b0;
-      end
       for (int c = 0; c < CLUSTERS; c++) begin
-        if (crec_accept[c]) begin
-          record_wait[job[c].qid] <= 1'b1;
-        end
         if (start[c] || (stop_seen[c] && cluster_idle[c])) begin
           stop_seen[c] <= 1'b0;
         end else if (stop[c]) begin
@@ -433,7 +441,7 @@ module bsk_cmd_proc_chk
   end
 
   always_comb begin
-    quiesce_wait = fetch_open | record_wait | abort_pend;
+    quiesce_wait = fetch_open | abort_pend;
     for (int c = 0; c < CLUSTERS; c++) begin
       if ((stop[c] || stop_seen[c]) && !cluster_idle[c]) begin
         quiesce_wait[job[c].qid] = 1'b1;
@@ -461,6 +469,15 @@ module bsk_cmd_proc_chk
                      quiesce_done[q])
     else $error("quiesce of queue %0d ended without setting quiesce_done", q);
   end
+
+  // ==========================================================================
+  // Dispatch readiness
+  // ==========================================================================
+
+  a_dispatch_ready :
+  assert property (@(posedge clk) disable iff (!active) dispatch_ready == (parked & fence_met &
+                   ~quiesce_pend & ~abort_pend))
+  else $error("registered dispatch readiness 0x%0h differs from the queue state", dispatch_ready);
 
 endmodule
 
@@ -506,6 +523,9 @@ bind bsk_cmd_proc bsk_cmd_proc_chk #(
     .cq_tail       (cq_tail),
     .cq_head       (u_queue_ctrl.cq_head),
     .cq_size       (u_queue_ctrl.cq_size),
+    .sq_head       (sq_head),
+    .sq_tail       (u_queue_ctrl.sq_tail),
+    .sq_size       (u_queue_ctrl.sq_size),
     .fetch_start   (grant_valid),
     .fetch_queue   (grant_queue),
     .end_valid     (end_valid),
@@ -522,10 +542,12 @@ bind bsk_cmd_proc bsk_cmd_proc_chk #(
     .stop          (u_dispatch.stop_reg),
     .job           (u_dispatch.job_reg),
     .cluster_idle  (cluster_idle),
-    .crec_accept   (crec_accept),
     .quiesce_pend  (quiesce_pend),
     .quiesce_done  (u_queue_ctrl.quiesce_done),
     .abort_pend    (abort_pend),
+    .dispatch_ready(dispatch_ready),
+    .parked        (u_queue_ctrl.parked),
+    .fence_met     (u_queue_ctrl.fence_met),
     .irq           (irq),
     .irq_cause     (u_csr.irq_cause),
     .irq_enable    (u_csr.irq_enable),

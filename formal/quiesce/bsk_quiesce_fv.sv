@@ -97,11 +97,12 @@ module bsk_quiesce_fv
   logic                   qrec_valid;
   cpl_rec_t               qrec;
   logic [QUEUES-1:0]      dispatch_ready;
+  logic [QUEUES-1:0]      dispatch_ready_next;
   logic                   dispatch_valid;
   logic [QUEUE_W-1:0]     dispatch_queue;
   logic [QUEUES-1:0]      quiesce_pend;
   logic [QUEUES-1:0]      abort_pend;
-  logic [QUEUES-1:0]      released;
+  logic [QUEUES-1:0]      stoppable;
   logic [QUEUES-1:0]      running;
   logic [CLUSTERS-1:0]    requeue_valid;
   logic [QUEUE_W-1:0]     requeue_queue[CLUSTERS];
@@ -117,61 +118,62 @@ module bsk_quiesce_fv
   bsk_queue_ctrl #(
     .CLUSTERS(CLUSTERS)
   ) u_queue_ctrl (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .reg_wr          (reg_wr),
-    .reg_waddr       (reg_waddr),
-    .reg_wdata       (reg_wdata),
-    .reg_wstrb       (reg_wstrb),
-    .reg_raddr       (reg_raddr),
-    .reg_rdata       (reg_rdata),
-    .eligible        (eligible),
-    .backlog         (backlog),
-    .fetch_start     (fetch_start),
-    .fetch_queue     (fetch_queue),
-    .sq_base         (sq_base),
-    .sq_head         (sq_head),
-    .cq_base         (cq_base),
-    .cq_tail         (cq_tail),
-    .end_valid       (end_valid),
-    .end_queue       (end_queue),
-    .end_error       (end_error),
-    .end_drop        (end_drop),
-    .end_record      (end_record),
-    .end_park        (end_park),
-    .end_status      (ST_OK),
-    .end_tag         (end_tag),
-    .end_fence_en    (end_fence_en),
-    .end_fence       (end_fence),
-    .qrec_free       (qrec_free),
-    .qrec_valid      (qrec_valid),
-    .qrec            (qrec),
-    .qrec_accept     (qrec_accept),
-    .append_count    (append_count),
-    .dispatch_ready  (dispatch_ready),
-    .dispatch_valid  (dispatch_valid),
-    .dispatch_queue  (dispatch_queue),
-    .quiesce_pend    (quiesce_pend),
-    .abort_pend      (abort_pend),
-    .released        (released),
-    .requeue_valid   (requeue_valid),
-    .requeue_queue   (requeue_queue),
-    .requeue_index   (requeue_index),
-    .cpl_accept      (cpl_accept),
-    .cpl_queue       (cpl_queue),
-    .rsp_valid       (rsp_valid),
-    .rsp_fault       (rsp_fault),
-    .rsp_queue       (rsp_queue),
-    .rsp_err         (rsp_err),
-    .fault_stop      (fault_stop),
-    .fault_stop_queue(fault_stop_queue),
-    .irq_complete    (irq_complete),
-    .irq_quiesce     (irq_quiesce),
-    .irq_abort       (irq_abort),
-    .irq_record_error(irq_record_error),
-    .irq_queue_stop  (irq_queue_stop),
-    .irq_idle        (irq_idle),
-    .error_set       (error_set)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .reg_wr             (reg_wr),
+    .reg_waddr          (reg_waddr),
+    .reg_wdata          (reg_wdata),
+    .reg_wstrb          (reg_wstrb),
+    .reg_raddr          (reg_raddr),
+    .reg_rdata          (reg_rdata),
+    .eligible           (eligible),
+    .backlog            (backlog),
+    .fetch_start        (fetch_start),
+    .fetch_queue        (fetch_queue),
+    .sq_base            (sq_base),
+    .sq_head            (sq_head),
+    .cq_base            (cq_base),
+    .cq_tail            (cq_tail),
+    .end_valid          (end_valid),
+    .end_queue          (end_queue),
+    .end_error          (end_error),
+    .end_drop           (end_drop),
+    .end_record         (end_record),
+    .end_park           (end_park),
+    .end_status         (ST_OK),
+    .end_tag            (end_tag),
+    .end_fence_en       (end_fence_en),
+    .end_fence          (end_fence),
+    .qrec_free          (qrec_free),
+    .qrec_valid         (qrec_valid),
+    .qrec               (qrec),
+    .qrec_accept        (qrec_accept),
+    .append_count       (append_count),
+    .dispatch_ready     (dispatch_ready),
+    .dispatch_ready_next(dispatch_ready_next),
+    .dispatch_valid     (dispatch_valid),
+    .dispatch_queue     (dispatch_queue),
+    .quiesce_pend       (quiesce_pend),
+    .abort_pend         (abort_pend),
+    .stoppable          (stoppable),
+    .requeue_valid      (requeue_valid),
+    .requeue_queue      (requeue_queue),
+    .requeue_index      (requeue_index),
+    .cpl_accept         (cpl_accept),
+    .cpl_queue          (cpl_queue),
+    .rsp_valid          (rsp_valid),
+    .rsp_fault          (rsp_fault),
+    .rsp_queue          (rsp_queue),
+    .rsp_err            (rsp_err),
+    .fault_stop         (fault_stop),
+    .fault_stop_queue   (fault_stop_queue),
+    .irq_complete       (irq_complete),
+    .irq_quiesce        (irq_quiesce),
+    .irq_abort          (irq_abort),
+    .irq_record_error   (irq_record_error),
+    .irq_queue_stop     (irq_queue_stop),
+    .irq_idle           (irq_idle),
+    .error_set          (error_set)
   );
 
   bsk_job_if     job[CLUSTERS] ();
@@ -202,35 +204,36 @@ module bsk_quiesce_fv
   bsk_dispatch #(
     .CLUSTERS(CLUSTERS)
   ) u_dispatch (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .job              (job),
-    .cluster_idle     (cluster_idle),
-    .stats            (stats),
-    .job_err          (job_err),
-    .wb_done          (wb_done),
-    .fence            (fence),
-    .fence_done       (fence_done),
-    .commit_pending   (commit_pending),
-    .commit_allowed   (commit_allowed),
-    .dispatch_ready   (dispatch_ready),
-    .sq_head          (sq_head),
-    .cluster_available(cluster_available),
-    .running          (running),
-    .released         (released),
-    .dispatch_valid   (dispatch_valid),
-    .dispatch_queue   (dispatch_queue),
-    .quiesce_pend     (quiesce_pend),
-    .abort_pend       (abort_pend),
-    .buf_rd_en        (buf_rd_en),
-    .buf_rd_addr      (buf_rd_addr),
-    .buf_rd_data      (buf_rd_data),
-    .requeue_valid    (requeue_valid),
-    .requeue_queue    (requeue_queue),
-    .requeue_index    (requeue_index),
-    .crec_valid       (crec_valid),
-    .crec             (crec),
-    .crec_accept      (crec_accept)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .job                (job),
+    .cluster_idle       (cluster_idle),
+    .stats              (stats),
+    .job_err            (job_err),
+    .wb_done            (wb_done),
+    .fence              (fence),
+    .fence_done         (fence_done),
+    .commit_pending     (commit_pending),
+    .commit_allowed     (commit_allowed),
+    .dispatch_ready     (dispatch_ready),
+    .dispatch_ready_next(dispatch_ready_next),
+    .sq_head            (sq_head),
+    .cluster_available  (cluster_available),
+    .running            (running),
+    .stoppable          (stoppable),
+    .dispatch_valid     (dispatch_valid),
+    .dispatch_queue     (dispatch_queue),
+    .quiesce_pend       (quiesce_pend),
+    .abort_pend         (abort_pend),
+    .buf_rd_en          (buf_rd_en),
+    .buf_rd_addr        (buf_rd_addr),
+    .buf_rd_data        (buf_rd_data),
+    .requeue_valid      (requeue_valid),
+    .requeue_queue      (requeue_queue),
+    .requeue_index      (requeue_index),
+    .crec_valid         (crec_valid),
+    .crec               (crec),
+    .crec_accept        (crec_accept)
   );
 
   // ==========================================================================
@@ -239,9 +242,11 @@ module bsk_quiesce_fv
 
   // The arbiter grants only an eligible queue, one descriptor read is in
   // flight at a time, and a fetch ends only for the queue that started it.
-  // The record writer takes a record only from a source that offers one.
+  // The record writer takes a record only from a source that offers one, and
+  // names in its request and response only a queue whose record it holds.
   logic fetch_busy;
   logic [QUEUE_W-1:0] fetch_owner;
+  logic [QUEUES-1:0] record_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,6 +268,13 @@ module bsk_quiesce_fv
       if (end_valid) begin
         assume (fetch_busy && end_queue == fetch_owner);
         assume (32'(end_error) + 32'(end_drop) + 32'(end_record) + 32'(end_park) == 32'd1);
+      end
+      if (cpl_accept) begin
+        assume ((u_queue_ctrl.state[cpl_queue] == 3'd3 && record_out[cpl_queue]) ||
+                u_queue_ctrl.state[cpl_queue] == 3'd4);
+      end
+      if (rsp_valid && !rsp_fault) begin
+        assume (u_queue_ctrl.state[rsp_queue] == 3'd4);
       end
       assume ((crec_accept & ~crec_valid) == '0);
       assume ((crec_accept & (crec_accept - 1'b1)) == '0);
@@ -293,22 +305,22 @@ module bsk_quiesce_fv
   // Waits the environment controls
   // ==========================================================================
 
-  // A record taken from a cluster holds its queue until the write request is
-  // accepted, which depends on the memory's write channel.
-  logic [QUEUES-1:0] record_wait;
-
+  // A quiesce may wait on a descriptor read in flight and on a stopped
+  // cluster going idle. The write of a record taken from its cluster is no
+  // such wait, and it is tracked only for the record writer's assumption and
+  // the cover below.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      record_wait <= '0;
+      record_out <= '0;
     end else begin
       for (int q = 0; q < QUEUES; q++) begin
         if (cpl_accept && cpl_queue == QUEUE_W'(q)) begin
-          record_wait[q] <= 1'b0;
+          record_out[q] <= 1'b0;
         end
       end
       for (int c = 0; c < CLUSTERS; c++) begin
         if (crec_accept[c]) begin
-          record_wait[crec[c].qid[QUEUE_W-1:0]] <= 1'b1;
+          record_out[crec[c].qid[QUEUE_W-1:0]] <= 1'b1;
         end
       end
     end
@@ -317,7 +329,7 @@ module bsk_quiesce_fv
   logic env_wait;
 
   always_comb begin
-    env_wait = u_queue_ctrl.state[watch] == 3'd1 || record_wait[watch];
+    env_wait = u_queue_ctrl.state[watch] == 3'd1;
     for (int c = 0; c < CLUSTERS; c++) begin
       if (u_dispatch.state[c] == 3'd3 && u_dispatch.job_reg[c].qid == watch && !cluster_idle[c]) begin
         env_wait = 1'b1;
@@ -349,6 +361,8 @@ module bsk_quiesce_fv
       if (pend_prev && !quiesce_pend[watch]) begin
         assert (u_queue_ctrl.quiesce_done[watch]);
       end
+      assert (dispatch_ready == (u_queue_ctrl.parked & u_queue_ctrl.fence_met & ~quiesce_pend &
+                                 ~abort_pend));
     end
   end
 
@@ -356,7 +370,7 @@ module bsk_quiesce_fv
     if (!first_cycle && rst_n) begin
       cover (quiesce_pend[watch] && u_dispatch.state[0] == 3'd3 && u_dispatch.reason[0] == 3'd2);
       cover (quiesce_pend[watch] && waited == 8'(BOUND - 1));
-      cover (quiesce_pend[watch] && record_wait[watch] && u_dispatch.state[0] == 3'd0);
+      cover (pend_prev && !quiesce_pend[watch] && record_out[watch]);
     end
   end
 
