@@ -200,8 +200,9 @@ module tb_axi_wr_mem #(
         end
       end
 
-      awready <= !tb_pkg::rng_percent(rng, tb_pkg::cfg_bp);
-      wready  <= pending.size() != 0 && !tb_pkg::rng_percent(rng, tb_pkg::cfg_bp);
+      awready <= !tb_pkg::rng_percent(rng, tb_pkg::cfg_bp) && !tb_pkg::cfg_wr_stall;
+      wready  <= pending.size() != 0 && !tb_pkg::rng_percent(rng, tb_pkg::cfg_bp) &&
+                 !tb_pkg::cfg_wr_stall;
     end
   end
 

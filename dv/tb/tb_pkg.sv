@@ -19,6 +19,7 @@ package tb_pkg;
   int unsigned      cfg_wr_latency = 32;
   int unsigned      cfg_rd_id_limit = 0;   // 0: not checked
   int unsigned      cfg_bp       = 0;
+  bit               cfg_wr_stall = 0;   // AWREADY and WREADY held low
   longint unsigned  cfg_timeout  = 64'd3_000_000;
   longint unsigned  cfg_seed     = 64'd1;
   int unsigned      errors       = 0;

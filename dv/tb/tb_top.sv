@@ -1179,6 +1179,7 @@ module tb_top #(
           "bp":       if (!$value$plusargs("bp=%d", override_value))
                         tb_pkg::cfg_bp = int'(value);
           "timeout":  tb_pkg::cfg_timeout = value;
+          "wstall":   tb_pkg::cfg_wr_stall = value != 0;
           "rdlimit":  tb_pkg::cfg_rd_id_limit = int'(value);
           default:    fail($sformatf("unknown setting %s", name));
         endcase
