@@ -120,6 +120,9 @@ hexadecimal, counts and responses decimal.
        ``CFG bp_p1 N``
      - read latency and backpressure of one port, in place of the common
        setting
+   * - ``CFG wstall N``
+     - with N = 1 AWREADY and WREADY stay low until ``CFG wstall 0``, while
+       B responses are still returned
    * - ``W addr data``
      - register write, response must be OKAY
    * - ``WS addr data strb resp``
@@ -670,6 +673,38 @@ top_reconfig_random         Two sequences grow by one packet at a time while fen
                             points. Also at 30% backpressure and a 150-cycle memory.
 ==========================  =========================================================
 
+Quiesce with a held record write
+--------------------------------
+
+The cases in the following table come from ``dv/model/cases_verif.py`` and
+are written from section "Quiesce and Abort" of the datasheet alone. In each
+of them the quiesce finds the queue's job past the point where a quiesce could
+stop it, with only its completion record left to write and the write channel
+stalled by ``CFG wstall``. The done bit is then required at once, which the
+cases take as the host seeing it within 60 cycles of the QCTRL write (the
+``RDRAIN`` limit of 20 cycles plus its 40 cycles of poll delay). While the
+channel stays stalled for 3,000 more cycles, busy must stay set, CQ_TAIL at 0
+and the queue's completion cause clear. After the stall, the record must land
+once with the job's own status, no further write may reach the ring or the
+rows for 3,000 cycles, and a second job must complete into the next ring entry.
+
+================================  =====================================================
+Case                              Sequence and check
+================================  =====================================================
+top_quiesce_record_wait           Every output write response of the queue's only
+                                  job has returned, and its record waits at AWREADY
+                                  low. Also run on the large build.
+top_quiesce_error_record_wait     The only job is stopped by SLVERR on a plane-0 key
+                                  sector, and its READ_ERROR record and KEY_READ fault
+                                  record both wait at AWREADY low. The job retires
+                                  with READ_ERROR and SQ_HEAD advances. Also run on
+                                  the large build.
+top_quiesce_records_queued_large  Two queues of the large build have finished
+                                  writeback, and both records wait, one behind the
+                                  other. Both queues are quiesced, and both done bits
+                                  are required at once.
+================================  =====================================================
+
 Reconfiguration runs
 --------------------
 
@@ -901,6 +936,9 @@ invalidate waiting on fills and append writes   top_fill_epoch_count,
                                                 top_inv_append_outstanding
 quiesce and abort during the final plane        top_quiesce_final_plane
 quiesce of a job in writeback                   top_quiesce_writeback
+quiesce while a record write is held            top_quiesce_record_wait,
+                                                top_quiesce_error_record_wait,
+                                                top_quiesce_records_queued_large
 quiesce and abort of a parked job               top_quiesce_parked
 ==============================================  =============================
 

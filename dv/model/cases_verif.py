@@ -1,0 +1,219 @@
+#!/usr/bin/env python3
+# ============================================================================
+# cases_verif.py : quiesce with a held record write
+# ============================================================================
+
+import bsk_model as bm
+import gen_cases as gc
+from gen_cases import qreg
+
+# ============================================================================
+# Registers and fields
+# ============================================================================
+
+CTRL_ENABLE      = 0x1
+CTRL_QUIESCE     = 0x2
+
+QS_BUSY          = 0x02
+QS_QUIESCE_DONE  = 0x04
+
+IRQ_QUIESCE_DONE = 1 << 9
+
+# The host sees a done bit set at once on its first read after the QCTRL
+# write. RDRAIN adds 40 cycles for the poll loop, so the bound is 60 cycles.
+AT_ONCE          = 20
+STALL_CYCLES     = 3000
+
+# ============================================================================
+# Script helpers
+# ============================================================================
+
+
+def quiesce_at_once(case, queue):
+    """Quiesce a queue whose job is no longer stopped by it, and require the
+    done bit before the record write has moved."""
+    q = queue.index
+    case.cmd("UNTRACK")
+    case.cmd("MARK")
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_QUIESCE)
+    case.poll(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE, QS_QUIESCE_DONE, 200)
+    case.cmd(f"RDRAIN quiesce {AT_ONCE}")
+    case.read(gc.REG_IRQ_CAUSE, IRQ_QUIESCE_DONE, IRQ_QUIESCE_DONE)
+
+
+def record_still_held(case, queue):
+    """Busy stays set, no record and no completion cause while the write
+    channel holds the record."""
+    q = queue.index
+    case.read(qreg(q, gc.Q_STATUS), QS_BUSY, QS_BUSY)
+    case.read(qreg(q, gc.Q_CQ_TAIL), 0)
+    case.read(gc.REG_IRQ_CAUSE, 0, 1 << q)
+
+
+def release_and_check(case, queue, record_count, out_regions):
+    """Open the write channel, then the record lands once and nothing else
+    is written to the ring or the rows."""
+    q = queue.index
+    case.cmd("CFG wstall 0")
+    case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, 0, 20000)
+    case.read(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE, QS_QUIESCE_DONE | QS_BUSY)
+    case.read(qreg(q, gc.Q_CQ_TAIL), record_count)
+    case.read(qreg(q, gc.Q_SQ_HEAD), record_count)
+    case.read(gc.REG_IRQ_CAUSE, 1 << q, 1 << q)
+    case.cmd(f"FORBID_WR {queue.cq_base:x} {32 * queue.cq_size}")
+    for base, size in out_regions:
+        case.cmd(f"FORBID_WR {base:x} {size}")
+    case.cmd(f"WAIT {STALL_CYCLES}")
+    case.cmd("ALLOW")
+
+
+def next_job_in_order(case, queue, make_job):
+    """The queue resumes and its next record follows in the ring."""
+    q = queue.index
+    case.write(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE)
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.place(queue, make_job())
+    case.doorbell(queue)
+    case.wait_records(queue)
+    case.read(qreg(q, gc.Q_CQ_TAIL), queue.cq_index)
+    case.read(qreg(q, gc.Q_SQ_HEAD), queue.sq_tail)
+
+
+def rows_of(job):
+    return (job.desc["out_base"], job.group_size * 2 * job.head_dim)
+
+
+def last_burst(job):
+    """Rows go out in bursts of at most 16 beats from a 4 KiB aligned base."""
+    base, size = rows_of(job)
+    start = (size - 1) // 1024 * 1024
+    return (base + start, size - start)
+
+# ============================================================================
+# Cases
+# ============================================================================
+
+
+def case_quiesce_record_wait(case):
+    """Every output response of the queue's only job has returned and its
+    record waits on AWREADY and WREADY low for 3,000 cycles when the quiesce
+    arrives."""
+    gc.start(case)
+    queue = case.add_queue(3, sq_size=4, cq_size=4)
+    case.program_queue(queue)
+    job = gc.random_job(case, 64, 8, 170, bits=10)
+    case.place(queue, job)
+    out, size = rows_of(job)
+
+    # rows written, their responses held until the channel is stalled
+    case.cmd(f"HOLD_WR {out:x} {size} 0")
+    case.doorbell(queue)
+    case.cmd("WAIT_AW {:x} {} 200000".format(*last_burst(job)))
+    case.cmd("WAIT 200")
+    case.cmd("CFG wstall 1")
+    case.cmd("RELEASE_WR")
+    case.cmd("WAIT 300")
+    record_still_held(case, queue)
+
+    # quiesce with the record held
+    quiesce_at_once(case, queue)
+    case.cmd(f"WAIT {STALL_CYCLES}")
+    record_still_held(case, queue)
+    case.read(qreg(queue.index, gc.Q_SQ_HEAD), 1)
+
+    release_and_check(case, queue, 1, [rows_of(job)])
+    next_job_in_order(case, queue, lambda: gc.random_job(case, 64, 8, 130, bits=10))
+    gc.finish(case)
+
+
+def case_quiesce_records_queued(case):
+    """Two queues have finished writeback and both records wait on AWREADY
+    and WREADY low, one of them behind the other in the block. Both queues
+    are quiesced and both done bits must be set at once. The small build
+    holds one job, so only the large build can queue two records."""
+    gc.start(case)
+    queues = [case.add_queue(1, sq_size=4, cq_size=4), case.add_queue(6, sq_size=4, cq_size=4)]
+    jobs = []
+    for queue in queues:
+        case.program_queue(queue)
+        job = gc.random_job(case, 64, 16, 150, bits=10)
+        case.place(queue, job)
+        jobs.append(job)
+        case.cmd("HOLD_WR {:x} {} 0".format(*rows_of(job)))
+
+    # both jobs write their rows, every response held
+    for queue, job in zip(queues, jobs):
+        case.doorbell(queue)
+        case.cmd("WAIT_AW {:x} {} 200000".format(*last_burst(job)))
+    case.cmd("WAIT 200")
+    case.cmd("CFG wstall 1")
+    case.cmd("RELEASE_WR")
+    case.cmd("WAIT 300")
+    for queue in queues:
+        record_still_held(case, queue)
+
+    # quiesce both queues with both records held
+    for queue in queues:
+        quiesce_at_once(case, queue)
+    case.cmd(f"WAIT {STALL_CYCLES}")
+    for queue in queues:
+        record_still_held(case, queue)
+
+    case.cmd("CFG wstall 0")
+    for queue in queues:
+        release_and_check(case, queue, 1, [rows_of(job) for job in jobs])
+    for queue in queues:
+        next_job_in_order(case, queue, lambda: gc.random_job(case, 64, 16, 100, bits=10))
+    gc.finish(case)
+
+
+def case_quiesce_error_record_wait(case):
+    """The queue's only job is stopped by a plane-0 key read error, and its
+    READ_ERROR record waits on AWREADY and WREADY low when the quiesce
+    arrives. The job retires with its error and is not returned to the ring."""
+    gc.setup_faults(case)
+    queue = case.add_queue(5, sq_size=4, cq_size=4)
+    case.program_queue(queue)
+    q = queue.index
+    job = gc.random_job(case, 128, 8, 300)
+    case.place(queue, job, status=bm.ST_READ_ERROR, partial=True)
+    address = gc.Case.key_addr(job, 1, 0, 2)
+    case.cmd(f"ERR_RD {address:x} 64 {gc.AXI_SLVERR}")
+    case.expect_fault(0, job.tag, gc.FC_KEY_READ, q, gc.FS_FETCH, address=address,
+                      lpage=1, entry=0)
+
+    # error, then every read of the job returns
+    out, size = rows_of(job)
+    case.cmd(f"FORBID_WR {out:x} {size}")
+    case.cmd("CFG wstall 1")
+    case.doorbell(queue)
+    case.poll(gc.REG_IRQ_CAUSE, gc.IRQ_FAULT, gc.IRQ_FAULT, 200000)
+    case.cmd("WAIT 2000")
+    case.cmd("ERR_CLEAR")
+    record_still_held(case, queue)
+    case.read(gc.REG_FAULT_TAIL, 0)
+
+    # quiesce with both records held
+    quiesce_at_once(case, queue)
+    case.cmd(f"WAIT {STALL_CYCLES}")
+    record_still_held(case, queue)
+
+    release_and_check(case, queue, 1, [rows_of(job)])
+    case.read(gc.REG_FAULT_TAIL, 1)
+    next_job_in_order(case, queue, lambda: gc.random_job(case, 128, 8, 200, bits=10))
+    gc.finish(case)
+
+# ============================================================================
+# Registration
+# ============================================================================
+
+
+for _name, _function, _title in (
+    ("top_quiesce_record_wait", case_quiesce_record_wait,
+     "quiesce while the record write waits on the write channel"),
+    ("top_quiesce_records_queued_large", case_quiesce_records_queued,
+     "quiesce of two queues whose records wait behind each other"),
+    ("top_quiesce_error_record_wait", case_quiesce_error_record_wait,
+     "quiesce of an error-stopped job whose record write waits"),
+):
+    gc.register(_name, _function, _title)
