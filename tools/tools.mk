@@ -33,3 +33,7 @@ synth_run = $(SYNTH_WRAP) /usr/bin/time -v -o $(4).time \
             || { tail -40 $(4).log; grep -h 'Maximum resident' $(4).time; exit 1; }; \
             python3 tools/unit_table.py $(4).log $(4).time > $(4).units.txt \
             || { tail -20 $(4).units.txt; exit 1; }
+
+# gls_run(files and options, top, seed, extra options): a netlist with the
+# cell models, four-state from X, without specify paths or timing checks
+gls_run = $(SIM) sim -nospecify $(1) --top $(2) --seed $(3) $(4)
