@@ -162,6 +162,51 @@ synth-units: $(SYNTH_DIR)/small.units.txt
 	@cat $<
 
 # ----------------------------------------------------------------------------
+# Gate-level simulation of the small-build netlist, from X, without timing
+# ----------------------------------------------------------------------------
+
+GLS_DIR     := $(BUILD_DIR)/gls
+GLS_NETLIST ?= $(SYNTH_DIR)/small.v
+GLS_CELLS   ?= $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+GLS_CASE    ?= top_main_offset_max
+GLS_SOURCES := rtl/pkg/bsk_pkg.sv $(wildcard rtl/common/macros/*.sv) $(GLS_CELLS) $(GLS_NETLIST)
+
+.PHONY: gls gls-reset gls-case
+
+gls: gls-reset gls-case
+
+# The reset check also runs once without reset, where it must fail, so that
+# an unknown output is seen to be caught on this netlist
+gls-reset:
+	@test -f $(GLS_NETLIST) || { echo "gls: netlist $(GLS_NETLIST) missing, run make synth"; exit 1; }
+	@test -n "$(GLS_CELLS)" || { echo "gls: no cell models under FLOW_HOME"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@echo "gls reset check on $(GLS_NETLIST)"
+	@/usr/bin/time -v -o $(GLS_DIR)/reset.time \
+	  $(call gls_run,$(GLS_SOURCES) -f dv/gls/tb_gls_reset.f,tb_gls_reset,1,) \
+	  > $(GLS_DIR)/reset.log 2>&1 || { tail -30 $(GLS_DIR)/reset.log; exit 1; }
+	@grep -q '^PASS gls reset' $(GLS_DIR)/reset.log || { tail -30 $(GLS_DIR)/reset.log; exit 1; }
+	@grep -h '^GLS reset' $(GLS_DIR)/reset.log
+	@dv/gls/gls_times.sh $(GLS_DIR)/reset.time
+	@echo "gls reset check without reset, must fail"
+	@if $(call gls_run,$(GLS_SOURCES) -f dv/gls/tb_gls_reset.f,tb_gls_reset,1,+no_reset) \
+	  > $(GLS_DIR)/no_reset.log 2>&1; then \
+	  echo "gls: the reset check passed without reset"; exit 1; fi
+	@grep -q 'FAIL gls reset' $(GLS_DIR)/no_reset.log \
+	  || { tail -30 $(GLS_DIR)/no_reset.log; exit 1; }
+
+gls-case: $(CASE_DIR)/$(GLS_CASE)/summary.txt
+	@test -f $(GLS_NETLIST) || { echo "gls: netlist $(GLS_NETLIST) missing, run make synth"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@echo "gls case $(GLS_CASE) on $(GLS_NETLIST)"
+	@/usr/bin/time -v -o $(GLS_DIR)/case.time \
+	  $(call gls_run,$(GLS_SOURCES) -f dv/gls/tb_gls_top.f,tb_top,1,+case=$(CASE_DIR)/$(GLS_CASE)) \
+	  > $(GLS_DIR)/case.log 2>&1 || { tail -30 $(GLS_DIR)/case.log; exit 1; }
+	@grep -q '^PASS ' $(GLS_DIR)/case.log || { tail -30 $(GLS_DIR)/case.log; exit 1; }
+	@grep -h '^PASS \|^CHECK ' $(GLS_DIR)/case.log
+	@dv/gls/gls_times.sh $(GLS_DIR)/case.time
+
+# ----------------------------------------------------------------------------
 # Coverage: line, branch and cover points in Verilator over make test's runs
 # ----------------------------------------------------------------------------
 

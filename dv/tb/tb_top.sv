@@ -102,9 +102,14 @@ module tb_top #(
   // Block under test
   // ==========================================================================
 
+  // The netlist of one build has no parameters
+`ifdef BSK_GLS
+  bsk_attn_top u_dut (
+`else
   bsk_attn_top #(
     .BUILD (BUILD)
   ) u_dut (
+`endif
     .clk            (clk),
     .rst_n          (rst_n),
     .s_axil_awvalid (s_axil_awvalid),
@@ -261,6 +266,9 @@ module tb_top #(
     .tlast  (s_axis_tlast)
   );
 
+  // The netlist keeps no bsk_cluster, so scores and survivors are not
+  // compared there. Outputs and records still are.
+`ifndef BSK_GLS
   bind bsk_cluster bsk_surv_mon #(
     .CLUSTER (CLUSTER),
     .GROUP   ($bits(surv.m_valid))
@@ -280,6 +288,7 @@ module tb_top #(
     .g_old_valid (surv.g_old_valid),
     .job_last    (surv.job_last)
   );
+`endif
 
   // ==========================================================================
   // Watchdog
@@ -1453,11 +1462,14 @@ module tb_top #(
 
       "CHECK": begin
         checks++;
+        check_memory({case_dir, "/expect_mem.txt"});
+        check_outputs({case_dir, "/expect_out.txt"});
+`ifdef BSK_GLS
+        $display("CHECK survivors: not compared on the netlist");
+`else
         if (tb_pkg::surv_monitors != int'(build_clusters(BUILD)))
           fail($sformatf("%0d survivor monitors bound, the build has %0d clusters",
                          tb_pkg::surv_monitors, build_clusters(BUILD)));
-        check_memory({case_dir, "/expect_mem.txt"});
-        check_outputs({case_dir, "/expect_out.txt"});
         if (tb_pkg::surv_jobs.size() != 0) begin
           checks++;
           if (tb_pkg::surv_monitors == 0)
@@ -1466,6 +1478,7 @@ module tb_top #(
             fail($sformatf("survivor monitor: %0d expected jobs not seen to their last tile",
                            tb_pkg::surv_unfinished()));
         end
+`endif
       end
 
       "END": begin
