@@ -705,6 +705,36 @@ top_quiesce_records_queued_large  Two queues of the large build have finished
                                   are required at once.
 ================================  =====================================================
 
+Queue control rules
+-------------------
+
+A reading of section "Queue Registers" and section "Quiesce and Abort" of
+the datasheet against the cases above found the rules in the following table
+exercised by no case. Each now has a case in ``dv/model/cases_verif.py``.
+
+=======================  ============================================  =====================================
+Case                     Rule                                          Sequence and check
+=======================  ============================================  =====================================
+top_quiesce_abort_both   When quiesce and abort are both set, the      QCTRL is written 0x7 while the job's
+                         abort applies, and both done bits are set     last key plane is held 400 cycles.
+                         when it ends.                                 Both done bits and both causes are
+                                                                       set, the record is ABORTED, SQ_HEAD
+                                                                       advances, and the queue runs again.
+top_queue_idle_cause     queue_idle is set when busy clears and the    Not set while the next descriptor
+                         queue cannot start another job by itself.     runs with its reads held. Set when
+                                                                       the ring empties and when enable is
+                                                                       cleared during a job, which still
+                                                                       completes while the next descriptor
+                                                                       is not fetched. irq follows it under
+                                                                       IRQ_ENABLE.
+top_stop_idle_queue      A request finds no job, so done is set at     Quiesce, then abort, of an enabled
+                         once. A request is a level that blocks        empty queue: done within 60 cycles
+                         descriptors. Enable going from 0 to 1 clears  and no record. A doorbell during the
+                         QSTATUS bits 4:2.                             abort request fetches nothing for
+                                                                       2,000 cycles. Enable 0 then 1 clears
+                                                                       both done bits and the job runs.
+=======================  ============================================  =====================================
+
 Reconfiguration runs
 --------------------
 
@@ -939,6 +969,9 @@ quiesce of a job in writeback                   top_quiesce_writeback
 quiesce while a record write is held            top_quiesce_record_wait,
                                                 top_quiesce_error_record_wait,
                                                 top_quiesce_records_queued_large
+quiesce and abort together                      top_quiesce_abort_both
+queue_idle cause, stop of a queue with no job   top_queue_idle_cause,
+                                                top_stop_idle_queue
 quiesce and abort of a parked job               top_quiesce_parked
 ==============================================  =============================
 

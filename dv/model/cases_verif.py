@@ -13,11 +13,17 @@ from gen_cases import qreg
 
 CTRL_ENABLE      = 0x1
 CTRL_QUIESCE     = 0x2
+CTRL_ABORT       = 0x4
 
+QS_ENABLED       = 0x01
 QS_BUSY          = 0x02
 QS_QUIESCE_DONE  = 0x04
+QS_ABORT_DONE    = 0x08
+QS_STOPPED       = 0x10
 
 IRQ_QUIESCE_DONE = 1 << 9
+IRQ_ABORT_DONE   = 1 << 10
+IRQ_QUEUE_IDLE   = 1 << 17
 
 # The host sees a done bit set at once on its first read after the QCTRL
 # write. RDRAIN adds 40 cycles for the poll loop, so the bound is 60 cycles.
@@ -203,6 +209,145 @@ def case_quiesce_error_record_wait(case):
     next_job_in_order(case, queue, lambda: gc.random_job(case, 128, 8, 200, bits=10))
     gc.finish(case)
 
+def hold_final_planes(case, job, cycles):
+    """Every read of the job's last key plane is held, so a request made
+    after the first such read finds the job before writeback."""
+    head_dim = job.head_dim
+    first = None
+    for lp in range((job.context_length + 63) // 64):
+        plane = gc.Case.key_addr(job, lp, 11, 0)
+        case.cmd(f"HOLD_RD {plane:x} {8 * head_dim} {cycles}")
+        first = plane if first is None else first
+    return first
+
+
+def case_quiesce_abort_both(case):
+    """Quiesce and abort are written together while the job's last key plane
+    is held in flight. The abort applies and both done bits are set."""
+    gc.start(case)
+    gc.lookahead_off(case)
+    queue = case.add_queue(2, sq_size=4, cq_size=4)
+    case.program_queue(queue)
+    q = queue.index
+    job = gc.random_job(case, 128, 8, 5 * 64 - 20)
+    case.place(queue, job, status=bm.ST_ABORTED, partial=True)
+    plane = hold_final_planes(case, job, 400)
+    case.doorbell(queue)
+    case.cmd(f"WAIT_AR {plane:x} {8 * 128} 100000")
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_QUIESCE | CTRL_ABORT)
+    case.poll(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE | QS_ABORT_DONE,
+              QS_QUIESCE_DONE | QS_ABORT_DONE, 5000)
+    case.cmd("DRAIN 1000")
+    case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, 0, 5000)
+    case.read(qreg(q, gc.Q_CQ_TAIL), 1)
+    case.read(qreg(q, gc.Q_SQ_HEAD), 1)
+    case.read(gc.REG_IRQ_CAUSE, IRQ_QUIESCE_DONE | IRQ_ABORT_DONE,
+              IRQ_QUIESCE_DONE | IRQ_ABORT_DONE)
+
+    # the done bits clear by their own writes, and the queue runs again
+    case.write(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE | QS_ABORT_DONE)
+    case.read(qreg(q, gc.Q_STATUS), QS_ENABLED, 0x1F)
+    case.cmd("RELEASE_RD")
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.place(queue, gc.random_job(case, 64, 8, 200, bits=10))
+    case.doorbell(queue)
+    case.wait_records(queue)
+    gc.finish(case)
+
+
+def case_queue_idle_cause(case):
+    """IRQ_CAUSE.queue_idle is set when busy clears and the queue cannot go
+    on by itself (ring empty, or enable cleared while the job runs), and not
+    when its next descriptor is waiting."""
+    gc.start(case)
+    case.write(gc.REG_IRQ_ENABLE, IRQ_QUEUE_IDLE)
+    queue = case.add_queue(4, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    q = queue.index
+
+    # busy clears with a second descriptor waiting, whose reads are held
+    first = gc.random_job(case, 64, 8, 100, bits=10)
+    case.place(queue, first)
+    second = gc.random_job(case, 64, 8, 200, bits=10)
+    case.place(queue, second)
+    second_pages = second.desc["kv_base"], 4096 * 192 * 64
+    case.cmd("HOLD_RD {:x} {} 3000".format(*second_pages))
+    case.doorbell(queue)
+    case.poll(qreg(q, gc.Q_CQ_TAIL), 0xFFFFFFFF, 1, 200000)
+    case.cmd("WAIT 100")
+    case.read(gc.REG_IRQ_CAUSE, 0, IRQ_QUEUE_IDLE)
+    case.cmd("IRQ 0")
+
+    # ring empty after the second record
+    case.wait_records(queue)
+    case.read(gc.REG_IRQ_CAUSE, IRQ_QUEUE_IDLE, IRQ_QUEUE_IDLE)
+    case.cmd("IRQ 1")
+    case.write(gc.REG_IRQ_CAUSE, IRQ_QUEUE_IDLE)
+    case.cmd("IRQ 0")
+
+    # enable cleared while a job runs: it completes, the next one waits
+    third = gc.random_job(case, 64, 8, 300, bits=10)
+    case.place(queue, third)
+    waiting = gc.random_job(case, 64, 8, 100, bits=10)
+    case.place(queue, waiting)
+    third_pages = third.desc["kv_base"], 4096 * 192 * 64
+    case.cmd("HOLD_RD {:x} {} 1500".format(*third_pages))
+    case.doorbell(queue)
+    case.cmd("WAIT_AR {:x} {} 100000".format(*third_pages))
+    case.write(qreg(q, gc.Q_CTRL), 0)
+    case.poll(qreg(q, gc.Q_CQ_TAIL), 0xFFFFFFFF, 3, 200000)
+    case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, 0, 20000)
+    case.read(gc.REG_IRQ_CAUSE, IRQ_QUEUE_IDLE, IRQ_QUEUE_IDLE)
+    case.read(qreg(q, gc.Q_SQ_HEAD), 3)
+    case.cmd("WAIT 2000")
+    case.read(qreg(q, gc.Q_SQ_HEAD), 3)
+    case.read(qreg(q, gc.Q_STATUS), 0, QS_BUSY | QS_ENABLED)
+    case.write(gc.REG_IRQ_CAUSE, IRQ_QUEUE_IDLE)
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.wait_records(queue)
+    case.read(gc.REG_IRQ_CAUSE, IRQ_QUEUE_IDLE, IRQ_QUEUE_IDLE)
+    gc.finish(case)
+
+
+def case_stop_idle_queue(case):
+    """Quiesce and abort of an enabled queue that holds no job are done at
+    once and write nothing. While a request is set a doorbell fetches no
+    descriptor, and a 0 to 1 change of enable clears the done bits."""
+    gc.start(case)
+    queue = case.add_queue(7, sq_size=4, cq_size=4)
+    case.program_queue(queue)
+    q = queue.index
+    case.cmd(f"FORBID_WR {queue.cq_base:x} {32 * queue.cq_size}")
+    case.cmd(f"FORBID_RD {queue.sq_base:x} {128 * queue.sq_size}")
+
+    seen = 0
+    for request, done in ((CTRL_QUIESCE, QS_QUIESCE_DONE), (CTRL_ABORT, QS_ABORT_DONE)):
+        seen |= done
+        case.cmd("UNTRACK")
+        case.cmd("MARK")
+        case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | request)
+        case.poll(qreg(q, gc.Q_STATUS), done, done, 200)
+        case.cmd(f"RDRAIN {'quiesce' if request == CTRL_QUIESCE else 'abort'} {AT_ONCE}")
+        case.read(qreg(q, gc.Q_STATUS), QS_ENABLED | seen, 0x1F)
+
+    # a doorbell while the abort request is set fetches nothing
+    job = gc.random_job(case, 64, 8, 150, bits=10)
+    case.place(queue, job)
+    case.doorbell(queue)
+    case.cmd("WAIT 2000")
+    case.read(qreg(q, gc.Q_SQ_HEAD), 0)
+    case.read(qreg(q, gc.Q_STATUS), 0, QS_BUSY)
+    case.read(qreg(q, gc.Q_CQ_TAIL), 0)
+
+    # enable 0 then 1 clears both done bits, and the job runs
+    case.write(qreg(q, gc.Q_CTRL), 0)
+    case.read(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE | QS_ABORT_DONE, 0x1F)
+    case.cmd("ALLOW")
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.read(qreg(q, gc.Q_STATUS), QS_ENABLED, QS_ENABLED | QS_QUIESCE_DONE | QS_ABORT_DONE | QS_STOPPED)
+    case.wait_records(queue)
+    gc.finish(case)
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -215,5 +360,9 @@ for _name, _function, _title in (
      "quiesce of two queues whose records wait behind each other"),
     ("top_quiesce_error_record_wait", case_quiesce_error_record_wait,
      "quiesce of an error-stopped job whose record write waits"),
+    ("top_quiesce_abort_both", case_quiesce_abort_both,
+     "quiesce and abort written together"),
+    ("top_queue_idle_cause", case_queue_idle_cause, "queue_idle cause and its interrupt"),
+    ("top_stop_idle_queue", case_stop_idle_queue, "quiesce and abort of a queue with no job"),
 ):
     gc.register(_name, _function, _title)
