@@ -733,6 +733,13 @@ top_stop_idle_queue      A request finds no job, so done is set at     Quiesce, 
                          QSTATUS bits 4:2.                             abort request fetches nothing for
                                                                        2,000 cycles. Enable 0 then 1 clears
                                                                        both done bits and the job runs.
+top_stopped_queue_stays  A queue stopped by an error takes no          SLVERR on the first record write.
+                         descriptor until enable is cleared and set    stopped, ERROR bit q and record_error
+                         again, and clearing ERROR does not restart    are set, CQ_TAIL stays 0. Clearing
+                         it. A failed record does not advance CQ_TAIL  ERROR, or writing enable as 1 again,
+                         and sets no completion cause.                 leaves SQ_HEAD at 1 for 2,000 cycles.
+                                                                       Enable 0 then 1 clears stopped, and
+                                                                       the next record lands in entry 0.
 =======================  ============================================  =====================================
 
 Reconfiguration runs
@@ -972,6 +979,7 @@ quiesce while a record write is held            top_quiesce_record_wait,
 quiesce and abort together                      top_quiesce_abort_both
 queue_idle cause, stop of a queue with no job   top_queue_idle_cause,
                                                 top_stop_idle_queue
+restart of a queue stopped by an error          top_stopped_queue_stays
 quiesce and abort of a parked job               top_quiesce_parked
 ==============================================  =============================
 

@@ -348,6 +348,48 @@ def case_stop_idle_queue(case):
     case.wait_records(queue)
     gc.finish(case)
 
+def case_stopped_queue_stays(case):
+    """A failed record write stops the queue. Neither clearing ERROR nor
+    writing enable as 1 again restarts it, only enable 0 then 1 does, and
+    the next record goes to the entry that failed."""
+    gc.setup_faults(case)
+    queue = case.add_queue(1, sq_size=4, cq_size=4)
+    case.program_queue(queue)
+    q = queue.index
+    failing = case.place(queue, gc.random_job(case, 64, 8, 120, bits=10), record=False)
+    case.place(queue, gc.random_job(case, 64, 8, 160, bits=10))
+    case.cmd(f"ERR_WR {queue.cq_base:x} 32 {gc.AXI_SLVERR}")
+    case.expect_fault(0, failing.tag, gc.FC_RECORD_WRITE, q, gc.FS_WB, address=queue.cq_base,
+                      lpage=0, entry=0)
+    case.doorbell(queue)
+    case.poll(qreg(q, gc.Q_STATUS), QS_STOPPED, QS_STOPPED, 2000000)
+    case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, 0, 20000)
+    case.cmd("ERR_CLEAR")
+    case.read(qreg(q, gc.Q_CQ_TAIL), 0)
+    case.read(qreg(q, gc.Q_SQ_HEAD), 1)
+    case.read(gc.REG_ERROR, 1 << q, 0xFFFF)
+    case.read(gc.REG_IRQ_CAUSE, gc.IRQ_RECORD_ERROR, gc.IRQ_RECORD_ERROR | (1 << q))
+
+    # neither of these restarts the queue
+    case.write(gc.REG_ERROR, 1 << q)
+    case.cmd("WAIT 2000")
+    case.read(qreg(q, gc.Q_SQ_HEAD), 1)
+    case.read(qreg(q, gc.Q_STATUS), QS_ENABLED | QS_STOPPED, 0x1F)
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.cmd("WAIT 2000")
+    case.read(qreg(q, gc.Q_SQ_HEAD), 1)
+    case.read(qreg(q, gc.Q_STATUS), QS_ENABLED | QS_STOPPED, 0x1F)
+
+    # enable 0 then 1 restarts it, and the record lands in the failed entry
+    case.write(qreg(q, gc.Q_CTRL), 0)
+    case.read(qreg(q, gc.Q_STATUS), QS_STOPPED, 0x1F)
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.read(qreg(q, gc.Q_STATUS), QS_ENABLED, QS_ENABLED | QS_STOPPED)
+    case.wait_records(queue)
+    case.read(qreg(q, gc.Q_SQ_HEAD), 2)
+    case.read(gc.REG_FAULT_TAIL, 1)
+    gc.finish(case)
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -364,5 +406,7 @@ for _name, _function, _title in (
      "quiesce and abort written together"),
     ("top_queue_idle_cause", case_queue_idle_cause, "queue_idle cause and its interrupt"),
     ("top_stop_idle_queue", case_stop_idle_queue, "quiesce and abort of a queue with no job"),
+    ("top_stopped_queue_stays", case_stopped_queue_stays,
+     "a queue stopped by a record write error restarts only on enable"),
 ):
     gc.register(_name, _function, _title)
