@@ -11,9 +11,12 @@ failing the suite. Such tests are listed in section 3.
 1. Not Done
 -----------
 
-- ``make pnr``, the equivalence check of a routed netlist, and the gate-level
-  run of the synthesized netlist have not been run, so neither build is signed
-  off.
+- ``make pnr`` and the equivalence check of a routed netlist have not been
+  run, so neither build is signed off.
+- The gate-level run (``make gls``) covers the small build's synthesized
+  netlist only, without timing, with the reset check and one top-level case.
+  The survivor monitor cannot be bound in the netlist, so survivors and scores
+  are not compared there. The large build's netlist has not been run.
 - The quiesce bound (``make formal``, tasks of ``quiesce.sby``) holds for
   queue control and dispatch only, with the descriptor fetch, arbiter and
   record writer replaced by assumptions. It does not cover a queue that is

@@ -997,6 +997,47 @@ self-check: the plane bounds bracket the exact score, the two BF16 rounding
 paths agree on random and tie quotients, the survivor set equals the rule of
 the specification, and the output of a random job lies within its bound.
 
+Gate-level Simulation
+=====================
+
+``make gls`` runs the synthesized small-build netlist (``GLS_NETLIST``, by
+default the output of ``make synth``) with the ASAP7 cell models of the
+platform and the behavioural models of the register-file macros in
+``rtl/common/macros``. The run is four-state and starts from X, with no
+random start state. Specify paths and timing checks are off, so the run
+checks function only. It has two parts.
+
+* ``gls-reset`` (``dv/gls/tb_gls_reset.sv``) holds every input idle and known,
+  holds rst_n low for 4 cycles and releases it. From the second edge in reset
+  every control output (the valid, ready and response outputs of the
+  register slave, the read and write masters and the append stream, and
+  ``irq``) must be known and every valid, ready and ``irq`` low. From the
+  third cycle after release, and for 200 cycles, every control output must be
+  neither X nor Z. The same bench is then run without reset and must fail, so
+  an unknown output is shown to be caught on the netlist.
+* ``gls-case`` plays one top-level case (``GLS_CASE``, by default
+  top_main_offset_max) through ``dv/tb/tb_top.sv`` built with ``BSK_GLS``.
+  Records and outputs are compared as in the RTL runs. The netlist keeps no
+  ``bsk_cluster``, so the survivor monitor is not bound and survivors and
+  scores are not compared.
+
+The results on the small-build netlist of this release's RTL, from
+``make synth``, measured on a shared machine, are given in the following
+table.
+
+=========================================  ========================================  ===========  ===========
+Part                                       Result                                    Wall time    Peak memory
+=========================================  ========================================  ===========  ===========
+``gls-reset``                              passed, every control output known from   17 s         1.7 GiB
+                                           the first cycle after release
+``gls-reset`` without reset                failed as required, 11 of 14 control      not timed    not timed
+                                           outputs unknown
+``gls-case`` with top_main_offset_max      passed, 8,875 cycles, 1,024 output        3 min 4 s    2.9 GiB
+                                           elements bit-exact, record equal
+=========================================  ========================================  ===========  ===========
+
+The large build's netlist is not run.
+
 Directed Tests from the Models
 ==============================
 
