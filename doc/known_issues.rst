@@ -110,20 +110,6 @@ The following tests fail and are kept outside ``make test``.
 
 - ``top-top_perf_gqa`` and ``top-top_perf_scattered`` (``make perf``) fail
   on the bandwidth miss of section 2.
-- ``top-top_quiesce_error_record_wait``,
-  ``top-top_quiesce_error_record_wait_large`` and
-  ``top-top_quiesce_records_queued_large`` fail on the record write wait of
-  section 1. In the first two, a job stopped by a plane-0 key read error has
-  its KEY_READ fault record and READ_ERROR completion record held by AWREADY
-  and WREADY low. QSTATUS of the quiesced queue still reads 0x3 (enabled and
-  busy, no quiesce_done) 200 cycles after the QCTRL write, and IRQ_CAUSE bit 9
-  is clear. In the third, two queues of the large build have finished
-  writeback with both records held. One queue reads quiesce_done 6 cycles
-  after its request, and the other reads 0x3 after 200 cycles. In every case
-  the done bit is set only once AWREADY rises, while section "Quiesce and
-  Abort" of the datasheet requires it at once because the queue holds no job
-  that the quiesce stops. ``top-top_quiesce_record_wait``, with a single
-  record held, passes.
 
 4. Weaknesses
 -------------
