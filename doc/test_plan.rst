@@ -740,6 +740,15 @@ top_stopped_queue_stays  A queue stopped by an error takes no          SLVERR on
                          and sets no completion cause.                 leaves SQ_HEAD at 1 for 2,000 cycles.
                                                                        Enable 0 then 1 clears stopped, and
                                                                        the next record lands in entry 0.
+top_queue_reg_writes     Ring base and size registers are taken only   Sizes and bases are taken while
+                         while the queue is disabled and not busy. A   disabled and idle, and a size write
+                         size above 65,536, or an index at or above    zeroes SQ_TAIL or CQ_HEAD. Sizes of
+                         the ring size, is ignored. Base bits below    65,537 and indices equal to the size
+                         the alignment read back as written.           are ignored. Base and size writes
+                                                                       while enabled, and while busy with
+                                                                       enable cleared, are ignored. Jobs
+                                                                       use the aligned bases, and no read
+                                                                       reaches the base written late.
 =======================  ============================================  =====================================
 
 Reconfiguration runs
@@ -980,6 +989,7 @@ quiesce and abort together                      top_quiesce_abort_both
 queue_idle cause, stop of a queue with no job   top_queue_idle_cause,
                                                 top_stop_idle_queue
 restart of a queue stopped by an error          top_stopped_queue_stays
+ring register writes while enabled or busy      top_queue_reg_writes
 quiesce and abort of a parked job               top_quiesce_parked
 ==============================================  =============================
 

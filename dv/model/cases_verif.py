@@ -390,6 +390,67 @@ def case_stopped_queue_stays(case):
     case.read(gc.REG_FAULT_TAIL, 1)
     gc.finish(case)
 
+def case_queue_reg_writes(case):
+    """Ring registers are taken only while the queue is disabled and not
+    busy, out-of-range sizes and indices are ignored, a size write zeroes its
+    indices, and base bits below the alignment read back but are not used."""
+    gc.start(case)
+    queue = case.add_queue(0, sq_size=8, cq_size=8)
+    q = queue.index
+    other = case.small(128 * 8, 0x1000)
+
+    # disabled and idle: size and base writes are taken
+    case.program_queue(queue, enable=False)
+    case.write(qreg(q, gc.Q_SQ_BASE_LO), queue.sq_base | 0x7F)
+    case.write(qreg(q, gc.Q_CQ_BASE_LO), queue.cq_base | 0x1F)
+    case.read(qreg(q, gc.Q_SQ_BASE_LO), queue.sq_base | 0x7F)
+    case.read(qreg(q, gc.Q_CQ_BASE_LO), queue.cq_base | 0x1F)
+    case.write(qreg(q, gc.Q_SQ_TAIL), 5)
+    case.write(qreg(q, gc.Q_CQ_HEAD), 3)
+    case.write(qreg(q, gc.Q_SQ_SIZE), queue.sq_size)
+    case.write(qreg(q, gc.Q_CQ_SIZE), queue.cq_size)
+    case.read(qreg(q, gc.Q_SQ_TAIL), 0)
+    case.read(qreg(q, gc.Q_CQ_HEAD), 0)
+    case.write(qreg(q, gc.Q_SQ_SIZE), 65537)
+    case.write(qreg(q, gc.Q_CQ_SIZE), 65537)
+    case.read(qreg(q, gc.Q_SQ_SIZE), queue.sq_size)
+    case.read(qreg(q, gc.Q_CQ_SIZE), queue.cq_size)
+
+    # indices at or above the ring size are ignored
+    case.write(qreg(q, gc.Q_SQ_TAIL), queue.sq_size)
+    case.write(qreg(q, gc.Q_CQ_HEAD), queue.cq_size)
+    case.read(qreg(q, gc.Q_SQ_TAIL), 0)
+    case.read(qreg(q, gc.Q_CQ_HEAD), 0)
+
+    # enabled: ring writes are ignored, and jobs use the aligned bases
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.write(qreg(q, gc.Q_SQ_BASE_LO), other)
+    case.write(qreg(q, gc.Q_SQ_SIZE), 4)
+    case.write(qreg(q, gc.Q_CQ_SIZE), 4)
+    case.read(qreg(q, gc.Q_SQ_BASE_LO), queue.sq_base | 0x7F)
+    case.read(qreg(q, gc.Q_SQ_SIZE), queue.sq_size)
+    case.read(qreg(q, gc.Q_CQ_SIZE), queue.cq_size)
+    case.cmd(f"FORBID_RD {other:x} {128 * 8}")
+    first = case.place(queue, gc.random_job(case, 64, 8, 400, bits=10))
+    case.place(queue, gc.random_job(case, 64, 8, 120, bits=10))
+    case.cmd(f"HOLD_RD {first.desc['kv_base']:x} {4096 * 192 * 64} 2000")
+    case.doorbell(queue)
+
+    # disabled but busy: still ignored, and the running job completes
+    case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, QS_BUSY, 20000)
+    case.write(qreg(q, gc.Q_CTRL), 0)
+    case.write(qreg(q, gc.Q_CQ_BASE_LO), other)
+    case.write(qreg(q, gc.Q_SQ_SIZE), 4)
+    case.read(qreg(q, gc.Q_CQ_BASE_LO), queue.cq_base | 0x1F)
+    case.read(qreg(q, gc.Q_SQ_SIZE), queue.sq_size)
+    case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, 0, 200000)
+    case.read(qreg(q, gc.Q_CQ_TAIL), 1)
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.wait_records(queue)
+    case.read(qreg(q, gc.Q_SQ_HEAD), 2)
+    case.cmd("ALLOW")
+    gc.finish(case)
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -408,5 +469,7 @@ for _name, _function, _title in (
     ("top_stop_idle_queue", case_stop_idle_queue, "quiesce and abort of a queue with no job"),
     ("top_stopped_queue_stays", case_stopped_queue_stays,
      "a queue stopped by a record write error restarts only on enable"),
+    ("top_queue_reg_writes", case_queue_reg_writes,
+     "ring register writes while enabled, busy or out of range"),
 ):
     gc.register(_name, _function, _title)
