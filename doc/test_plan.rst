@@ -708,9 +708,9 @@ top_quiesce_records_queued_large  Two queues of the large build have finished
 Queue control rules
 -------------------
 
-A reading of section "Queue Registers" and section "Quiesce and Abort" of
-the datasheet against the cases above found the rules in the following table
-exercised by no case. Each now has a case in ``dv/model/cases_verif.py``.
+A reading of sections "Queue Registers", "Quiesce and Abort" and
+"Performance Counters" of the datasheet against the cases above found the
+rules in the following table exercised by no case. Each now has a case in ``dv/model/cases_verif.py``.
 
 =======================  ============================================  =====================================
 Case                     Rule                                          Sequence and check
@@ -749,6 +749,12 @@ top_queue_reg_writes     Ring base and size registers are taken only   Sizes and
                                                                        enable cleared, are ignored. Jobs
                                                                        use the aligned bases, and no read
                                                                        reaches the base written late.
+top_jobs_counter         JOBS counts completion records of any status  PERF_CTRL clears JOBS. An OK, a
+                         at their write response, and PERF_CTRL        DESC_ERROR and a READ_ERROR record
+                         clears every counter at once.                 give 3. A fourth record held at
+                                                                       AWREADY low for 1,000 cycles is not
+                                                                       counted until it lands. A second
+                                                                       clear reads 0.
 =======================  ============================================  =====================================
 
 Reconfiguration runs
@@ -990,6 +996,7 @@ queue_idle cause, stop of a queue with no job   top_queue_idle_cause,
                                                 top_stop_idle_queue
 restart of a queue stopped by an error          top_stopped_queue_stays
 ring register writes while enabled or busy      top_queue_reg_writes
+JOBS counter and its clear                      top_jobs_counter
 quiesce and abort of a parked job               top_quiesce_parked
 ==============================================  =============================
 

@@ -27,6 +27,8 @@ IRQ_QUEUE_IDLE   = 1 << 17
 
 # The host sees a done bit set at once on its first read after the QCTRL
 # write. RDRAIN adds 40 cycles for the poll loop, so the bound is 60 cycles.
+PERF_JOBS        = 6
+
 AT_ONCE          = 20
 STALL_CYCLES     = 3000
 
@@ -451,6 +453,54 @@ def case_queue_reg_writes(case):
     case.cmd("ALLOW")
     gc.finish(case)
 
+def case_jobs_counter(case):
+    """JOBS counts completion records of every status at their write
+    response, not while a record is held, and PERF_CTRL clears it."""
+    gc.setup_faults(case)
+    queue = case.add_queue(3, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    q = queue.index
+    jobs = gc.REG_PERF_BASE + 4 * PERF_JOBS
+
+    # one good job, one DESC_ERROR and one READ_ERROR
+    case.place(queue, gc.random_job(case, 64, 8, 150, bits=10))
+    bad = gc.random_job(case, 64, 8, 100)
+    case.place(queue, bad, status=bm.ST_DESC_ERROR, desc_over=dict(head_dim=96))
+    failing = gc.random_job(case, 64, 8, 200)
+    case.place(queue, failing, status=bm.ST_READ_ERROR, partial=True)
+    address = gc.Case.key_addr(failing, 0, 0, 1)
+    case.cmd(f"ERR_RD {address:x} 64 {gc.AXI_SLVERR}")
+    case.expect_fault(0, failing.tag, gc.FC_KEY_READ, q, gc.FS_FETCH, address=address,
+                      lpage=0, entry=0)
+    case.write(gc.REG_PERF_CTRL, 1)
+    case.read(jobs, 0)
+    case.doorbell(queue)
+    case.wait_records(queue)
+    case.cmd("ERR_CLEAR")
+    case.read(jobs, 3)
+
+    # a record held by the write channel is not counted yet
+    job = gc.random_job(case, 64, 8, 130, bits=10)
+    case.place(queue, job)
+    out, size = last_burst(job)
+    case.cmd(f"HOLD_WR {out:x} {size} 0")
+    case.doorbell(queue)
+    case.cmd(f"WAIT_AW {out:x} {size} 200000")
+    case.cmd("WAIT 200")
+    case.cmd("CFG wstall 1")
+    case.cmd("RELEASE_WR")
+    case.cmd("WAIT 1000")
+    case.read(qreg(q, gc.Q_CQ_TAIL), 3)
+    case.read(jobs, 3)
+    case.cmd("CFG wstall 0")
+    case.wait_records(queue)
+    case.read(jobs, 4)
+
+    # cleared at once
+    case.write(gc.REG_PERF_CTRL, 1)
+    case.read(jobs, 0)
+    gc.finish(case)
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -471,5 +521,6 @@ for _name, _function, _title in (
      "a queue stopped by a record write error restarts only on enable"),
     ("top_queue_reg_writes", case_queue_reg_writes,
      "ring register writes while enabled, busy or out of range"),
+    ("top_jobs_counter", case_jobs_counter, "JOBS counter at record write responses"),
 ):
     gc.register(_name, _function, _title)
