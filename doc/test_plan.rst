@@ -705,8 +705,8 @@ top_quiesce_records_queued_large  Two queues of the large build have finished
                                   are required at once.
 ================================  =====================================================
 
-Queue control rules
--------------------
+Queue control and counter rules
+-------------------------------
 
 A reading of sections "Queue Registers", "Quiesce and Abort" and
 "Performance Counters" of the datasheet against the cases above found the
