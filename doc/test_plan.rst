@@ -708,8 +708,8 @@ top_quiesce_records_queued_large  Two queues of the large build have finished
 Queue control and counter rules
 -------------------------------
 
-A reading of sections "Queue Registers", "Quiesce and Abort" and
-"Performance Counters" of the datasheet against the cases above found the
+A reading of sections "Queue Registers", "Quiesce and Abort", "Fault Ring"
+and "Performance Counters" of the datasheet against the cases above found the
 rules in the following table exercised by no case. Each now has a case in ``dv/model/cases_verif.py``.
 
 =======================  ============================================  =====================================
@@ -755,6 +755,14 @@ top_jobs_counter         JOBS counts completion records of any status  PERF_CTRL
                                                                        AWREADY low for 1,000 cycles is not
                                                                        counted until it lands. A second
                                                                        clear reads 0.
+top_fault_write_error    A failed fault record write stops the queue   SLVERR on fault entry 0 for the
+                         it names and advances nothing. Its            KEY_READ record of a job: stopped,
+                         RECORD_WRITE record is held in FAULT_LAST     ERROR bit q, record_error and fault
+                         only, and the next fault record is written    are set, FAULT_TAIL stays 0 and
+                         to the same entry.                            FAULT_LAST holds RECORD_WRITE with
+                                                                       the tag, queue and entry address.
+                                                                       After a restart, the next job's
+                                                                       KEY_READ record lands in entry 0.
 =======================  ============================================  =====================================
 
 Reconfiguration runs
@@ -997,6 +1005,7 @@ queue_idle cause, stop of a queue with no job   top_queue_idle_cause,
 restart of a queue stopped by an error          top_stopped_queue_stays
 ring register writes while enabled or busy      top_queue_reg_writes
 JOBS counter and its clear                      top_jobs_counter
+fault record write error                        top_fault_write_error
 quiesce and abort of a parked job               top_quiesce_parked
 ==============================================  =============================
 

@@ -501,6 +501,57 @@ def case_jobs_counter(case):
     case.read(jobs, 0)
     gc.finish(case)
 
+def case_fault_write_error(case):
+    """A failed fault record write stops the queue it names, advances
+    nothing, leaves a RECORD_WRITE record in FAULT_LAST only, and the next
+    fault record goes to the same entry."""
+    gc.setup_faults(case, size=4)
+    queue = case.add_queue(2, sq_size=4, cq_size=4)
+    case.program_queue(queue)
+    q = queue.index
+    first = gc.random_job(case, 64, 8, 150)
+    case.place(queue, first, status=bm.ST_READ_ERROR, partial=True)
+    second = gc.random_job(case, 64, 8, 150)
+    case.place(queue, second, status=bm.ST_READ_ERROR, partial=True)
+    for job in (first, second):
+        address = gc.Case.key_addr(job, 0, 0, 0)
+        case.cmd(f"ERR_RD {address:x} 64 {gc.AXI_SLVERR}")
+    case.cmd(f"ERR_WR {case.fault_base:x} 32 {gc.AXI_SLVERR}")
+    case.expect_fault(0, second.tag, gc.FC_KEY_READ, q, gc.FS_FETCH,
+                      address=gc.Case.key_addr(second, 0, 0, 0), lpage=0, entry=0)
+
+    # the failed fault record stops the queue
+    case.doorbell(queue)
+    case.poll(qreg(q, gc.Q_STATUS), QS_STOPPED, QS_STOPPED, 200000)
+    case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, 0, 20000)
+    case.read(qreg(q, gc.Q_SQ_HEAD), 1)
+    case.read(qreg(q, gc.Q_CQ_TAIL), 1)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    case.read(gc.REG_ERROR, 1 << q, 0xFFFF)
+    case.read(gc.REG_IRQ_CAUSE, gc.IRQ_RECORD_ERROR | gc.IRQ_FAULT,
+              gc.IRQ_RECORD_ERROR | gc.IRQ_FAULT)
+    rec = bytearray(32)
+    mask = bytearray([0xFF]) * 32
+    rec[0:4] = gc.u32(first.tag)
+    rec[4:8] = gc.u32(gc.FC_RECORD_WRITE | (q << 8))
+    rec[8:16] = gc.u64(case.fault_base)
+    mask[5] = 0x0F
+    mask[16:24] = bytes(8)
+    case.check_fault_last(rec, mask)
+
+    # restart, and the next fault record takes the same entry
+    case.cmd("ERR_CLEAR")
+    case.cmd(f"ERR_RD {gc.Case.key_addr(second, 0, 0, 0):x} 64 {gc.AXI_SLVERR}")
+    case.write(gc.REG_ERROR, 0xFFFF)
+    case.write(gc.REG_IRQ_CAUSE, gc.IRQ_RECORD_ERROR | gc.IRQ_FAULT)
+    case.write(qreg(q, gc.Q_CTRL), 0)
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+    case.wait_records(queue)
+    case.poll(gc.REG_FAULT_TAIL, 0xFFFFFFFF, 1, 20000)
+    case.read(qreg(q, gc.Q_STATUS), QS_ENABLED, 0x1F)
+    case.read(gc.REG_IRQ_CAUSE, gc.IRQ_FAULT, gc.IRQ_RECORD_ERROR | gc.IRQ_FAULT)
+    gc.finish(case)
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -522,5 +573,6 @@ for _name, _function, _title in (
     ("top_queue_reg_writes", case_queue_reg_writes,
      "ring register writes while enabled, busy or out of range"),
     ("top_jobs_counter", case_jobs_counter, "JOBS counter at record write responses"),
+    ("top_fault_write_error", case_fault_write_error, "SLVERR on a fault record write"),
 ):
     gc.register(_name, _function, _title)
