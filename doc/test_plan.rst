@@ -763,6 +763,15 @@ top_fault_write_error    A failed fault record write stops the queue   SLVERR on
                                                                        the tag, queue and entry address.
                                                                        After a restart, the next job's
                                                                        KEY_READ record lands in entry 0.
+top_fault_ring_regs      With FAULT_SIZE 0 no record is written and    A KEY_READ fault with FAULT_SIZE 0
+                         no overflow is reported. A FAULT_SIZE above   writes nothing and sets no overflow.
+                         65,536 or a FAULT_HEAD at or above the size   FAULT_SIZE 65,537 and FAULT_HEAD 4
+                         is ignored, a size write zeroes head and      are ignored, FAULT_SIZE 4 zeroes
+                         tail, and the low 5 base bits are ignored.    head and tail. With FAULT_HEAD 2
+                                                                       one record lands at the aligned
+                                                                       base and the next overflows, with
+                                                                       FAULT_STATUS, fault_overflow and
+                                                                       FAULT_LAST set and entry 1 intact.
 =======================  ============================================  =====================================
 
 Reconfiguration runs
@@ -1006,6 +1015,7 @@ restart of a queue stopped by an error          top_stopped_queue_stays
 ring register writes while enabled or busy      top_queue_reg_writes
 JOBS counter and its clear                      top_jobs_counter
 fault record write error                        top_fault_write_error
+fault ring of size 0, size and head writes      top_fault_ring_regs
 quiesce and abort of a parked job               top_quiesce_parked
 ==============================================  =============================
 

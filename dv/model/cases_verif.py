@@ -552,6 +552,69 @@ def case_fault_write_error(case):
     case.read(gc.REG_IRQ_CAUSE, gc.IRQ_FAULT, gc.IRQ_RECORD_ERROR | gc.IRQ_FAULT)
     gc.finish(case)
 
+def case_fault_ring_regs(case):
+    """With FAULT_SIZE 0 no fault record is written and no overflow is
+    reported. Out-of-range FAULT_SIZE and FAULT_HEAD writes are ignored, a
+    size write zeroes head and tail, and the low 5 base bits are ignored."""
+    gc.start(case)
+    base = case.small(32 * 4, 0x1000)
+    case.fault_base = base
+    case.write(gc.REG_FAULT_BASE_LO, base | 0x1F)
+    case.write(gc.REG_FAULT_BASE_HI, base >> 32)
+    case.read(gc.REG_FAULT_SIZE, 0)
+    queue = case.add_queue(6, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    q = queue.index
+
+    jobs = []
+    for n in range(3):
+        job = gc.random_job(case, 64, 8, 130)
+        case.place(queue, job, status=bm.ST_READ_ERROR, partial=True)
+        case.cmd(f"ERR_RD {gc.Case.key_addr(job, 0, 0, 1):x} 64 {gc.AXI_SLVERR}")
+        jobs.append(job)
+
+    # no ring: the fault is produced, nothing is written
+    case.cmd(f"FORBID_WR {base:x} {32 * 4}")
+    case.write(qreg(q, gc.Q_SQ_TAIL), 1)
+    case.wait_records(queue, 1)
+    case.read(gc.REG_IRQ_CAUSE, gc.IRQ_FAULT, gc.IRQ_FAULT | gc.IRQ_FAULT_OVERFLOW)
+    case.read(gc.REG_FAULT_STATUS, 0)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    case.cmd("ALLOW")
+
+    # size and head writes
+    case.write(gc.REG_FAULT_SIZE, 65537)
+    case.read(gc.REG_FAULT_SIZE, 0)
+    case.write(gc.REG_FAULT_SIZE, 4)
+    case.read(gc.REG_FAULT_SIZE, 4)
+    case.read(gc.REG_FAULT_HEAD, 0)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    case.write(gc.REG_FAULT_HEAD, 4)
+    case.read(gc.REG_FAULT_HEAD, 0)
+    case.write(gc.REG_FAULT_HEAD, 2)
+    case.read(gc.REG_FAULT_HEAD, 2)
+
+    # head 2: one entry is free, the next record overflows
+    case.expect_fault(0, jobs[1].tag, gc.FC_KEY_READ, q, gc.FS_FETCH,
+                      address=gc.Case.key_addr(jobs[1], 0, 0, 1), lpage=0, entry=0)
+    # the bench checks writes by line, so entry 1 is checked by its content
+    case.mem.fill(base + 32, 32, gc.SENTINEL)
+    case.expect_bytes(base + 32, bytes([gc.SENTINEL]) * 32)
+    case.cmd(f"FORBID_WR {base + 64:x} 64")
+    case.write(qreg(q, gc.Q_SQ_TAIL), 2)
+    case.wait_records(queue, 2)
+    case.poll(gc.REG_FAULT_TAIL, 0xFFFFFFFF, 1, 20000)
+    case.read(gc.REG_FAULT_STATUS, 0)
+    case.write(qreg(q, gc.Q_SQ_TAIL), 3)
+    case.wait_records(queue, 3)
+    case.cmd("WAIT 200")
+    case.read(gc.REG_FAULT_TAIL, 1)
+    case.read(gc.REG_FAULT_STATUS, 1)
+    case.read(gc.REG_IRQ_CAUSE, gc.IRQ_FAULT_OVERFLOW, gc.IRQ_FAULT_OVERFLOW)
+    case.read(gc.REG_FAULT_LAST, jobs[2].tag)
+    case.cmd("ALLOW")
+    gc.finish(case)
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -574,5 +637,6 @@ for _name, _function, _title in (
      "ring register writes while enabled, busy or out of range"),
     ("top_jobs_counter", case_jobs_counter, "JOBS counter at record write responses"),
     ("top_fault_write_error", case_fault_write_error, "SLVERR on a fault record write"),
+    ("top_fault_ring_regs", case_fault_ring_regs, "fault ring of size 0, size and head writes"),
 ):
     gc.register(_name, _function, _title)
