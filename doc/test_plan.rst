@@ -1057,20 +1057,29 @@ checks function only. It has two parts.
   ``bsk_cluster``, so the survivor monitor is not bound and survivors and
   scores are not compared.
 
-The results on the small-build netlist of this release's RTL, from
-``make synth``, measured on a shared machine, are given in the following
-table.
+Two small-build netlists were run, both from ``make synth``: the one of the
+release before the command processor's quiesce fix (1,186,480 cells) and the
+one of the release with it (1,110,633 cells). The results, measured on a
+shared machine, are given in the following table.
 
-=========================================  ========================================  ===========  ===========
-Part                                       Result                                    Wall time    Peak memory
-=========================================  ========================================  ===========  ===========
-``gls-reset``                              passed, every control output known from   17 s         1.7 GiB
-                                           the first cycle after release
-``gls-reset`` without reset                failed as required, 11 of 14 control      not timed    not timed
-                                           outputs unknown
-``gls-case`` with top_main_offset_max      passed, 8,875 cycles, 1,024 output        3 min 4 s    2.9 GiB
-                                           elements bit-exact, record equal
-=========================================  ========================================  ===========  ===========
+=================  =========================================  ========================================  ===========  ===========
+Netlist            Part                                       Result                                    Wall time    Peak memory
+=================  =========================================  ========================================  ===========  ===========
+Before the fix     ``gls-reset``                              passed, every control output known from   17 s         1.7 GiB
+                                                              the first cycle after release
+Before the fix     ``gls-reset`` without reset                failed as required, 11 of 14 control      not timed    not timed
+                                                              outputs unknown
+Before the fix     ``gls-case`` with top_main_offset_max      passed, 8,875 cycles, 1,024 output        3 min 4 s    2.9 GiB
+                                                              elements bit-exact, record equal
+With the fix       ``gls-reset``                              passed, as above                          24 s         1.7 GiB
+With the fix       ``gls-reset`` without reset                failed as required                        not timed    not timed
+With the fix       ``gls-case`` with top_main_offset_max      passed, as above                          2 min 29 s   2.5 GiB
+With the fix       ``gls-case`` with                          passed, 11,481 cycles, done 6 cycles      1 min 41 s   2.7 GiB
+                   top_quiesce_error_record_wait              after the request, both records equal
+=================  =========================================  ========================================  ===========  ===========
+
+Without its build of about 20 s, the case runs at about 70 cycles a second,
+so most of the reset check's time is the build of the netlist.
 
 The large build's netlist is not run.
 
