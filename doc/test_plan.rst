@@ -772,6 +772,11 @@ top_fault_ring_regs      With FAULT_SIZE 0 no record is written and    A KEY_REA
                                                                        base and the next overflows, with
                                                                        FAULT_STATUS, fault_overflow and
                                                                        FAULT_LAST set and entry 1 intact.
+top_queue_strobes        A register write changes only strobed bytes,  A quiesce written to QCTRL with
+                         and an unstrobed byte of a write-one-to-      byte 0 unstrobed is not taken.
+                         clear field counts as zeros.                  Strobed, done follows. A QSTATUS
+                                                                       write of quiesce_done with byte 0
+                                                                       unstrobed clears nothing.
 =======================  ============================================  =====================================
 
 Reconfiguration runs
@@ -1016,6 +1021,7 @@ ring register writes while enabled or busy      top_queue_reg_writes
 JOBS counter and its clear                      top_jobs_counter
 fault record write error                        top_fault_write_error
 fault ring of size 0, size and head writes      top_fault_ring_regs
+strobed QCTRL and QSTATUS writes                top_queue_strobes
 quiesce and abort of a parked job               top_quiesce_parked
 ==============================================  =============================
 

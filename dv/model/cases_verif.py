@@ -615,6 +615,40 @@ def case_fault_ring_regs(case):
     case.cmd("ALLOW")
     gc.finish(case)
 
+def case_queue_strobes(case):
+    """QCTRL takes only strobed bytes, and an unstrobed byte of a QSTATUS
+    write clears nothing."""
+    gc.start(case)
+    queue = case.add_queue(5, sq_size=4, cq_size=4)
+    case.program_queue(queue)
+    q = queue.index
+    ctrl = qreg(q, gc.Q_CTRL)
+    status = qreg(q, gc.Q_STATUS)
+
+    # a quiesce written with byte 0 unstrobed changes nothing
+    case.cmd(f"WS {ctrl:03x} {CTRL_ENABLE | CTRL_QUIESCE:08x} e 0")
+    case.read(ctrl, CTRL_ENABLE)
+    case.cmd("WAIT 200")
+    case.read(status, QS_ENABLED, 0x1F)
+
+    # strobed, it is taken and done follows at once
+    case.cmd(f"WS {ctrl:03x} {CTRL_ENABLE | CTRL_QUIESCE:08x} 1 0")
+    case.read(ctrl, CTRL_ENABLE | CTRL_QUIESCE)
+    case.poll(status, QS_QUIESCE_DONE, QS_QUIESCE_DONE, 200)
+
+    # clearing done with byte 0 unstrobed clears nothing
+    case.cmd(f"WS {status:03x} {QS_QUIESCE_DONE:08x} e 0")
+    case.read(status, QS_ENABLED | QS_QUIESCE_DONE, 0x1F)
+    case.cmd(f"WS {status:03x} {QS_QUIESCE_DONE:08x} 1 0")
+    case.read(status, QS_ENABLED, 0x1F)
+
+    # the queue runs once the request is cleared
+    case.write(ctrl, CTRL_ENABLE)
+    case.place(queue, gc.random_job(case, 64, 8, 90, bits=10))
+    case.doorbell(queue)
+    case.wait_records(queue)
+    gc.finish(case)
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -638,5 +672,6 @@ for _name, _function, _title in (
     ("top_jobs_counter", case_jobs_counter, "JOBS counter at record write responses"),
     ("top_fault_write_error", case_fault_write_error, "SLVERR on a fault record write"),
     ("top_fault_ring_regs", case_fault_ring_regs, "fault ring of size 0, size and head writes"),
+    ("top_queue_strobes", case_queue_strobes, "strobed QCTRL and QSTATUS writes"),
 ):
     gc.register(_name, _function, _title)
