@@ -708,8 +708,8 @@ top_quiesce_records_queued_large  Two queues of the large build have finished
 Queue control and counter rules
 -------------------------------
 
-A reading of sections "Queue Registers", "Quiesce and Abort", "Fault Ring"
-and "Performance Counters" of the datasheet against the cases above found the
+A reading of sections "Bus Rules", "Queue Registers", "Quiesce and Abort",
+"Fault Ring" and "Performance Counters" of the datasheet against the cases above found the
 rules in the following table exercised by no case. Each now has a case in ``dv/model/cases_verif.py``.
 
 =======================  ============================================  =====================================
