@@ -709,8 +709,9 @@ Queue control and counter rules
 -------------------------------
 
 A reading of sections "Bus Rules", "Queue Registers", "Quiesce and Abort",
-"Fault Ring" and "Performance Counters" of the datasheet against the cases above found the
-rules in the following table exercised by no case. Each now has a case in ``dv/model/cases_verif.py``.
+"Fault Ring" and "Performance Counters" of the datasheet against the cases
+above found the rules in the following table exercised by no case. Each now
+has a case in ``dv/model/cases_verif.py``.
 
 =======================  ============================================  =====================================
 Case                     Rule                                          Sequence and check
