@@ -198,10 +198,12 @@ module tb_gls_reset
     errors      = 0;
     first_known = 0;
     rst_n       = no_reset ? 1'b1 : 1'b0;
+    if (reset_cycles < 3) fail($sformatf("+reset_cycles=%0d, at least 3 are checked", reset_cycles));
 
-    // in reset: from the second edge every control is known and low
+    // in reset: from the second edge every control is known and low, and
+    // rst_n is sampled low at exactly reset_cycles edges
     repeat (2) @(posedge clk);
-    for (int unsigned n = 1; n < reset_cycles; n++) begin
+    for (int unsigned n = 2; n < reset_cycles; n++) begin
       @(negedge clk);
       if (!no_reset && (!all_known(unknown) || any_high()))
         fail($sformatf("reset cycle %0d: unknown%s, or a valid, ready or irq high", n,
