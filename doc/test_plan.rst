@@ -1066,8 +1066,9 @@ checks function only. It has two parts.
 
 Two small-build netlists were run, both from ``make synth``: the one of the
 release before the command processor's quiesce fix (1,186,480 cells) and the
-one of the release with it (1,110,633 cells). The results, measured on a
-shared machine, are given in the following table.
+one of the release with the fix and the command processor's later timing
+changes (1,118,584 cells). The results, measured on a shared machine, are
+given in the following table.
 
 =================  =========================================  ========================================  ===========  ===========
 Netlist            Part                                       Result                                    Wall time    Peak memory
@@ -1078,10 +1079,10 @@ Before the fix     ``gls-reset`` without reset                failed as required
                                                               outputs unknown
 Before the fix     ``gls-case`` with top_main_offset_max      passed, 8,875 cycles, 1,024 output        3 min 4 s    2.9 GiB
                                                               elements bit-exact, record equal
-With the fix       ``gls-reset``                              passed, as above                          24 s         1.7 GiB
+With the fix       ``gls-reset``                              passed, as above                          18 s         1.7 GiB
 With the fix       ``gls-reset`` without reset                failed as required                        not timed    not timed
-With the fix       ``gls-case`` with top_main_offset_max      passed, as above                          2 min 29 s   2.5 GiB
-With the fix       ``gls-case`` with                          passed, 11,481 cycles, done 6 cycles      1 min 41 s   2.7 GiB
+With the fix       ``gls-case`` with top_main_offset_max      passed, as above                          2 min 21 s   2.8 GiB
+With the fix       ``gls-case`` with                          passed, 11,481 cycles, done 6 cycles      2 min 11 s   2.7 GiB
                    top_quiesce_error_record_wait              after the request, both records equal
 =================  =========================================  ========================================  ===========  ===========
 

@@ -112,8 +112,8 @@ targets are listed unchanged; misses and unbuilt features are in
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14 |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 43 of 43 killed (30 drawn first, 13 added with the append unit, the translator bench, the rounding and reduction tests) |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 44 ps to spare (2,560 ps). The static report before placement still shows negative slack on nets that are buffered only at placement (see `doc/known_issues.rst`). Not signed off: `make pnr` has not been run |
-| Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 24 s, 1.7 GiB |
-| Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,875 cycles in 2 min 29 s, 2.5 GiB; top_quiesce_error_record_wait passes as well. Survivors are not compared on the netlist |
+| Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 18 s, 1.7 GiB |
+| Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,875 cycles in 2 min 21 s, 2.8 GiB; top_quiesce_error_record_wait passes as well. Survivors are not compared on the netlist |
 | Small build size, measured before the exact rounding of the writeback | | `make synth` | 960,644 cells, 156,141 registers, 289 register-file macros (the descriptor buffer's last tile, whose bits are never read, is dropped), 168,650 um2 |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 329 ps (2,933 ps), latest path from `m_axi_arready` into the fetch scheduler. Missed |
 | Large build size | | `make synth-large` | 3.99 million cells, 654,606 registers, 1,116 register-file macros, 684,857 um2 |
