@@ -1086,6 +1086,9 @@ With the fix       ``gls-case`` with                          passed, 11,481 cyc
                    top_quiesce_error_record_wait              after the request, both records equal
 =================  =========================================  ========================================  ===========  ===========
 
+The reset check before the fix ran with an earlier bench that held rst_n low
+for five edges instead of four.
+
 Without its build of about 20 s, the case runs at about 70 cycles a second,
 so most of the reset check's time is the build of the netlist.
 
