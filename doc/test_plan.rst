@@ -1092,7 +1092,8 @@ for five edges instead of four.
 Without its build of about 20 s, the case runs at about 70 cycles a second,
 so most of the reset check's time is the build of the netlist.
 
-The large build's netlist is not run.
+The large build's netlist is not run, nor a netlist of the command
+processor's changes to dispatch readiness that followed the second one.
 
 Directed Tests from the Models
 ==============================
