@@ -16,7 +16,9 @@ failing the suite. Such tests are listed in section 3.
 - The gate-level run (``make gls``) covers the small build's synthesized
   netlist only, without timing, with the reset check and one top-level case.
   The survivor monitor cannot be bound in the netlist, so survivors and scores
-  are not compared there. The large build's netlist has not been run.
+  are not compared there. The large build's netlist has not been run, and
+  the command processor's last dispatch changes have not been synthesized
+  and run at gate level.
 - The quiesce bound (``make formal``, tasks of ``quiesce.sby``) holds for
   queue control and dispatch only, with the descriptor fetch, arbiter and
   record writer replaced by assumptions. It does not cover a queue that is
