@@ -120,6 +120,9 @@ hexadecimal, counts and responses decimal.
        ``CFG bp_p1 N``
      - read latency and backpressure of one port, in place of the common
        setting
+   * - ``CFG wstall N``
+     - with N = 1 AWREADY and WREADY stay low until ``CFG wstall 0``, while
+       B responses are still returned
    * - ``W addr data``
      - register write, response must be OKAY
    * - ``WS addr data strb resp``
@@ -674,6 +677,113 @@ top_reconfig_random         Two sequences grow by one packet at a time while fen
                             points. Also at 30% backpressure and a 150-cycle memory.
 ==========================  =========================================================
 
+Quiesce with a held record write
+--------------------------------
+
+The cases in the following table come from ``dv/model/cases_verif.py`` and
+are written from section "Quiesce and Abort" of the datasheet alone. In each
+of them the quiesce finds the queue's job past the point where a quiesce could
+stop it, with only its completion record left to write and the write channel
+stalled by ``CFG wstall``. The done bit is then required at once, which the
+cases take as the host seeing it within 60 cycles of the QCTRL write (the
+``RDRAIN`` limit of 20 cycles plus its 40 cycles of poll delay). While the
+channel stays stalled for 3,000 more cycles, busy must stay set, CQ_TAIL at 0
+and the queue's completion cause clear. After the stall, the record must land
+once with the job's own status, no further write may reach the ring or the
+rows for 3,000 cycles, and a second job must complete into the next ring entry.
+
+================================  =====================================================
+Case                              Sequence and check
+================================  =====================================================
+top_quiesce_record_wait           Every output write response of the queue's only
+                                  job has returned, and its record waits at AWREADY
+                                  low. Also run on the large build.
+top_quiesce_error_record_wait     The only job is stopped by SLVERR on a plane-0 key
+                                  sector, and its READ_ERROR record and KEY_READ fault
+                                  record both wait at AWREADY low. The job retires
+                                  with READ_ERROR and SQ_HEAD advances. Also run on
+                                  the large build.
+top_quiesce_records_queued_large  Two queues of the large build have finished
+                                  writeback, and both records wait, one behind the
+                                  other. Both queues are quiesced, and both done bits
+                                  are required at once.
+================================  =====================================================
+
+Queue control and counter rules
+-------------------------------
+
+A reading of sections "Bus Rules", "Queue Registers", "Quiesce and Abort",
+"Fault Ring" and "Performance Counters" of the datasheet against the cases
+above found the rules in the following table exercised by no case. Each now
+has a case in ``dv/model/cases_verif.py``.
+
+=======================  ============================================  =====================================
+Case                     Rule                                          Sequence and check
+=======================  ============================================  =====================================
+top_quiesce_abort_both   When quiesce and abort are both set, the      QCTRL is written 0x7 while the job's
+                         abort applies, and both done bits are set     last key plane is held 400 cycles.
+                         when it ends.                                 Both done bits and both causes are
+                                                                       set, the record is ABORTED, SQ_HEAD
+                                                                       advances, and the queue runs again.
+top_queue_idle_cause     queue_idle is set when busy clears and the    Not set while the next descriptor
+                         queue cannot start another job by itself.     runs with its reads held. Set when
+                                                                       the ring empties and when enable is
+                                                                       cleared during a job, which still
+                                                                       completes while the next descriptor
+                                                                       is not fetched. irq follows it under
+                                                                       IRQ_ENABLE.
+top_stop_idle_queue      A request finds no job, so done is set at     Quiesce, then abort, of an enabled
+                         once. A request is a level that blocks        empty queue: done within 60 cycles
+                         descriptors. Enable going from 0 to 1 clears  and no record. A doorbell during the
+                         QSTATUS bits 4:2.                             abort request fetches nothing for
+                                                                       2,000 cycles. Enable 0 then 1 clears
+                                                                       both done bits and the job runs.
+top_stopped_queue_stays  A queue stopped by an error takes no          SLVERR on the first record write.
+                         descriptor until enable is cleared and set    stopped, ERROR bit q and record_error
+                         again, and clearing ERROR does not restart    are set, CQ_TAIL stays 0. Clearing
+                         it. A failed record does not advance CQ_TAIL  ERROR, or writing enable as 1 again,
+                         and sets no completion cause.                 leaves SQ_HEAD at 1 for 2,000 cycles.
+                                                                       Enable 0 then 1 clears stopped, and
+                                                                       the next record lands in entry 0.
+top_queue_reg_writes     Ring base and size registers are taken only   Sizes and bases are taken while
+                         while the queue is disabled and not busy. A   disabled and idle, and a size write
+                         size above 65,536, or an index at or above    zeroes SQ_TAIL or CQ_HEAD. Sizes of
+                         the ring size, is ignored. Base bits below    65,537 and indices equal to the size
+                         the alignment read back as written.           are ignored. Base and size writes
+                                                                       while enabled, and while busy with
+                                                                       enable cleared, are ignored. Jobs
+                                                                       use the aligned bases, and no read
+                                                                       reaches the base written late.
+top_jobs_counter         JOBS counts completion records of any status  PERF_CTRL clears JOBS. An OK, a
+                         at their write response, and PERF_CTRL        DESC_ERROR and a READ_ERROR record
+                         clears every counter at once.                 give 3. A fourth record held at
+                                                                       AWREADY low for 1,000 cycles is not
+                                                                       counted until it lands. A second
+                                                                       clear reads 0.
+top_fault_write_error    A failed fault record write stops the queue   SLVERR on fault entry 0 for the
+                         it names and advances nothing. Its            KEY_READ record of a job: stopped,
+                         RECORD_WRITE record is held in FAULT_LAST     ERROR bit q, record_error and fault
+                         only, and the next fault record is written    are set, FAULT_TAIL stays 0 and
+                         to the same entry.                            FAULT_LAST holds RECORD_WRITE with
+                                                                       the tag, queue and entry address.
+                                                                       After a restart, the next job's
+                                                                       KEY_READ record lands in entry 0.
+top_fault_ring_regs      With FAULT_SIZE 0 no record is written and    A KEY_READ fault with FAULT_SIZE 0
+                         no overflow is reported. A FAULT_SIZE above   writes nothing and sets no overflow.
+                         65,536 or a FAULT_HEAD at or above the size   FAULT_SIZE 65,537 and FAULT_HEAD 4
+                         is ignored, a size write zeroes head and      are ignored, FAULT_SIZE 4 zeroes
+                         tail, and the low 5 base bits are ignored.    head and tail. With FAULT_HEAD 2
+                                                                       one record lands at the aligned
+                                                                       base and the next overflows, with
+                                                                       FAULT_STATUS, fault_overflow and
+                                                                       FAULT_LAST set and entry 1 intact.
+top_queue_strobes        A register write changes only strobed bytes,  A quiesce written to QCTRL with
+                         and an unstrobed byte of a write-one-to-      byte 0 unstrobed is not taken.
+                         clear field counts as zeros.                  Strobed, done follows. A QSTATUS
+                                                                       write of quiesce_done with byte 0
+                                                                       unstrobed clears nothing.
+=======================  ============================================  =====================================
+
 Reconfiguration runs
 --------------------
 
@@ -905,6 +1015,18 @@ invalidate waiting on fills and append writes   top_fill_epoch_count,
                                                 top_inv_append_outstanding
 quiesce and abort during the final plane        top_quiesce_final_plane
 quiesce of a job in writeback                   top_quiesce_writeback
+quiesce while a record write is held            top_quiesce_record_wait,
+                                                top_quiesce_error_record_wait,
+                                                top_quiesce_records_queued_large
+quiesce and abort together                      top_quiesce_abort_both
+queue_idle cause, stop of a queue with no job   top_queue_idle_cause,
+                                                top_stop_idle_queue
+restart of a queue stopped by an error          top_stopped_queue_stays
+ring register writes while enabled or busy      top_queue_reg_writes
+JOBS counter and its clear                      top_jobs_counter
+fault record write error                        top_fault_write_error
+fault ring of size 0, size and head writes      top_fault_ring_regs
+strobed QCTRL and QSTATUS writes                top_queue_strobes
 quiesce and abort of a parked job               top_quiesce_parked
 ==============================================  =============================
 
@@ -921,6 +1043,61 @@ vectors are written by ``make cases`` or ``python3 dv/model/gen_cases.py``
 self-check: the plane bounds bracket the exact score, the two BF16 rounding
 paths agree on random and tie quotients, the survivor set equals the rule of
 the specification, and the output of a random job lies within its bound.
+
+Gate-level Simulation
+=====================
+
+``make gls`` runs the synthesized small-build netlist (``GLS_NETLIST``, by
+default the output of ``make synth``) with the ASAP7 cell models of the
+platform and the behavioural models of the register-file macros in
+``rtl/common/macros``. The run is four-state and starts from X, with no
+random start state. Specify paths and timing checks are off, so the run
+checks function only. It has two parts.
+
+* ``gls-reset`` (``dv/gls/tb_gls_reset.sv``) holds every input idle and known,
+  holds rst_n low for 4 cycles and releases it. From the second edge in reset
+  every control output (the valid, ready and response outputs of the
+  register slave, the read and write masters and the append stream, and
+  ``irq``) must be known and every valid, ready and ``irq`` low. From the
+  third cycle after release, and for 200 cycles, every control output must be
+  neither X nor Z. The same bench is then run without reset and must fail, so
+  an unknown output is shown to be caught on the netlist.
+* ``gls-case`` plays one top-level case (``GLS_CASE``, by default
+  top_main_offset_max) through ``dv/tb/tb_top.sv`` built with ``BSK_GLS``.
+  Records and outputs are compared as in the RTL runs. The netlist keeps no
+  ``bsk_cluster``, so the survivor monitor is not bound and survivors and
+  scores are not compared.
+
+Two small-build netlists were run, both from ``make synth``: the one of the
+release before the command processor's quiesce fix (1,186,480 cells) and the
+one of the release with the fix and the command processor's later timing
+changes (1,118,584 cells). The results, measured on a shared machine, are
+given in the following table.
+
+=================  =========================================  ========================================  ===========  ===========
+Netlist            Part                                       Result                                    Wall time    Peak memory
+=================  =========================================  ========================================  ===========  ===========
+Before the fix     ``gls-reset``                              passed, every control output known from   17 s         1.7 GiB
+                                                              the first cycle after release
+Before the fix     ``gls-reset`` without reset                failed as required, 11 of 14 control      not timed    not timed
+                                                              outputs unknown
+Before the fix     ``gls-case`` with top_main_offset_max      passed, 8,875 cycles, 1,024 output        3 min 4 s    2.9 GiB
+                                                              elements bit-exact, record equal
+With the fix       ``gls-reset``                              passed, as above                          18 s         1.7 GiB
+With the fix       ``gls-reset`` without reset                failed as required                        not timed    not timed
+With the fix       ``gls-case`` with top_main_offset_max      passed, as above                          2 min 21 s   2.8 GiB
+With the fix       ``gls-case`` with                          passed, 11,481 cycles, done 6 cycles      2 min 11 s   2.7 GiB
+                   top_quiesce_error_record_wait              after the request, both records equal
+=================  =========================================  ========================================  ===========  ===========
+
+The reset check before the fix ran with an earlier bench that held rst_n low
+for five edges instead of four.
+
+Without its build of about 20 s, the case runs at about 70 cycles a second,
+so most of the reset check's time is the build of the netlist.
+
+The large build's netlist is not run, nor a netlist of the command
+processor's changes to dispatch readiness that followed the second one.
 
 Directed Tests from the Models
 ==============================
