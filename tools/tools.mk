@@ -33,3 +33,61 @@ synth_run = $(SYNTH_WRAP) /usr/bin/time -v -o $(4).time \
             || { tail -40 $(4).log; grep -h 'Maximum resident' $(4).time; exit 1; }; \
             python3 tools/unit_table.py $(4).log $(4).time > $(4).units.txt \
             || { tail -20 $(4).units.txt; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Unit layout and equivalence
+# ----------------------------------------------------------------------------
+
+PNR_EXE        ?= /usr/local/bin/laypnr
+PNR_CORES      ?= 3
+ASAP7_CELL_LIBS = $(foreach lib,$(ASAP7_SLOW_LIBS),'$(lib)')
+ASAP7_ALL_LIBS  = $(subst $(space),$(comma),$(strip $(ASAP7_CELL_LIBS) $(foreach lib,$(ASAP7_MACRO_LIB),'$(lib)')))
+comma          := ,
+space          := $(subst ,, )
+
+# unit_synth_run(unit, file list, constraints, output folder, threads,
+# parameters): netlist, stages and reference for the equivalence check
+unit_synth_run = mkdir -p $(4) && \
+                 $(SYN) tools/synth_unit.tcl $(1) $(2) $(3) $(4) \
+                 "$(ASAP7_SLOW_LIBS)" "$(ASAP7_MACRO_LIB)" $(5) "$(6)" > $(4)/synth.log 2>&1 \
+                 || { tail -40 $(4)/synth.log; exit 1; }
+
+# pnr_run(unit, netlist, constraints, work folder, macros, config, report hook):
+# the stock flow from the netlist to the final report, with port delays that
+# follow the clock tree from the floorplan on
+pnr_run = rm -rf $(4) && mkdir -p $(4) && \
+          /usr/bin/time -v -o $(4)/time.txt \
+          $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(abspath $(6)) WORK_HOME=$(abspath $(4)) \
+            PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(2)) PNR_SDC=$(abspath $(3)) \
+            PNR_MACROS="$(5)" POST_FINAL_REPORT_TCL=$(abspath $(7)) \
+            POST_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl) \
+            OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish > $(4)/flow.log 2>&1 \
+          || { tail -40 $(4)/flow.log; exit 1; }
+
+# eq_run(unit, synthesis folder, routed netlist, work folder): the checker
+# refuses inputs in its own folder, so they are copied one level below. Only
+# exit 0 is a pass, and the status file records the exit code.
+eq_run = rm -rf $(4) && mkdir -p $(4)/in && \
+         cp $(2)/ref.v $(2)/ref.v.boxes $(4)/in/ && cp $(3) $(4)/in/net.v && \
+         cp -r $(2)/stages $(4)/in/stages && \
+         golden_x=free; \
+         grep -qE '^(x|undriven|full_case|parallel_case|z) ' $(2)/ref.findings && golden_x=dont_care; \
+         { echo "input_paths:"; \
+           echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+           echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+           echo "verilog_design1_top: '$(1)'"; \
+           echo "verilog_design2_top: '$(1)'"; \
+           echo "liberty_files: [$(ASAP7_ALL_LIBS)]"; \
+           echo "mode: replace"; \
+           echo "golden_x: $$golden_x"; \
+           echo "coarse_cells: true"; \
+           echo "clock: ['clk']"; \
+           echo "hints: ['in/stages']"; \
+           echo "budget_wall_s: $(EQ_WALL)"; \
+           echo "report_json: 'report.json'"; \
+           echo "log_file: 'eq.log'"; } > $(4)/job.yaml && \
+         cd $(4) && { $(EQ) --config job.yaml > run.log 2>&1; status=$$?; }; \
+         echo "exit $$status golden_x $$golden_x" > status.txt; \
+         tail -3 run.log; test $$status -eq 0
+EQ_WALL        ?= 3600
