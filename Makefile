@@ -162,6 +162,45 @@ synth-units: $(SYNTH_DIR)/small.units.txt
 	@cat $<
 
 # ----------------------------------------------------------------------------
+# Layout and equivalence of the small build, unit by unit
+# ----------------------------------------------------------------------------
+
+PNR_DIR     := $(BUILD_DIR)/pnr
+PNR_SDC     := syn/bsk_unit.sdc
+PNR_CONFIG  := pnr/config.mk
+PNR_THREADS ?= 3
+PNR_UNITS   ?= bsk_bt_xlate bsk_softmax
+
+# Parameters that the small build's top gives a unit apart from its defaults
+PNR_PARAMS_bsk_writeback := WRITE_IDS=15
+
+.PHONY: pnr pnr-results $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eqcheck-,$(PNR_UNITS))
+
+# Layouts run one at a time. A unit that fails still leaves the others to
+# run, and the table at the end fails the target.
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit eqcheck-$$unit || echo "pnr $$unit failed"; \
+	done
+	@$(MAKE) --no-print-directory pnr-results
+
+pnr-results:
+	python3 pnr/results.py $(PNR_DIR) $(PNR_UNITS)
+
+# The unit's macros are those that its netlist places
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@echo "pnr $* synthesis"
+	@rm -rf $(PNR_DIR)/$*
+	@$(call unit_synth_run,$*,rtl/bsk_rtl.f,$(PNR_SDC),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(PNR_PARAMS_$*))
+	@echo "pnr $* layout"
+	@macros="$$(grep -o 'fakeregfile_[0-9x]*' $(PNR_DIR)/$*/synth/netlist.v | sort -u | tr '\n' ' ')"; \
+	$(call pnr_run,$*,$(PNR_DIR)/$*/synth/netlist.v,$(PNR_SDC),$(PNR_DIR)/$*/flow,$$macros,$(PNR_CONFIG),pnr/signoff.tcl)
+
+$(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%:
+	@echo "eqcheck $*"
+	@$(call eq_run,$*,$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/eq)
+
+# ----------------------------------------------------------------------------
 # Coverage: line, branch and cover points in Verilator over make test's runs
 # ----------------------------------------------------------------------------
 

@@ -1,0 +1,37 @@
+# ============================================================================
+# bsk_unit.sdc : clock and port budget of one unit, ASAP7 units (ps)
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Clocks
+# ----------------------------------------------------------------------------
+
+set clock_period 2604
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# A unit port faces a register of a neighbouring unit on the same clock tree,
+# so port delays are given on a virtual clock that the router aligns with
+# the tree. On the real clock every input would need a hold buffer to cover
+# the tree's insertion delay.
+create_clock -name clk_ports -period $clock_period
+
+set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
+
+# ----------------------------------------------------------------------------
+# Port budget
+# ----------------------------------------------------------------------------
+
+# Each side of a unit border gets 40% of the period, which leaves 20% for a
+# ready that is decoded from the valid and payload in the same cycle
+set unit_input_max  [expr {0.40 * $clock_period}]
+set unit_input_min  50
+set unit_output_max [expr {0.40 * $clock_period}]
+set unit_output_min 50
+
+set_input_delay  -max $unit_input_max  -clock clk_ports [all_inputs -no_clocks]
+set_input_delay  -min $unit_input_min  -clock clk_ports [all_inputs -no_clocks]
+set_output_delay -max $unit_output_max -clock clk_ports [all_outputs]
+set_output_delay -min $unit_output_min -clock clk_ports [all_outputs]
+
+set_load 2.0 [all_outputs]
