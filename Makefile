@@ -169,7 +169,8 @@ PNR_DIR     := $(BUILD_DIR)/pnr
 PNR_SDC     := syn/bsk_unit.sdc
 PNR_CONFIG  := pnr/config.mk
 PNR_THREADS ?= 3
-PNR_UNITS   ?= bsk_bt_xlate bsk_softmax
+PNR_UNITS   ?= bsk_bt_xlate bsk_softmax bsk_cmd_proc bsk_scoreboard bsk_query_loader \
+               bsk_threshold bsk_writeback bsk_lane_array bsk_fetch_sched bsk_v_unit
 
 # Parameters that the small build's top gives a unit apart from its defaults
 PNR_PARAMS_bsk_writeback := WRITE_IDS=15
