@@ -85,6 +85,7 @@ eq_run = rm -rf $(4) && mkdir -p $(4)/in && \
            echo "clock: ['clk']"; \
            echo "hints: ['in/stages']"; \
            echo "budget_wall_s: $(EQ_WALL)"; \
+           echo "threads: $(PNR_CORES)"; \
            echo "report_json: 'report.json'"; \
            echo "log_file: 'eq.log'"; } > $(4)/job.yaml && \
          cd $(4) && { $(EQ) --config job.yaml > run.log 2>&1; status=$$?; }; \
