@@ -35,3 +35,14 @@ set_output_delay -max $unit_output_max -clock clk_ports [all_outputs]
 set_output_delay -min $unit_output_min -clock clk_ports [all_outputs]
 
 set_load 2.0 [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+
+# A path from an input straight to an output (the reset term on every valid
+# and ready) runs between registers of two neighbours. The virtual clock has
+# one latency that spans the trees of both corners, so alone the unit reads
+# the hold of such a path as a miss of up to that spread. Its hold is left to
+# the block, and its setup stays timed.
+set_false_path -hold -from [all_inputs -no_clocks] -to [all_outputs]
