@@ -43,3 +43,19 @@ puts $handle [format "%-6s %-3s %10d" open all $open_nets]
 
 close $handle
 puts "signoff figures in $signoff_file"
+
+# ----------------------------------------------------------------------------
+# Worst endpoints per corner
+# ----------------------------------------------------------------------------
+
+set paths_file $::env(REPORTS_DIR)/signoff_paths.rpt
+close [open $paths_file w]
+foreach corner $::env(CORNERS) {
+  foreach min_max {max min} {
+    set handle [open $paths_file a]
+    puts $handle "\n$corner $min_max"
+    close $handle
+    report_checks -path_delay $min_max -corner $corner -format end \
+      -group_path_count 10 >> $paths_file
+  }
+}
