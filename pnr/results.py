@@ -72,19 +72,17 @@ def unit_row(pnr_dir, unit):
     # Netlist size
     floorplan = read_metrics(logs / "2_1_floorplan.json")
     if floorplan is None:
-        failures.append("no floorplan")
-    else:
-        row["cells"] = floorplan["floorplan__design__instance__count"]
-        row["macros"] = floorplan["floorplan__design__instance__count__macros"]
+        return row, ["no floorplan, so no layout figure"]
+    row["cells"] = floorplan["floorplan__design__instance__count"]
+    row["macros"] = floorplan["floorplan__design__instance__count__macros"]
 
     # Routing
     route = read_metrics(logs / "5_2_route.json")
     if route is None or "detailedroute__route__drc_errors" not in route:
-        failures.append("no detailed route")
-    else:
-        row["drc"] = route["detailedroute__route__drc_errors"]
-        if row["drc"] != 0:
-            failures.append(f"{row['drc']} router DRC violations")
+        return row, ["detailed routing did not finish, so no timing or equivalence figure"]
+    row["drc"] = route["detailedroute__route__drc_errors"]
+    if row["drc"] != 0:
+        failures.append(f"{row['drc']} router DRC violations")
 
     final = read_metrics(logs / "6_report.json")
     if final is None:
