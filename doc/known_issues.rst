@@ -11,9 +11,18 @@ failing the suite. Such tests are listed in section 3.
 1. Not Done
 -----------
 
-- ``make pnr``, the equivalence check of a routed netlist, and the gate-level
-  run of the synthesized netlist have not been run, so neither build is signed
-  off.
+- The gate-level run of the synthesized netlist has not been run, so neither
+  build is signed off.
+- ``make pnr`` lays out the small build unit by unit, and the large build is
+  not laid out. The block's own glue (``bsk_attn_top``, ``bsk_cluster``, the
+  fault and job-error merges) and the append unit ``bsk_kv_append`` are not
+  laid out. A path that crosses a unit border is timed in layout only
+  against the port budget of ``syn/bsk_unit.sdc`` (40% of the period on each
+  side), and across the whole block only by the estimate of ``make synth``.
+- The lane array, fetch scheduler and V unit, the three largest units, have
+  not been laid out. ``make pnr`` names them in ``PNR_UNITS`` and fails on
+  their missing figures. The layouts of the smaller units took the time of
+  this release.
 - The quiesce bound (``make formal``, tasks of ``quiesce.sby``) holds for
   queue control and dispatch only, with the descriptor fetch, arbiter and
   record writer replaced by assumptions. It does not cover a queue that is
@@ -107,6 +116,33 @@ failing the suite. Such tests are listed in section 3.
   2,933 ps with its latest path from ``m_axi_arready`` into the fetch
   scheduler.
 
+- Router DRC of the scoreboard (``make pnr``, ``bsk_scoreboard``, 32
+  ``fakeregfile_128x64`` macros). Detailed routing did not converge in two
+  attempts. The first, with a 2 um macro halo and 45% core utilization, had
+  3,334 violations after its fifth pass. The second, with a 4 um halo and
+  30%, had 2,986 after its sixth pass, the best figure, of which 2,565 were
+  spacing faults on M4 beside the pin edge of a macro. Both runs were
+  stopped there by hand, so the scoreboard has no timing, open net or
+  equivalence figure. The writeback (8 of the same macros) and the command processor
+  (12 ``fakeregfile_32x46``) routed without a violation.
+
+- Hold of the writeback at the BC corner (``make pnr``,
+  ``bsk_writeback``), missed by 51.2 ps in its only layout, which ran before
+  the final settings. The worst ends were the reset terms of valid and ready
+  outputs (``wb_done.valid`` and eight more, from −51.2 to −11.4 ps), which
+  the unit constraints now leave to the block, and three write-data pins of
+  the beat buffer's macros (−10.8 ps at worst). The unit has not been laid
+  out again with the 20 ps hold margin.
+
+- Layout of the query loader (``make pnr``, ``bsk_query_loader``, 80,732
+  cells and 20,282 ports). The first run stopped at pin placement, because
+  ports on every second track of M4 and M5 gave 6,280 places. Pins now take
+  every track of M4 to M7 (21,956 places). The second run stopped in the
+  clock tree step, where the added hold repair reached its cap of 60% of the
+  instances, which then ended the step with an error. The repair now only
+  warns at the cap. A third run with these settings did not finish within
+  this release, so the query loader has no layout figure.
+
 3. Failing Tests
 ----------------
 
@@ -117,6 +153,22 @@ The following tests fail and are kept outside ``make test``.
 
 4. Weaknesses
 -------------
+
+- The block's clock carries 50 ps of uncertainty on hold as on setup, and
+  ``syn/bsk_unit.sdc`` keeps it. At the BC corner nearly every path of one
+  gate between registers misses that, so the router pads them with buffers.
+  In ``make pnr`` the timing repair buffers, 84% to 89% of them for hold,
+  made up 28% (threshold, 47,021 of 169,234) to 46% (command processor,
+  34,152 of 74,989) of the routed cells. A smaller hold uncertainty for the
+  routed clock tree has not been set.
+- ``syn/bsk_unit.sdc`` leaves the hold of paths from an input straight to an
+  output (``set_false_path -hold``) to the block, where nothing times it yet.
+  These paths are the reset terms of the valid and ready outputs. The
+  virtual clock of the ports has one latency that spans the clock trees of
+  both corners, and with it the writeback read such paths as hold misses of
+  up to 51 ps at the BC corner in a run before the exception.
+- The equivalence job of the softmax uses ``golden_x: dont_care``, because
+  its reference holds an x constant. The netlist may give any value there.
 
 - In the large build each read port carried data on only 18.8% and 22.3% of
   the cycles of its key windows (``make perf``, ``top_perf_ports_large``,

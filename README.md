@@ -70,6 +70,7 @@ make lint test elab mutants
 | `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns, with cells, registers and area per unit (outside CI) |
 | `make synth-large` | the same for the large build (outside CI) |
 | `make synth-units` | prints the unit table of the last small-build run, running it first if the sources changed |
+| `make pnr` | synthesis, place and route at two corners, and the equivalence check of the routed netlist, for each unit of the small build (outside CI) |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI for now) |
 | `make formal` | SymbiYosys proofs at small sizes (outside CI, because its tasks take longer than the CI budget, see `formal/README.rst`) |
@@ -110,7 +111,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14 |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 43 of 43 killed (30 drawn first, 13 added with the append unit, the translator bench, the rounding and reduction tests) |
-| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 44 ps to spare (2,560 ps). The static report before placement still shows negative slack on nets that are buffered only at placement (see `doc/known_issues.rst`). Not signed off: `make pnr` has not been run |
+| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 44 ps to spare (2,560 ps). The static report before placement still shows negative slack on nets that are buffered only at placement (see `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
 | Small build size, measured before the exact rounding of the writeback | | `make synth` | 960,644 cells, 156,141 registers, 289 register-file macros (the descriptor buffer's last tile, whose bits are never read, is dropped), 168,650 um2 |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 329 ps (2,933 ps), latest path from `m_axi_arready` into the fetch scheduler. Missed |
 | Large build size | | `make synth-large` | 3.99 million cells, 654,606 registers, 1,116 register-file macros, 684,857 um2 |
@@ -139,6 +140,49 @@ whole small build had 211,698 registers and 195,394 um2.
 Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
 the table of the last small-build run.
+
+### Layout per unit
+
+The small build has about 960,000 cells, so `make pnr` lays it out unit by
+unit. Each unit named in `PNR_UNITS` is synthesized as its own top, where an
+interface port becomes one port per member of its modport (`job.start`). The
+router then takes that netlist through the stock OpenROAD flow scripts on
+asap7, from floorplan to the final report, at 2,604 ps with the WC and BC
+corners. Every unit uses the same layout settings, `pnr/config.mk`, and the
+same constraints, `syn/bsk_unit.sdc`. The constraints keep the block's clock
+and give every port separate minimum and maximum delays on a virtual clock
+that follows the unit's clock tree (maximum 40% of the period on each side of
+a border, minimum 50 ps). Units that hold register-file macros get the
+platform's fakeregfile views. Finally the equivalence checker proves the
+routed netlist equal to the unit's RTL.
+
+`pnr/results.py` collects the figures below into `build/pnr/results.txt`.
+The target fails on a missing figure, an open net, a router DRC violation,
+negative slack at either corner or an equivalence result other than a pass.
+Slacks are in ps, cells count the synthesized netlist and then the routed one
+without fill cells, and the run time and peak memory are those of the router
+with three threads.
+
+The following table gives the figures of the last run of each unit.
+
+| Unit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Minutes | Peak GiB |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|
+| Translator (`bsk_bt_xlate`) | 20,668 | 0 | 33,186 | 0 | 0 | 73.6 | 19.3 | 241.8 | 16.3 | pass | 3.5 | 0.6 |
+| Softmax (`bsk_softmax`) | 27,054 | 0 | 39,090 | 0 | 0 | 243.6 | 28.7 | 322.8 | 17.2 | pass | 3.9 | 0.6 |
+| Command processor (`bsk_cmd_proc`) | 36,793 | 12 | 74,989 | 0 | 0 | 94.1 | 26.5 | 216.4 | 15.4 | pass | 6.6 | 1.0 |
+| Scoreboard (`bsk_scoreboard`) | 26,463 | 32 | routing did not converge | | | | | | | not run | | |
+| Query loader (`bsk_query_loader`) | 80,732 | 0 | layout not finished | | | | | | | not run | | |
+| Threshold (`bsk_threshold`) | 118,250 | 0 | 169,234 | 0 | 0 | 667.1 | 20.2 | 996.1 | 15.6 | pass | 9.5 | 2.0 |
+| Writeback (`bsk_writeback`), earlier settings | 165,662 | 8 | 241,849 | 0 | 0 | 21.9 | 33.7 | 162.5 | −51.2 | pass | 15.3 | 2.6 |
+| Lane array (`bsk_lane_array`) | not laid out | | | | | | | | | | | |
+| Fetch scheduler (`bsk_fetch_sched`) | not laid out | | | | | | | | | | | |
+| V unit (`bsk_v_unit`) | not laid out | | | | | | | | | | | |
+
+The writeback was laid out once, before the hold margin of 20 ps and the
+hold exception of port-to-port paths joined the settings, and has not been
+run again. Paths that cross a unit border and the glue of the block's top
+are not timed by this table. `doc/known_issues.rst` lists these and the
+other gaps of `make pnr`.
 
 The RTL is about 16,300 lines of SystemVerilog and the testbenches, checkers,
 harnesses and models about 28,500 lines.
