@@ -134,7 +134,7 @@ failing the suite. Such tests are listed in section 3.
   the beat buffer's macros (−10.8 ps at worst). The unit has not been laid
   out again with the 20 ps hold margin.
 
-- Layout of the query loader (``make pnr``, ``bsk_query_loader``, 80,732
+- Layout of the query loader (``make pnr``, ``bsk_query_loader``, 81,974
   cells and 20,282 ports). The first run stopped at pin placement, because
   ports on every second track of M4 and M5 gave 6,280 places. Pins now take
   every track of M4 to M7 (21,956 places). The second run stopped in the
