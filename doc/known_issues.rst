@@ -140,8 +140,13 @@ failing the suite. Such tests are listed in section 3.
   every track of M4 to M7 (21,956 places). The second run stopped in the
   clock tree step, where the added hold repair reached its cap of 60% of the
   instances, which then ended the step with an error. The repair now only
-  warns at the cap. A third run with these settings did not finish within
-  this release, so the query loader has no layout figure.
+  warns at the cap. A third run with these settings inserted 106,736 hold
+  buffers by the end of the repair after global routing, and its
+  incremental global route then showed an overflow of 353,126. It was
+  stopped there by hand, so the query loader has no routing, timing or
+  equivalence figure. Nearly every one of its 20,282 ports starts or ends a
+  path of a few gates, so with the hold uncertainty of the weaknesses below
+  most of them take hold buffers.
 
 3. Failing Tests
 ----------------

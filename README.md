@@ -171,7 +171,7 @@ The following table gives the figures of the last run of each unit.
 | Softmax (`bsk_softmax`) | 27,054 | 0 | 39,090 | 0 | 0 | 243.6 | 28.7 | 322.8 | 17.2 | pass | 3.9 | 0.6 |
 | Command processor (`bsk_cmd_proc`) | 36,793 | 12 | 74,989 | 0 | 0 | 94.1 | 26.5 | 216.4 | 15.4 | pass | 6.6 | 1.0 |
 | Scoreboard (`bsk_scoreboard`) | 26,463 | 32 | routing did not converge | | | | | | | not run | | |
-| Query loader (`bsk_query_loader`) | 81,974 | 0 | layout not finished | | | | | | | not run | | |
+| Query loader (`bsk_query_loader`) | 81,974 | 0 | global route congested | | | | | | | not run | | |
 | Threshold (`bsk_threshold`) | 118,250 | 0 | 169,234 | 0 | 0 | 667.1 | 20.2 | 996.1 | 15.6 | pass | 9.5 | 2.0 |
 | Writeback (`bsk_writeback`), earlier settings | 165,662 | 8 | 241,849 | 0 | 0 | 21.9 | 33.7 | 162.5 | −51.2 | pass | 15.3 | 2.6 |
 | Lane array (`bsk_lane_array`) | not laid out | | | | | | | | | | | |
