@@ -144,9 +144,9 @@ failing the suite. Such tests are listed in section 3.
   buffers by the end of the repair after global routing, and its
   incremental global route then showed an overflow of 353,126. It was
   stopped there by hand, so the query loader has no routing, timing or
-  equivalence figure. Nearly every one of its 20,282 ports starts or ends a
-  path of a few gates, so with the hold uncertainty of the weaknesses below
-  most of them take hold buffers.
+  equivalence figure. Its first hold repair found 33,687 ends that missed
+  hold, for a unit of 16,884 registers, under the hold uncertainty named in
+  the weaknesses below.
 
 3. Failing Tests
 ----------------
