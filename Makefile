@@ -217,6 +217,7 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/
 # ----------------------------------------------------------------------------
 
 FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
+                fetch_complete:small_bmc fetch_complete:large_bmc \
                 fetch_complete:small_cover fetch_complete:large_cover \
                 soundness:margin soundness:lane0 soundness:lane9 soundness:lane18 soundness:lane27 \
                 soundness:lanes_max soundness:threshold soundness:loader \
@@ -226,7 +227,17 @@ FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
                 invalidate:bmc invalidate:cover \
                 quiesce:bound_pdr quiesce:bound quiesce:bound_cover
 
-.PHONY: formal
+FORMAL_FAULTS ?= twice stream
+
+.PHONY: formal formal-faults
+
+# Deliberate faults in a copy of the reorder buffer, each must be caught
+formal-faults:
+	@status=0; \
+	for fault in $(FORMAL_FAULTS); do \
+	  formal/fetch_complete/plant_fault.sh $$fault $(BUILD_DIR)/formal/fault_$$fault || status=1; \
+	done; \
+	exit $$status
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal

@@ -2,6 +2,13 @@
 // bsk_fetch_complete_fv.sv : every read beat returns once, to its client
 // ============================================================================
 
+`define BSK_INVARIANT(CHECKED, OK, EXPR) \
+  if (CHECKED) begin \
+    assert (EXPR); \
+  end else begin \
+    OK = OK && (EXPR); \
+  end
+
 module bsk_fetch_complete_fv
   import bsk_pkg::*;
   import bsk_fetch_pkg::*;
@@ -9,6 +16,8 @@ module bsk_fetch_complete_fv
   parameter int unsigned STREAMS       = 2,
   parameter int unsigned READ_IDS      = RD_IDS,
   parameter int unsigned REORDER_BEATS = ROB_BEATS,
+  parameter bit          INVARIANTS    = 1'b1,
+  parameter int unsigned GROUP         = 0,
   parameter int unsigned READ_ID_W     = $clog2(READ_IDS)
 ) (
   input  logic                         clk,
@@ -841,50 +850,6 @@ module bsk_fetch_complete_fv
   localparam int unsigned OUT_PTR_W   = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
-  // Unit state
-  logic [READ_IDS-1:0][3:0]                  rob_count;
-  logic [READ_IDS-1:0][REORDER_IDX_W-1:0]    rob_base;
-  burst_record_t [READ_IDS-1:0]              rob_record;
-  logic [REORDER_BEATS-1:0]                  entry_valid;
-  logic [REORDER_BEATS-1:0][READ_ID_W-1:0]   entry_id;
-  logic [REORDER_BEATS-1:0][3:0]             entry_index;
-  logic [REORDER_BEATS-1:0]                  entry_err;
-  logic [REORDER_BEATS-1:0][DATA_W-1:0]      entry_data;
-  logic [STREAMS-1:0][STREAM_IDX_W-1:0]      head;
-  logic [STREAMS-1:0][OUT_COUNT_W-1:0]       out_count;
-  logic [STREAMS-1:0][OUT_PTR_W-1:0]         out_rd_ptr;
-  logic [STREAMS-1:0][OUT_PTR_W-1:0]         out_wr_ptr;
-  beat_meta_t [STREAMS-1:0][OUT_DEPTH-1:0]   out_fifo_meta;
-  logic [STREAMS-1:0][OUT_DEPTH-1:0][DATA_W-1:0]      out_fifo_data;
-  logic [STREAMS-1:0][OUT_DEPTH-1:0][SLOT_WORD_W-1:0] out_fifo_slots;
-
-  always_comb begin
-    for (int id = 0; id < READ_IDS; id++) begin
-      rob_count[id]  = u_rob.beat_count[id];
-      rob_base[id]   = u_rob.id_rob_base[id];
-      rob_record[id] = u_rob.u_record.g_array.mem[id];
-    end
-    for (int a = 0; a < REORDER_BEATS; a++) begin
-      entry_valid[a] = u_rob.entry_valid[a];
-      entry_id[a]    = u_rob.entry_id[a];
-      entry_index[a] = u_rob.entry_index[a];
-      entry_err[a]   = u_rob.entry_err[a];
-      entry_data[a]  = u_rob.u_data.g_array.mem[a];
-    end
-    for (int s = 0; s < STREAMS; s++) begin
-      head[s] = u_rob.head[s];
-    end
-  end
-
-  for (genvar s = 0; s < STREAMS; s++) begin : g_out_state
-    assign out_count[s]      = u_rob.g_out[s].count;
-    assign out_rd_ptr[s]     = u_rob.g_out[s].rd_ptr;
-    assign out_wr_ptr[s]     = u_rob.g_out[s].wr_ptr;
-    assign out_fifo_meta[s]  = u_rob.g_out[s].fifo_meta;
-    assign out_fifo_data[s]  = u_rob.g_out[s].fifo_data;
-    assign out_fifo_slots[s] = u_rob.g_out[s].fifo_slots;
-  end
-
   function automatic logic record_ok(input burst_record_t record, input fetch_req_t burst);
     return record.addr == burst.addr && record.beats == burst.beats && record.tag == burst.tag
            && record.last == burst.last && record.lpage == burst.lpage && record.run == burst.run
@@ -909,401 +874,496 @@ module bsk_fetch_complete_fv
     return REORDER_IDX_W'(32'(stream) * STREAM_BEATS) + REORDER_IDX_W'(offset);
   endfunction
 
-  // Burst and stream bookkeeping
-  logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_returned;
-  logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_written;
-  logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_unread;
-  logic [READ_IDS-1:0]                 id_waiting;
-  logic [STREAMS-1:0]                  sel_here;
-  logic [STREAMS-1:0]                  rec_here;
-  logic [STREAMS-1:0]                  load_here;
-  logic [STREAMS-1:0][COUNT_W-1:0]     pipe_count;
-  logic                                sel_watched;
-  logic                                rec_watched;
+  // The bounded tasks leave the invariants out, because they only slow the
+  // solver there and say nothing that the properties above do not
+  if (INVARIANTS) begin : g_invariants
 
-  always_comb begin
-    for (int id = 0; id < READ_IDS; id++) begin
-      if (!id_open[id]) begin
-        id_returned[id] = id_beats[id];
-      end else if (!id_at_memory[id]) begin
-        id_returned[id] = '0;
-      end else begin
-        id_returned[id] = id_beats[id] - id_left[id];
+    // Each group is asserted in its own proof task, and in every other task
+    // assumed for the cycle before the one checked, which splits the
+    // induction step without assuming what it proves
+    localparam int unsigned GROUPS = 6;
+
+    logic              check_ids;
+    logic              check_windows;
+    logic              check_entries;
+    logic              check_stages;
+    logic              check_watch;
+    logic              check_progress;
+    logic              ids_ok;
+    logic              windows_ok;
+    logic              entries_ok;
+    logic              stages_ok;
+    logic              watch_ok;
+    logic              progress_ok;
+    logic [GROUPS-1:0] group_ok;
+    logic [GROUPS-1:0] group_checked;
+    logic [GROUPS-1:0] group_ok_before;
+
+    assign group_ok      = {progress_ok, watch_ok, stages_ok, entries_ok, windows_ok, ids_ok};
+    assign group_checked = (GROUP == 0) ? '1 : GROUPS'(1) << (GROUP - 1);
+    assign {check_progress, check_watch, check_stages, check_entries, check_windows, check_ids}
+             = group_checked;
+
+    always_ff @(posedge clk) begin
+      group_ok_before <= group_ok;
+    end
+
+    always_comb begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (!group_checked[g]) begin
+          assume (group_ok_before[g]);
+        end
       end
-      id_written[id] = id_returned[id] - BEAT_CNT_W'(u_rob.r_valid && u_rob.r_id == READ_ID_W'(id));
-      id_unread[id]  = id_beats[id] - id_read[id];
-      id_waiting[id] = id_live[id] && (id_unread[id] != '0);
     end
-    for (int s = 0; s < STREAMS; s++) begin
-      sel_here[s]   = u_rob.sel_valid && (u_rob.sel_stream == STREAM_W'(s));
-      rec_here[s]   = u_rob.rec_valid && (u_rob.rec_stream == STREAM_W'(s));
-      load_here[s]  = u_rob.load_valid && (u_rob.load_stream == STREAM_W'(s));
-      pipe_count[s] = COUNT_W'(out_count[s]) + COUNT_W'(load_here[s]) + COUNT_W'(rec_here[s])
-                    + COUNT_W'(sel_here[s]);
-    end
-    sel_watched = u_rob.sel_valid && id_burst[u_rob.sel_id].tag == watch_tag
-                  && u_rob.sel_index == watch_beat;
-    rec_watched = u_rob.rec_valid && id_burst[u_rob.rec_id].tag == watch_tag
-                  && u_rob.rec_index == watch_beat;
-  end
 
-  // Read IDs, AR channel and memory
-  always_comb begin
-    if (rst_n) begin
+    // Unit state
+    logic [READ_IDS-1:0][3:0]                  rob_count;
+    logic [READ_IDS-1:0][REORDER_IDX_W-1:0]    rob_base;
+    burst_record_t [READ_IDS-1:0]              rob_record;
+    logic [REORDER_BEATS-1:0]                  entry_valid;
+    logic [REORDER_BEATS-1:0][READ_ID_W-1:0]   entry_id;
+    logic [REORDER_BEATS-1:0][3:0]             entry_index;
+    logic [REORDER_BEATS-1:0]                  entry_err;
+    logic [REORDER_BEATS-1:0][DATA_W-1:0]      entry_data;
+    logic [STREAMS-1:0][STREAM_IDX_W-1:0]      head;
+    logic [STREAMS-1:0][OUT_COUNT_W-1:0]       out_count;
+    logic [STREAMS-1:0][OUT_PTR_W-1:0]         out_rd_ptr;
+    logic [STREAMS-1:0][OUT_PTR_W-1:0]         out_wr_ptr;
+    beat_meta_t [STREAMS-1:0][OUT_DEPTH-1:0]   out_fifo_meta;
+    logic [STREAMS-1:0][OUT_DEPTH-1:0][DATA_W-1:0]      out_fifo_data;
+    logic [STREAMS-1:0][OUT_DEPTH-1:0][SLOT_WORD_W-1:0] out_fifo_slots;
+
+    always_comb begin
       for (int id = 0; id < READ_IDS; id++) begin
-        assert (u_issue.id_busy[id] == id_live[id]);
-        assert (!id_open[id] || id_live[id]);
-        assert (!id_at_memory[id] || id_open[id]);
-        if (id_at_memory[id]) begin
-          assert (id_left[id] != '0 && id_left[id] <= id_beats[id]);
-        end
-        if (id_open[id] && !id_at_memory[id]) begin
-          assert ((u_issue.ar_pending && u_issue.ar_out.id == READ_ID_W'(id))
-                  || (u_issue.skid_valid && u_issue.ar_skid.id == READ_ID_W'(id)));
-        end
-        if (id_live[id]) begin
-          assert (record_ok(rob_record[id], id_burst[id]));
-          assert (u_rob.id_kind[id] == id_burst[id].kind && u_rob.id_cluster[id] == id_burst[id].cluster);
-          assert (u_rob.id_stream[id] == id_stream_ref[id] && 32'(id_stream_ref[id]) < STREAMS);
-          assert (32'(rob_base[id]) < STREAM_BEATS);
-          assert (shape_ok(id_burst[id]) || id_burst[id].kind == CL_FILL);
-          assert (id_burst[id].beats != '0 && id_burst[id].beats <= REQ_BEATS_W'(MAX_BURST_BEATS));
-          assert (id_read[id] <= id_beats[id]);
-          assert (rob_count[id] == 4'(id_returned[id]));
-          assert (id_read[id] <= id_written[id] && id_written[id] <= id_beats[id]);
-          if (id_unread[id] == '0) begin
-            assert (id_gap[id] == '0);
-            assert ((u_rob.sel_valid && u_rob.sel_id == READ_ID_W'(id)
-                     && BEAT_CNT_W'(u_rob.sel_index) == id_beats[id] - BEAT_CNT_W'(1))
-                    || (u_rob.rec_valid && u_rob.rec_id == READ_ID_W'(id)
-                        && BEAT_CNT_W'(u_rob.rec_index) == id_beats[id] - BEAT_CNT_W'(1)));
-          end else begin
-            assert (STREAM_IDX_W'(rob_base[id]) + STREAM_IDX_W'(id_read[id])
-                    == head[id_stream_ref[id]] + STREAM_IDX_W'(id_gap[id]));
-            assert (id_gap[id] < reserved[id_stream_ref[id]]);
-            assert (id_gap[id] + COUNT_W'(id_unread[id]) <= reserved[id_stream_ref[id]]);
-          end
-        end
+        rob_count[id]  = u_rob.beat_count[id];
+        rob_base[id]   = u_rob.id_rob_base[id];
+        rob_record[id] = u_rob.u_record.g_array.mem[id];
       end
-      assert (u_issue.ids_used == ID_COUNT_W'($countones(id_live)));
-      if (u_issue.ar_pending) begin
-        assert (id_open[u_issue.ar_out.id] && !id_at_memory[u_issue.ar_out.id]);
-      end
-      if (u_issue.skid_valid) begin
-        assert (u_issue.ar_pending && u_issue.ar_skid.id != u_issue.ar_out.id);
-        assert (id_open[u_issue.ar_skid.id] && !id_at_memory[u_issue.ar_skid.id]);
-        assert (BEAT_CNT_W'(u_issue.ar_skid.len) + BEAT_CNT_W'(1) == id_beats[u_issue.ar_skid.id]);
-        assert (u_issue.ar_skid.addr == id_burst[u_issue.ar_skid.id].addr);
-        assert (u_issue.ar_skid.len[LEN_W-1:4] == '0);
-      end
-      if (u_issue.ar_pending) begin
-        assert (u_issue.ar_out.len[LEN_W-1:4] == '0);
-      end
-      if (u_rob.r_valid) begin
-        assert (id_live[u_rob.r_id] && id_returned[u_rob.r_id] != '0);
-        assert (BEAT_CNT_W'(u_rob.r_index) == id_written[u_rob.r_id]);
-        assert (u_rob.r_addr == beat_addr(id_stream_ref[u_rob.r_id], rob_base[u_rob.r_id],
-                                          id_written[u_rob.r_id]));
-      end
-    end
-  end
-
-  // Unread windows of one stream do not overlap and fill the reserved space
-  always_comb begin
-    if (rst_n) begin
-      for (int s = 0; s < STREAMS; s++) begin
-        logic [COUNT_W-1:0] unread_sum;
-        logic               head_owned;
-        unread_sum = '0;
-        head_owned = 1'b0;
-        for (int id = 0; id < READ_IDS; id++) begin
-          if (id_waiting[id] && id_stream_ref[id] == STREAM_W'(s)) begin
-            unread_sum = unread_sum + COUNT_W'(id_unread[id]);
-            head_owned = head_owned || (id_gap[id] == '0);
-          end
-        end
-        assert (unread_sum == reserved[s]);
-        assert (reserved[s] <= COUNT_W'(STREAM_BEATS));
-        assert (u_issue.rob_tail[s] == head[s] + STREAM_IDX_W'(reserved[s]));
-        assert (reserved[s] == '0 || head_owned);
-        assert (outstanding[s] == pipe_count[s] + reserved[s]);
-        assert (out_count[s] <= OUT_COUNT_W'(OUT_DEPTH));
-        assert (32'(out_rd_ptr[s]) < OUT_DEPTH && 32'(out_wr_ptr[s]) < OUT_DEPTH);
-        assert (out_wr_ptr[s] == out_slot(out_rd_ptr[s], COUNT_W'(out_count[s])));
-        assert (pipe_count[s] <= COUNT_W'(OUT_DEPTH));
-        assert (ready_low[s] <= 2'(STALL_MAX));
-      end
-      for (int i = 0; i < READ_IDS; i++) begin
-        for (int j = 0; j < READ_IDS; j++) begin
-          if (i != j && id_waiting[i] && id_waiting[j] && id_stream_ref[i] == id_stream_ref[j]) begin
-            assert (id_gap[i] + COUNT_W'(id_unread[i]) <= id_gap[j]
-                    || id_gap[j] + COUNT_W'(id_unread[j]) <= id_gap[i]);
-          end
-        end
-      end
-    end
-  end
-
-  // Every buffer entry belongs to the unread window of its burst
-  always_comb begin
-    if (rst_n) begin
       for (int a = 0; a < REORDER_BEATS; a++) begin
-        logic [STREAM_W-1:0]     stream;
-        logic [STREAM_IDX_W-1:0] offset;
-        logic [COUNT_W-1:0]      distance;
-        logic [READ_ID_W-1:0]    owner;
-        stream   = STREAM_W'(a / STREAM_BEATS);
-        offset   = STREAM_IDX_W'(a % STREAM_BEATS) - head[stream];
-        distance = COUNT_W'(offset);
-        owner    = entry_id[a];
-        if (entry_valid[a]) begin
-          assert (id_waiting[owner] && id_stream_ref[owner] == stream);
-          assert (id_gap[owner] <= distance && distance < id_gap[owner] + COUNT_W'(id_unread[owner]));
-          assert (COUNT_W'(entry_index[a]) == COUNT_W'(id_read[owner]) + distance - id_gap[owner]);
-          assert (BEAT_CNT_W'(entry_index[a]) < id_written[owner]);
-        end
-        for (int id = 0; id < READ_IDS; id++) begin
-          if (id_waiting[id] && id_stream_ref[id] == stream && id_gap[id] <= distance
-              && distance < id_gap[id] + COUNT_W'(id_unread[id])
-              && COUNT_W'(id_read[id]) + distance - id_gap[id] < COUNT_W'(id_written[id])) begin
-            assert (entry_valid[a] && entry_id[a] == READ_ID_W'(id));
-          end
-        end
-      end
-    end
-  end
-
-  // Beats after the buffer read
-  always_comb begin
-    if (rst_n) begin
-      if (u_rob.sel_valid) begin
-        assert (id_live[u_rob.sel_id] && id_stream_ref[u_rob.sel_id] == u_rob.sel_stream);
-        assert (id_gap[u_rob.sel_id] == '0 && id_read[u_rob.sel_id] != '0);
-        assert (BEAT_CNT_W'(u_rob.sel_index) == id_read[u_rob.sel_id] - BEAT_CNT_W'(1));
-        assert (u_rob.sel_addr == beat_addr(u_rob.sel_stream, rob_base[u_rob.sel_id],
-                                            BEAT_CNT_W'(u_rob.sel_index)));
-      end
-      if (u_rob.rec_valid) begin
-        assert (id_live[u_rob.rec_id] && id_stream_ref[u_rob.rec_id] == u_rob.rec_stream);
-        assert (id_gap[u_rob.rec_id] == '0);
-        assert (BEAT_CNT_W'(u_rob.rec_index)
-                == id_read[u_rob.rec_id] - BEAT_CNT_W'(1)
-                   - BEAT_CNT_W'(u_rob.sel_valid && u_rob.sel_id == u_rob.rec_id));
-        assert (id_read[u_rob.rec_id] > BEAT_CNT_W'(u_rob.rec_index));
-        assert (record_ok(u_rob.rec, id_burst[u_rob.rec_id]));
-      end
-      for (int id = 0; id < READ_IDS; id++) begin
-        if (id_live[id] && id_burst[id].tag == watch_tag) begin
-          assert (watch_issued && watch_id == READ_ID_W'(id) && id_burst[id] == watch_req);
-        end
-      end
-      if (u_rob.load_valid && u_rob.load_meta.tag == watch_tag) begin
-        assert (watch_issued && u_rob.load_stream == watch_stream);
-      end
-      if (sel_watched) begin
-        assert (watch_real && !watch_out
-                && watch_ahead == COUNT_W'(out_count[watch_stream]) + COUNT_W'(load_here[watch_stream])
-                                  + COUNT_W'(rec_here[watch_stream]));
-      end
-      if (rec_watched) begin
-        assert (watch_real && !watch_out
-                && watch_ahead == COUNT_W'(out_count[watch_stream]) + COUNT_W'(load_here[watch_stream]));
-      end
-      if (u_rob.load_valid && looks_watched(u_rob.load_meta)) begin
-        assert (watch_real && !watch_out && watch_ahead == COUNT_W'(out_count[watch_stream]));
+        entry_valid[a] = u_rob.entry_valid[a];
+        entry_id[a]    = u_rob.entry_id[a];
+        entry_index[a] = u_rob.entry_index[a];
+        entry_err[a]   = u_rob.entry_err[a];
+        entry_data[a]  = u_rob.u_data.g_array.mem[a];
       end
       for (int s = 0; s < STREAMS; s++) begin
-        for (int k = 0; k < OUT_DEPTH; k++) begin
-          if (OUT_COUNT_W'(k) < out_count[s]) begin
-            if (out_fifo_meta[s][out_slot(out_rd_ptr[s], COUNT_W'(k))].tag == watch_tag) begin
-              assert (watch_issued && STREAM_W'(s) == watch_stream);
+        head[s] = u_rob.head[s];
+      end
+    end
+
+    for (genvar s = 0; s < STREAMS; s++) begin : g_out_state
+      assign out_count[s]      = u_rob.g_out[s].count;
+      assign out_rd_ptr[s]     = u_rob.g_out[s].rd_ptr;
+      assign out_wr_ptr[s]     = u_rob.g_out[s].wr_ptr;
+      assign out_fifo_meta[s]  = u_rob.g_out[s].fifo_meta;
+      assign out_fifo_data[s]  = u_rob.g_out[s].fifo_data;
+      assign out_fifo_slots[s] = u_rob.g_out[s].fifo_slots;
+    end
+
+    // Burst and stream bookkeeping
+    logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_returned;
+    logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_written;
+    logic [READ_IDS-1:0][BEAT_CNT_W-1:0] id_unread;
+    logic [READ_IDS-1:0]                 id_waiting;
+    logic [STREAMS-1:0]                  sel_here;
+    logic [STREAMS-1:0]                  rec_here;
+    logic [STREAMS-1:0]                  load_here;
+    logic [STREAMS-1:0][COUNT_W-1:0]     pipe_count;
+    logic                                sel_watched;
+    logic                                rec_watched;
+
+    always_comb begin
+      for (int id = 0; id < READ_IDS; id++) begin
+        if (!id_open[id]) begin
+          id_returned[id] = id_beats[id];
+        end else if (!id_at_memory[id]) begin
+          id_returned[id] = '0;
+        end else begin
+          id_returned[id] = id_beats[id] - id_left[id];
+        end
+        id_written[id] = id_returned[id] - BEAT_CNT_W'(u_rob.r_valid && u_rob.r_id == READ_ID_W'(id));
+        id_unread[id]  = id_beats[id] - id_read[id];
+        id_waiting[id] = id_live[id] && (id_unread[id] != '0);
+      end
+      for (int s = 0; s < STREAMS; s++) begin
+        sel_here[s]   = u_rob.sel_valid && (u_rob.sel_stream == STREAM_W'(s));
+        rec_here[s]   = u_rob.rec_valid && (u_rob.rec_stream == STREAM_W'(s));
+        load_here[s]  = u_rob.load_valid && (u_rob.load_stream == STREAM_W'(s));
+        pipe_count[s] = COUNT_W'(out_count[s]) + COUNT_W'(load_here[s]) + COUNT_W'(rec_here[s])
+                      + COUNT_W'(sel_here[s]);
+      end
+      sel_watched = u_rob.sel_valid && id_burst[u_rob.sel_id].tag == watch_tag
+                    && u_rob.sel_index == watch_beat;
+      rec_watched = u_rob.rec_valid && id_burst[u_rob.rec_id].tag == watch_tag
+                    && u_rob.rec_index == watch_beat;
+    end
+
+    // Read IDs, AR channel and memory
+    always_comb begin
+      ids_ok = 1'b1;
+      if (rst_n) begin
+        for (int id = 0; id < READ_IDS; id++) begin
+          `BSK_INVARIANT(check_ids, ids_ok, u_issue.id_busy[id] == id_live[id])
+          `BSK_INVARIANT(check_ids, ids_ok, !id_open[id] || id_live[id])
+          `BSK_INVARIANT(check_ids, ids_ok, !id_at_memory[id] || id_open[id])
+          if (id_at_memory[id]) begin
+            `BSK_INVARIANT(check_ids, ids_ok, id_left[id] != '0 && id_left[id] <= id_beats[id])
+          end
+          if (id_open[id] && !id_at_memory[id]) begin
+            `BSK_INVARIANT(check_ids, ids_ok, (u_issue.ar_pending && u_issue.ar_out.id == READ_ID_W'(id))
+                    || (u_issue.skid_valid && u_issue.ar_skid.id == READ_ID_W'(id)))
+          end
+          if (id_live[id]) begin
+            `BSK_INVARIANT(check_ids, ids_ok, record_ok(rob_record[id], id_burst[id]))
+            `BSK_INVARIANT(check_ids, ids_ok, u_rob.id_kind[id] == id_burst[id].kind && u_rob.id_cluster[id] == id_burst[id].cluster)
+            `BSK_INVARIANT(check_ids, ids_ok, u_rob.id_stream[id] == id_stream_ref[id] && 32'(id_stream_ref[id]) < STREAMS)
+            `BSK_INVARIANT(check_ids, ids_ok, 32'(rob_base[id]) < STREAM_BEATS)
+            `BSK_INVARIANT(check_ids, ids_ok, shape_ok(id_burst[id]) || id_burst[id].kind == CL_FILL)
+            `BSK_INVARIANT(check_ids, ids_ok, id_burst[id].beats != '0 && id_burst[id].beats <= REQ_BEATS_W'(MAX_BURST_BEATS))
+            `BSK_INVARIANT(check_ids, ids_ok, id_read[id] <= id_beats[id])
+            `BSK_INVARIANT(check_ids, ids_ok, rob_count[id] == 4'(id_returned[id]))
+            `BSK_INVARIANT(check_ids, ids_ok, id_read[id] <= id_written[id] && id_written[id] <= id_beats[id])
+            if (id_unread[id] == '0) begin
+              `BSK_INVARIANT(check_ids, ids_ok, id_gap[id] == '0)
+              `BSK_INVARIANT(check_ids, ids_ok, (u_rob.sel_valid && u_rob.sel_id == READ_ID_W'(id)
+                       && BEAT_CNT_W'(u_rob.sel_index) == id_beats[id] - BEAT_CNT_W'(1))
+                      || (u_rob.rec_valid && u_rob.rec_id == READ_ID_W'(id)
+                          && BEAT_CNT_W'(u_rob.rec_index) == id_beats[id] - BEAT_CNT_W'(1)))
+            end else begin
+              `BSK_INVARIANT(check_ids, ids_ok, STREAM_IDX_W'(rob_base[id]) + STREAM_IDX_W'(id_read[id])
+                      == head[id_stream_ref[id]] + STREAM_IDX_W'(id_gap[id]))
+              `BSK_INVARIANT(check_ids, ids_ok, id_gap[id] < reserved[id_stream_ref[id]])
+              `BSK_INVARIANT(check_ids, ids_ok, id_gap[id] + COUNT_W'(id_unread[id]) <= reserved[id_stream_ref[id]])
             end
-            if (looks_watched(out_fifo_meta[s][out_slot(out_rd_ptr[s], COUNT_W'(k))])) begin
-              assert (watch_real && !watch_out && watch_ahead == COUNT_W'(k));
+          end
+        end
+        `BSK_INVARIANT(check_ids, ids_ok, u_issue.ids_used == ID_COUNT_W'($countones(id_live)))
+        if (u_issue.ar_pending) begin
+          `BSK_INVARIANT(check_ids, ids_ok, id_open[u_issue.ar_out.id] && !id_at_memory[u_issue.ar_out.id])
+        end
+        if (u_issue.skid_valid) begin
+          `BSK_INVARIANT(check_ids, ids_ok, u_issue.ar_pending && u_issue.ar_skid.id != u_issue.ar_out.id)
+          `BSK_INVARIANT(check_ids, ids_ok, id_open[u_issue.ar_skid.id] && !id_at_memory[u_issue.ar_skid.id])
+          `BSK_INVARIANT(check_ids, ids_ok, BEAT_CNT_W'(u_issue.ar_skid.len) + BEAT_CNT_W'(1) == id_beats[u_issue.ar_skid.id])
+          `BSK_INVARIANT(check_ids, ids_ok, u_issue.ar_skid.addr == id_burst[u_issue.ar_skid.id].addr)
+          `BSK_INVARIANT(check_ids, ids_ok, u_issue.ar_skid.len[LEN_W-1:4] == '0)
+        end
+        if (u_issue.ar_pending) begin
+          `BSK_INVARIANT(check_ids, ids_ok, u_issue.ar_out.len[LEN_W-1:4] == '0)
+        end
+        if (u_rob.r_valid) begin
+          `BSK_INVARIANT(check_ids, ids_ok, id_live[u_rob.r_id] && id_returned[u_rob.r_id] != '0)
+          `BSK_INVARIANT(check_ids, ids_ok, BEAT_CNT_W'(u_rob.r_index) == id_written[u_rob.r_id])
+          `BSK_INVARIANT(check_ids, ids_ok, u_rob.r_addr == beat_addr(id_stream_ref[u_rob.r_id], rob_base[u_rob.r_id],
+                                            id_written[u_rob.r_id]))
+        end
+      end
+    end
+
+    // Unread windows of one stream do not overlap and fill the reserved space
+    always_comb begin
+      windows_ok = 1'b1;
+      if (rst_n) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          logic [COUNT_W-1:0] unread_sum;
+          logic               head_owned;
+          unread_sum = '0;
+          head_owned = 1'b0;
+          for (int id = 0; id < READ_IDS; id++) begin
+            if (id_waiting[id] && id_stream_ref[id] == STREAM_W'(s)) begin
+              unread_sum = unread_sum + COUNT_W'(id_unread[id]);
+              head_owned = head_owned || (id_gap[id] == '0);
+            end
+          end
+          `BSK_INVARIANT(check_windows, windows_ok, unread_sum == reserved[s])
+          `BSK_INVARIANT(check_windows, windows_ok, reserved[s] <= COUNT_W'(STREAM_BEATS))
+          `BSK_INVARIANT(check_windows, windows_ok, u_issue.rob_tail[s] == head[s] + STREAM_IDX_W'(reserved[s]))
+          `BSK_INVARIANT(check_windows, windows_ok, reserved[s] == '0 || head_owned)
+          `BSK_INVARIANT(check_windows, windows_ok, outstanding[s] == pipe_count[s] + reserved[s])
+          `BSK_INVARIANT(check_windows, windows_ok, out_count[s] <= OUT_COUNT_W'(OUT_DEPTH))
+          `BSK_INVARIANT(check_windows, windows_ok, 32'(out_rd_ptr[s]) < OUT_DEPTH && 32'(out_wr_ptr[s]) < OUT_DEPTH)
+          `BSK_INVARIANT(check_windows, windows_ok, out_wr_ptr[s] == out_slot(out_rd_ptr[s], COUNT_W'(out_count[s])))
+          `BSK_INVARIANT(check_windows, windows_ok, pipe_count[s] <= COUNT_W'(OUT_DEPTH))
+          `BSK_INVARIANT(check_windows, windows_ok, ready_low[s] <= 2'(STALL_MAX))
+        end
+        for (int i = 0; i < READ_IDS; i++) begin
+          for (int j = 0; j < READ_IDS; j++) begin
+            if (i != j && id_waiting[i] && id_waiting[j] && id_stream_ref[i] == id_stream_ref[j]) begin
+              `BSK_INVARIANT(check_windows, windows_ok, id_gap[i] + COUNT_W'(id_unread[i]) <= id_gap[j]
+                      || id_gap[j] + COUNT_W'(id_unread[j]) <= id_gap[i])
             end
           end
         end
       end
-      if (direct_valid) begin
-        assert (shape_ok(direct_req) && (direct_req.kind == CL_DESC || direct_req.kind == CL_QUERY));
-        assert (direct_req.kind != CL_DESC || direct_req.cluster == '0);
-      end
-      if (xlated_valid) begin
-        assert (shape_ok(xlated_req) && (xlated_req.kind == CL_KEY || xlated_req.kind == CL_VALUE));
-      end
-      if (fill_valid && fill_tag == watch_tag) begin
-        assert (watch_offered && !watch_issued);
-      end
-      if (direct_valid && direct_req.tag == watch_tag) begin
-        assert (watch_offered && !watch_issued);
-      end
-      if (xlated_valid && xlated_req.tag == watch_tag) begin
-        assert (watch_offered && !watch_issued);
-      end
-      if (watch_issued) begin
-        assert (watch_offered);
-      end
     end
-  end
 
-  // Watched beat, from issue to release
-  logic [COUNT_W-1:0]       watch_before;
-  logic [REORDER_IDX_W-1:0] watch_addr;
-  logic                     watch_unread;
-  logic [OUT_PTR_W-1:0]     watch_slot;
-
-  always_comb begin
-    watch_before = pipe_count[watch_stream];
-    watch_addr   = beat_addr(watch_stream, rob_base[watch_id], BEAT_CNT_W'(watch_beat));
-    watch_unread = watch_ahead >= watch_before;
-    watch_slot   = out_slot(out_rd_ptr[watch_stream], watch_ahead);
-  end
-
-  always_comb begin
-    if (rst_n && !watch_issued) begin
-      assert (!watch_real && !watch_returned && !watch_out && older_open == '0);
-    end
-    if (rst_n && !watch_real) begin
-      assert (!watch_returned && !watch_out);
-    end
-    if (rst_n && watch_out) begin
-      assert (watch_returned);
-      if (id_live[watch_id] && id_burst[watch_id].tag == watch_tag) begin
-        assert (BEAT_CNT_W'(watch_beat) < id_read[watch_id]);
-      end
-    end
-    if (rst_n && watch_issued) begin
-      assert (watch_req.tag == watch_tag);
-      assert (watch_real == (REQ_BEATS_W'(watch_beat) < watch_req.beats));
-    end
-    if (rst_n && watch_real && !watch_out) begin
-      if (watch_unread) begin
-        assert (id_live[watch_id] && id_burst[watch_id] == watch_req);
-        assert (id_stream_ref[watch_id] == watch_stream);
-        assert (id_read[watch_id] <= BEAT_CNT_W'(watch_beat));
-        assert (watch_ahead - watch_before
-                == id_gap[watch_id] + COUNT_W'(watch_beat) - COUNT_W'(id_read[watch_id]));
-        assert (watch_returned == (BEAT_CNT_W'(watch_beat) < id_returned[watch_id]));
-        if (BEAT_CNT_W'(watch_beat) < id_written[watch_id]) begin
-          assert (entry_err[watch_addr] == watch_err && entry_data[watch_addr] == watch_data);
+    // Every buffer entry belongs to the unread window of its burst
+    always_comb begin
+      entries_ok = 1'b1;
+      if (rst_n) begin
+        for (int a = 0; a < REORDER_BEATS; a++) begin
+          logic [STREAM_W-1:0]     stream;
+          logic [STREAM_IDX_W-1:0] offset;
+          logic [COUNT_W-1:0]      distance;
+          logic [READ_ID_W-1:0]    owner;
+          stream   = STREAM_W'(a / STREAM_BEATS);
+          offset   = STREAM_IDX_W'(a % STREAM_BEATS) - head[stream];
+          distance = COUNT_W'(offset);
+          owner    = entry_id[a];
+          if (entry_valid[a]) begin
+            `BSK_INVARIANT(check_entries, entries_ok, id_waiting[owner] && id_stream_ref[owner] == stream)
+            `BSK_INVARIANT(check_entries, entries_ok, id_gap[owner] <= distance && distance < id_gap[owner] + COUNT_W'(id_unread[owner]))
+            `BSK_INVARIANT(check_entries, entries_ok, COUNT_W'(entry_index[a]) == COUNT_W'(id_read[owner]) + distance - id_gap[owner])
+            `BSK_INVARIANT(check_entries, entries_ok, BEAT_CNT_W'(entry_index[a]) < id_written[owner])
+          end
+          for (int id = 0; id < READ_IDS; id++) begin
+            if (id_waiting[id] && id_stream_ref[id] == stream && id_gap[id] <= distance
+                && distance < id_gap[id] + COUNT_W'(id_unread[id])
+                && COUNT_W'(id_read[id]) + distance - id_gap[id] < COUNT_W'(id_written[id])) begin
+              `BSK_INVARIANT(check_entries, entries_ok, entry_valid[a] && entry_id[a] == READ_ID_W'(id))
+            end
+          end
         end
-        if (u_rob.r_valid && u_rob.r_id == watch_id && BEAT_CNT_W'(u_rob.r_index) == BEAT_CNT_W'(watch_beat)) begin
-          assert (u_rob.r_err == watch_err && u_rob.r_data == watch_data);
+      end
+    end
+
+    // Beats after the buffer read
+    always_comb begin
+      stages_ok = 1'b1;
+      if (rst_n) begin
+        if (u_rob.sel_valid) begin
+          `BSK_INVARIANT(check_stages, stages_ok, id_live[u_rob.sel_id] && id_stream_ref[u_rob.sel_id] == u_rob.sel_stream)
+          `BSK_INVARIANT(check_stages, stages_ok, id_gap[u_rob.sel_id] == '0 && id_read[u_rob.sel_id] != '0)
+          `BSK_INVARIANT(check_stages, stages_ok, BEAT_CNT_W'(u_rob.sel_index) == id_read[u_rob.sel_id] - BEAT_CNT_W'(1))
+          `BSK_INVARIANT(check_stages, stages_ok, u_rob.sel_addr == beat_addr(u_rob.sel_stream, rob_base[u_rob.sel_id],
+                                              BEAT_CNT_W'(u_rob.sel_index)))
+        end
+        if (u_rob.rec_valid) begin
+          `BSK_INVARIANT(check_stages, stages_ok, id_live[u_rob.rec_id] && id_stream_ref[u_rob.rec_id] == u_rob.rec_stream)
+          `BSK_INVARIANT(check_stages, stages_ok, id_gap[u_rob.rec_id] == '0)
+          `BSK_INVARIANT(check_stages, stages_ok, BEAT_CNT_W'(u_rob.rec_index)
+                  == id_read[u_rob.rec_id] - BEAT_CNT_W'(1)
+                     - BEAT_CNT_W'(u_rob.sel_valid && u_rob.sel_id == u_rob.rec_id))
+          `BSK_INVARIANT(check_stages, stages_ok, id_read[u_rob.rec_id] > BEAT_CNT_W'(u_rob.rec_index))
+          `BSK_INVARIANT(check_stages, stages_ok, record_ok(u_rob.rec, id_burst[u_rob.rec_id]))
         end
         for (int id = 0; id < READ_IDS; id++) begin
-          if (id_waiting[id] && id_open[id] && id != int'(watch_id)
-              && id_stream_ref[id] == watch_stream && id_gap[id] < id_gap[watch_id]) begin
-            assert (older_open[id]);
-          end
-          if (older_open[id]) begin
-            assert (id_waiting[id] && id_gap[id] + COUNT_W'(id_unread[id]) <= id_gap[watch_id]);
+          if (id_live[id] && id_burst[id].tag == watch_tag) begin
+            `BSK_INVARIANT(check_stages, stages_ok, watch_issued && watch_id == READ_ID_W'(id) && id_burst[id] == watch_req)
           end
         end
-      end else begin
-        assert (watch_returned && older_open == '0);
+        if (u_rob.load_valid && u_rob.load_meta.tag == watch_tag) begin
+          `BSK_INVARIANT(check_stages, stages_ok, watch_issued && u_rob.load_stream == watch_stream)
+        end
+        if (sel_watched) begin
+          `BSK_INVARIANT(check_stages, stages_ok, watch_real && !watch_out
+                  && watch_ahead == COUNT_W'(out_count[watch_stream]) + COUNT_W'(load_here[watch_stream])
+                                    + COUNT_W'(rec_here[watch_stream]))
+        end
+        if (rec_watched) begin
+          `BSK_INVARIANT(check_stages, stages_ok, watch_real && !watch_out
+                  && watch_ahead == COUNT_W'(out_count[watch_stream]) + COUNT_W'(load_here[watch_stream]))
+        end
+        if (u_rob.load_valid && looks_watched(u_rob.load_meta)) begin
+          `BSK_INVARIANT(check_stages, stages_ok, watch_real && !watch_out && watch_ahead == COUNT_W'(out_count[watch_stream]))
+        end
+        for (int s = 0; s < STREAMS; s++) begin
+          for (int k = 0; k < OUT_DEPTH; k++) begin
+            if (OUT_COUNT_W'(k) < out_count[s]) begin
+              if (out_fifo_meta[s][out_slot(out_rd_ptr[s], COUNT_W'(k))].tag == watch_tag) begin
+                `BSK_INVARIANT(check_stages, stages_ok, watch_issued && STREAM_W'(s) == watch_stream)
+              end
+              if (looks_watched(out_fifo_meta[s][out_slot(out_rd_ptr[s], COUNT_W'(k))])) begin
+                `BSK_INVARIANT(check_stages, stages_ok, watch_real && !watch_out && watch_ahead == COUNT_W'(k))
+              end
+            end
+          end
+        end
+        if (direct_valid) begin
+          `BSK_INVARIANT(check_stages, stages_ok, shape_ok(direct_req) && (direct_req.kind == CL_DESC || direct_req.kind == CL_QUERY))
+          `BSK_INVARIANT(check_stages, stages_ok, direct_req.kind != CL_DESC || direct_req.cluster == '0)
+        end
+        if (xlated_valid) begin
+          `BSK_INVARIANT(check_stages, stages_ok, shape_ok(xlated_req) && (xlated_req.kind == CL_KEY || xlated_req.kind == CL_VALUE))
+        end
+        if (fill_valid && fill_tag == watch_tag) begin
+          `BSK_INVARIANT(check_stages, stages_ok, watch_offered && !watch_issued)
+        end
+        if (direct_valid && direct_req.tag == watch_tag) begin
+          `BSK_INVARIANT(check_stages, stages_ok, watch_offered && !watch_issued)
+        end
+        if (xlated_valid && xlated_req.tag == watch_tag) begin
+          `BSK_INVARIANT(check_stages, stages_ok, watch_offered && !watch_issued)
+        end
+        if (watch_issued) begin
+          `BSK_INVARIANT(check_stages, stages_ok, watch_offered)
+        end
+      end
+    end
+
+    // Watched beat, from issue to release
+    logic [COUNT_W-1:0]       watch_before;
+    logic [REORDER_IDX_W-1:0] watch_addr;
+    logic                     watch_unread;
+    logic [OUT_PTR_W-1:0]     watch_slot;
+
+    always_comb begin
+      watch_before = pipe_count[watch_stream];
+      watch_addr   = beat_addr(watch_stream, rob_base[watch_id], BEAT_CNT_W'(watch_beat));
+      watch_unread = watch_ahead >= watch_before;
+      watch_slot   = out_slot(out_rd_ptr[watch_stream], watch_ahead);
+    end
+
+    always_comb begin
+      watch_ok = 1'b1;
+      if (rst_n && !watch_issued) begin
+        `BSK_INVARIANT(check_watch, watch_ok, !watch_real && !watch_returned && !watch_out && older_open == '0)
+      end
+      if (rst_n && !watch_real) begin
+        `BSK_INVARIANT(check_watch, watch_ok, !watch_returned && !watch_out)
+      end
+      if (rst_n && watch_out) begin
+        `BSK_INVARIANT(check_watch, watch_ok, watch_returned)
         if (id_live[watch_id] && id_burst[watch_id].tag == watch_tag) begin
-          assert (BEAT_CNT_W'(watch_beat) < id_read[watch_id]);
+          `BSK_INVARIANT(check_watch, watch_ok, BEAT_CNT_W'(watch_beat) < id_read[watch_id])
         end
-        if (watch_ahead < COUNT_W'(out_count[watch_stream])) begin
-          assert (watch_meta_ok(out_fifo_meta[watch_stream][watch_slot]));
-          assert (out_fifo_data[watch_stream][watch_slot] == watch_data);
-          if (watch_req.kind == CL_KEY) begin
-            assert (out_fifo_slots[watch_stream][watch_slot] == expect_slots);
+      end
+      if (rst_n && watch_issued) begin
+        `BSK_INVARIANT(check_watch, watch_ok, watch_req.tag == watch_tag)
+        `BSK_INVARIANT(check_watch, watch_ok, watch_real == (REQ_BEATS_W'(watch_beat) < watch_req.beats))
+      end
+      if (rst_n && watch_real && !watch_out) begin
+        if (watch_unread) begin
+          `BSK_INVARIANT(check_watch, watch_ok, id_live[watch_id] && id_burst[watch_id] == watch_req)
+          `BSK_INVARIANT(check_watch, watch_ok, id_stream_ref[watch_id] == watch_stream)
+          `BSK_INVARIANT(check_watch, watch_ok, id_read[watch_id] <= BEAT_CNT_W'(watch_beat))
+          `BSK_INVARIANT(check_watch, watch_ok, watch_ahead - watch_before
+                  == id_gap[watch_id] + COUNT_W'(watch_beat) - COUNT_W'(id_read[watch_id]))
+          `BSK_INVARIANT(check_watch, watch_ok, watch_returned == (BEAT_CNT_W'(watch_beat) < id_returned[watch_id]))
+          if (BEAT_CNT_W'(watch_beat) < id_written[watch_id]) begin
+            `BSK_INVARIANT(check_watch, watch_ok, entry_err[watch_addr] == watch_err && entry_data[watch_addr] == watch_data)
           end
-        end else if (load_here[watch_stream] && watch_ahead == COUNT_W'(out_count[watch_stream])) begin
-          assert (watch_meta_ok(u_rob.load_meta) && u_rob.load_data == watch_data);
-          if (watch_req.kind == CL_KEY) begin
-            assert (slot_rd_data[watch_stream] == expect_slots);
+          if (u_rob.r_valid && u_rob.r_id == watch_id && BEAT_CNT_W'(u_rob.r_index) == BEAT_CNT_W'(watch_beat)) begin
+            `BSK_INVARIANT(check_watch, watch_ok, u_rob.r_err == watch_err && u_rob.r_data == watch_data)
           end
-        end else if (rec_here[watch_stream]
-                     && watch_ahead == COUNT_W'(out_count[watch_stream]) + COUNT_W'(load_here[watch_stream])) begin
-          assert (rec_watched && u_rob.rec_id == watch_id);
-          assert (u_rob.rec_err == watch_err && u_rob.read_data == watch_data);
-          assert (watch_meta_ok(u_rob.rec_meta));
+          for (int id = 0; id < READ_IDS; id++) begin
+            if (id_waiting[id] && id_open[id] && id != int'(watch_id)
+                && id_stream_ref[id] == watch_stream && id_gap[id] < id_gap[watch_id]) begin
+              `BSK_INVARIANT(check_watch, watch_ok, older_open[id])
+            end
+            if (older_open[id]) begin
+              `BSK_INVARIANT(check_watch, watch_ok, id_waiting[id] && id_gap[id] + COUNT_W'(id_unread[id]) <= id_gap[watch_id])
+            end
+          end
         end else begin
-          assert (sel_here[watch_stream] && sel_watched && u_rob.sel_id == watch_id);
-          assert (u_rob.sel_err == watch_err && u_rob.sel_addr == watch_addr);
-          assert (entry_data[watch_addr] == watch_data);
+          `BSK_INVARIANT(check_watch, watch_ok, watch_returned && older_open == '0)
+          if (id_live[watch_id] && id_burst[watch_id].tag == watch_tag) begin
+            `BSK_INVARIANT(check_watch, watch_ok, BEAT_CNT_W'(watch_beat) < id_read[watch_id])
+          end
+          if (watch_ahead < COUNT_W'(out_count[watch_stream])) begin
+            `BSK_INVARIANT(check_watch, watch_ok, watch_meta_ok(out_fifo_meta[watch_stream][watch_slot]))
+            `BSK_INVARIANT(check_watch, watch_ok, out_fifo_data[watch_stream][watch_slot] == watch_data)
+            if (watch_req.kind == CL_KEY) begin
+              `BSK_INVARIANT(check_watch, watch_ok, out_fifo_slots[watch_stream][watch_slot] == expect_slots)
+            end
+          end else if (load_here[watch_stream] && watch_ahead == COUNT_W'(out_count[watch_stream])) begin
+            `BSK_INVARIANT(check_watch, watch_ok, watch_meta_ok(u_rob.load_meta) && u_rob.load_data == watch_data)
+            if (watch_req.kind == CL_KEY) begin
+              `BSK_INVARIANT(check_watch, watch_ok, slot_rd_data[watch_stream] == expect_slots)
+            end
+          end else if (rec_here[watch_stream]
+                       && watch_ahead == COUNT_W'(out_count[watch_stream]) + COUNT_W'(load_here[watch_stream])) begin
+            `BSK_INVARIANT(check_watch, watch_ok, rec_watched && u_rob.rec_id == watch_id)
+            `BSK_INVARIANT(check_watch, watch_ok, u_rob.rec_err == watch_err && u_rob.read_data == watch_data)
+            `BSK_INVARIANT(check_watch, watch_ok, watch_meta_ok(u_rob.rec_meta))
+          end else begin
+            `BSK_INVARIANT(check_watch, watch_ok, sel_here[watch_stream] && sel_watched && u_rob.sel_id == watch_id)
+            `BSK_INVARIANT(check_watch, watch_ok, u_rob.sel_err == watch_err && u_rob.sel_addr == watch_addr)
+            `BSK_INVARIANT(check_watch, watch_ok, entry_data[watch_addr] == watch_data)
+          end
         end
-      end
-      for (int id = 0; id < READ_IDS; id++) begin
-        if (older_open[id]) begin
-          assert (id_open[id] && id_live[id] && id != int'(watch_id)
-                  && id_stream_ref[id] == watch_stream);
+        for (int id = 0; id < READ_IDS; id++) begin
+          if (older_open[id]) begin
+            `BSK_INVARIANT(check_watch, watch_ok, id_open[id] && id_live[id] && id != int'(watch_id)
+                    && id_stream_ref[id] == watch_stream)
+          end
         end
       end
     end
-  end
 
-  // Release distance once every older beat is back
-  logic watch_head_valid;
-  logic watch_head_arriving;
-  logic watch_favoured;
+    // Release distance once every older beat is back
+    logic watch_head_valid;
+    logic watch_head_arriving;
+    logic watch_favoured;
 
-  always_comb begin
-    watch_head_valid    = entry_valid[REORDER_IDX_W'(32'(watch_stream) * STREAM_BEATS)
-                                      + REORDER_IDX_W'(head[watch_stream])];
-    watch_head_arriving = u_rob.r_valid && id_stream_ref[u_rob.r_id] == watch_stream
-                          && id_gap[u_rob.r_id] == '0
-                          && id_read[u_rob.r_id] == id_written[u_rob.r_id];
-    watch_favoured      = (STREAMS == 1) || (u_rob.pointer == watch_stream);
-  end
+    always_comb begin
+      watch_head_valid    = entry_valid[REORDER_IDX_W'(32'(watch_stream) * STREAM_BEATS)
+                                        + REORDER_IDX_W'(head[watch_stream])];
+      watch_head_arriving = u_rob.r_valid && id_stream_ref[u_rob.r_id] == watch_stream
+                            && id_gap[u_rob.r_id] == '0
+                            && id_read[u_rob.r_id] == id_written[u_rob.r_id];
+      watch_favoured      = (STREAMS == 1) || (u_rob.pointer == watch_stream);
+    end
 
-  always_comb begin
-    if (rst_n) begin
-      if (!all_back) begin
-        assert (stuck == '0);
-      end else if (out_count[watch_stream] != '0) begin
-        assert (stuck <= 4'd6 + 4'(ready_low[watch_stream]));
-      end else if (load_here[watch_stream]) begin
-        assert (stuck <= 4'd5);
-      end else if (rec_here[watch_stream]) begin
-        assert (stuck <= 4'd4);
-      end else if (sel_here[watch_stream]) begin
-        assert (stuck <= 4'd3);
-      end else if (watch_head_valid) begin
-        assert (stuck <= (watch_favoured ? 4'd2 : 4'd1));
-      end else begin
-        assert (watch_head_arriving && stuck == '0);
+    always_comb begin
+      progress_ok = 1'b1;
+      if (rst_n) begin
+        if (!all_back) begin
+          `BSK_INVARIANT(check_progress, progress_ok, stuck == '0)
+        end else if (out_count[watch_stream] != '0) begin
+          `BSK_INVARIANT(check_progress, progress_ok, stuck <= 4'd6 + 4'(ready_low[watch_stream]))
+        end else if (load_here[watch_stream]) begin
+          `BSK_INVARIANT(check_progress, progress_ok, stuck <= 4'd5)
+        end else if (rec_here[watch_stream]) begin
+          `BSK_INVARIANT(check_progress, progress_ok, stuck <= 4'd4)
+        end else if (sel_here[watch_stream]) begin
+          `BSK_INVARIANT(check_progress, progress_ok, stuck <= 4'd3)
+        end else if (watch_head_valid) begin
+          `BSK_INVARIANT(check_progress, progress_ok, stuck <= (watch_favoured ? 4'd2 : 4'd1))
+        end else begin
+          `BSK_INVARIANT(check_progress, progress_ok, watch_head_arriving && stuck == '0)
+        end
       end
     end
+
   end
 
   // ==========================================================================
   // Covers: read ID reuse, buffer wrap and the progress window
   // ==========================================================================
 
-  logic [READ_IDS-1:0]              id_used;
-  logic [STREAMS-1:0][COUNT_W-1:0]  stream_reads;
-  logic                             watch_reused;
-  logic                             watch_after_wrap;
+  logic [READ_IDS-1:0]   id_used;
+  logic                  watch_reused;
+  logic                  watch_wrapped;
+  logic [STREAM_IDX_W:0] watch_place;
+
+  assign watch_place = (STREAM_IDX_W + 1)'(issue_rob_base[STREAM_IDX_W-1:0])
+                     + (STREAM_IDX_W + 1)'(watch_beat);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      id_used          <= '0;
-      stream_reads     <= '0;
-      watch_reused     <= 1'b0;
-      watch_after_wrap <= 1'b0;
+      id_used       <= '0;
+      watch_reused  <= 1'b0;
+      watch_wrapped <= 1'b0;
     end else begin
       if (issue_valid) begin
         id_used[issue_id] <= 1'b1;
       end
-      if (rob_free_valid && stream_reads[rob_free_stream] <= COUNT_W'(STREAM_BEATS)) begin
-        stream_reads[rob_free_stream] <= stream_reads[rob_free_stream] + COUNT_W'(1);
-      end
       if (watch_take) begin
-        watch_reused     <= id_used[issue_id];
-        watch_after_wrap <= stream_reads[taken_stream] >= COUNT_W'(STREAM_BEATS);
+        watch_reused  <= id_used[issue_id];
+        watch_wrapped <= watch_place >= (STREAM_IDX_W + 1)'(STREAM_BEATS);
       end
     end
   end
 
+  // The wrap cover stops at the watched beat's return, because its release
+  // waits for every older beat of a full buffer and lies beyond the depth
   always @(posedge clk) begin
     if (rst_n) begin
       cover (watch_out && watch_req.kind == CL_KEY && watch_beat == 4'd2);
       cover (watch_out && watch_req.kind == CL_VALUE && watch_stream == STREAM_W'(STREAMS - 1));
       cover (watch_out && watch_reused);
-      cover (watch_out && watch_after_wrap);
+      cover (watch_returned && watch_wrapped);
       cover (all_back && stuck >= 4'd7);
     end
   end
