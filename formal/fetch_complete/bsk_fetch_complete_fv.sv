@@ -1149,7 +1149,8 @@ module bsk_fetch_complete_fv
         end
         for (int id = 0; id < READ_IDS; id++) begin
           if (id_live[id] && id_burst[id].tag == watch_tag) begin
-            `BSK_INVARIANT(check_stages, stages_ok, watch_issued && watch_id == READ_ID_W'(id) && id_burst[id] == watch_req)
+            `BSK_INVARIANT(check_stages, stages_ok, watch_issued && watch_id == READ_ID_W'(id) && id_burst[id] == watch_req
+                     && id_stream_ref[id] == watch_stream)
           end
         end
         if (u_rob.load_valid && u_rob.load_meta.tag == watch_tag) begin
@@ -1369,3 +1370,5 @@ module bsk_fetch_complete_fv
   end
 
 endmodule
+
+`undef BSK_INVARIANT
