@@ -25,12 +25,20 @@ failing the suite. Such tests are listed in section 3.
   the queue holds no job that the quiesce stops. The datasheet requires done
   at once in that case. The quiesce proof counts this wait as one the
   environment controls.
-- Fetch completeness (``make formal``, tasks ``small`` and ``large``) passes
-  bounded at depth 14 only. That depth does not reach a reorder-buffer wrap,
-  and the invariants an unbounded run needs have not been written, so the
-  property is not proved. The harness still builds the reorder buffer and AR
-  issue at their full sizes, although both now take their sizes as
-  parameters.
+- Fetch completeness (``make formal``, tasks of ``fetch_complete.sby``) runs
+  at 4 read IDs and 16 reorder beats per stream, with the invariants that
+  1-induction needs, but the induction tasks ``small`` and ``large`` were
+  stopped undecided (17 minutes in the last round, 30 minutes in the
+  longest run), so the property is not proved. The bounded tasks
+  (``small_bmc``, ``large_bmc``, depth 14) were stopped with no failure in
+  the first 12 and 11 steps, and ``large_cover`` before its last cover. Even
+  depth 14 does not reach a head wrap of the reorder buffer, a delivered
+  beat on a reused read ID or a firing of the progress bound, so the bounded
+  result does not cover every behaviour.
+- The settings proof (``settings.sby``) runs with 4 clusters and 8 queues,
+  and the quiesce proof (``quiesce.sby``) with 8 queues, which are product
+  counts, so neither runs at reduced sizes. The other harnesses do. This was
+  read from the harnesses, not rerun.
 - Pruning soundness is proved by lemmas, except the query loader's lemma,
   which passes bounded at depth 20 with no argument yet that this depth covers
   every load. The scoreboard's final filter and the report of a slot that
@@ -114,12 +122,6 @@ The following tests fail and are kept outside ``make test``.
 
 - ``top-top_perf_gqa`` and ``top-top_perf_scattered`` (``make perf``) fail
   on the bandwidth miss of section 2.
-- ``unit-fetch_complete_fv`` does not build. Its harness, the fetch
-  completeness proof's, still connects the read-ID tables that AR issue
-  passed to the reorder buffer. Those tables now sit in the reorder buffer,
-  which takes the issued burst on ``issue_req``, ``issue_translated``,
-  ``issue_epoch``, ``issue_stream`` and ``issue_rob_base``, and the harness
-  must connect these instead.
 
 4. Weaknesses
 -------------
