@@ -31,7 +31,7 @@ failing the suite. Such tests are listed in section 3.
   stopped undecided (17 minutes in the last round, 30 minutes in the
   longest run), so the property is not proved. The bounded tasks
   (``small_bmc``, ``large_bmc``, depth 14) were stopped with no failure in
-  the first 12 and 11 steps, and ``large_cover`` before its last cover. Even
+  the first 13 and 12 steps, and ``large_cover`` before its last cover. Even
   depth 14 does not reach a head wrap of the reorder buffer, a delivered
   beat on a reused read ID or a firing of the progress bound, so the bounded
   result does not cover every behaviour.

@@ -2,6 +2,7 @@
 // bsk_fetch_complete_fv.sv : every read beat returns once, to its client
 // ============================================================================
 
+// Assert one invariant, or collect it for its group
 `define BSK_INVARIANT(CHECKED, OK, EXPR) \
   if (CHECKED) begin \
     assert (EXPR); \

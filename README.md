@@ -103,7 +103,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.2% branch, 68 of 71 cover points |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 57, abort 167, invalidate 245 cycles |
 | Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs of 3 cases |
-| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | not proved: the 1-induction at 4 read IDs and 16 reorder beats a stream was stopped undecided, and the bounded tasks found no failure in 12 steps of 14, a depth that would still not reach a head wrap of the reorder buffer or the progress bound (see known issues) |
+| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | not proved: the 1-induction at 4 read IDs and 16 reorder beats a stream was stopped undecided, and the bounded tasks found no failure in 13 steps of 14, a depth that would still not reach a head wrap of the reorder buffer or the progress bound (see known issues) |
 | Pruning soundness proof, same sizes | proved | `make formal` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum and threshold bound by 1-induction, margin by pdr; the loader lemma passes bounded at depth 20 (see known issues) |
 | No job sees a mix of old and new settings | proved | `make formal` | proved by 1-induction |
 | A quiesce finishes within a bound | proved | `make formal` | proved by pdr on queue control and dispatch with 2 clusters: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop, record write request); an abort on the same queue is not covered (see known issues) |
