@@ -11,8 +11,6 @@ failing the suite. Such tests are listed in section 3.
 1. Not Done
 -----------
 
-- The gate-level run of the synthesized netlist has not been run, so neither
-  build is signed off.
 - ``make pnr`` lays out the small build unit by unit, and the large build is
   not laid out. The block's own glue (``bsk_attn_top``, ``bsk_cluster``, the
   fault and job-error merges) and the append unit ``bsk_kv_append`` are not
@@ -23,14 +21,13 @@ failing the suite. Such tests are listed in section 3.
   not been laid out. ``make pnr`` names them in ``PNR_UNITS`` and fails on
   their missing figures. The layouts of the smaller units took the time of
   this release.
-- ``make pnr`` and the equivalence check of a routed netlist have not been
-  run, so neither build is signed off.
 - The gate-level run (``make gls``) covers the small build's synthesized
   netlist only, without timing, with the reset check and one top-level case.
   The survivor monitor cannot be bound in the netlist, so survivors and scores
-  are not compared there. The large build's netlist has not been run, and
-  the command processor's last dispatch changes have not been synthesized
-  and run at gate level.
+  are not compared there. The large build's netlist has not been run. The
+  last run took the netlist of this release's RTL from before the append
+  unit's loaded slot copy lost its enable, and that change has not been
+  synthesized or run at gate level.
 - The quiesce bound (``make formal``, tasks of ``quiesce.sby``) holds for
   queue control and dispatch only, with the descriptor fetch, arbiter and
   record writer replaced by assumptions. It does not cover a queue that is
@@ -68,6 +65,48 @@ failing the suite. Such tests are listed in section 3.
 2. Missed Targets
 -----------------
 
+- Small build timing before placement (``make synth``). The layout estimate
+  meets the 2,604 ps clock with a period of 2,222 ps, but the static report
+  before placement, which times wires by fan-out without buffers, still
+  shows negative slack in three units and in the append unit at the top
+  level. Their worst endpoints are given in the following table.
+
+  ================== ============ ==============================================
+  Unit               Worst slack  Path
+  ================== ============ ==============================================
+  Fetch scheduler    −767 ps      Burst record RAM read of the reorder buffer
+                                  into its load register
+  Top level          −591 ps      ``s_axis_tvalid`` into the append unit's
+                                  copy of the loaded slot, into its loaded
+                                  flag (−432 ps) and into the intake's discard
+                                  flag (−410 ps)
+  Command processor  −512 ps      Descriptor fetch's queue register into the
+                                  SQ_HEAD registers of queue control
+  Scoreboard         −391 ps      Score RAM read address from the stall
+                                  register
+  Threshold unit     −13 ps       Lane array's stage register into the
+                                  oldest-tile index
+  ================== ============ ==============================================
+
+  The other units meet the clock in that report: V unit +125 ps, lane array
+  +60 ps, writeback +161 ps, translator +184 ps, query loader +320 ps and
+  softmax +430 ps. The same target before this release's register copies
+  gave −5,605 ps for the V unit, −3,249 ps for the fetch scheduler,
+  −2,201 ps for the scoreboard, −2,173 ps for the lane array, −749 ps for the
+  command processor, −353 ps for the writeback and −224 ps for the
+  translator. Each unit's designer made two attempts. The append unit's
+  loaded slot copy has since been loaded without an enable, which takes the
+  handshake off its worst path, and it has not been synthesized since. The
+  input delays of ``syn/bsk_attn.sdc`` take 60% of the period, and
+  ``s_axis_tvalid`` also drives the write enables of the packet buffer, so
+  the loaded flag and the discard flag keep the input on their paths. A
+  register slice on the stream would take it off, but it would accept a
+  header a cycle before the append unit registers its in-flight entry, which
+  the ordering rule of the datasheet does not allow. The scoreboard's read
+  address select still follows the stall through the lane array's read
+  valid, and a read request from the lanes without the stall term would take
+  it off that path.
+
 - Router DRC of the scoreboard (``make pnr``, ``bsk_scoreboard``, 32
   ``fakeregfile_128x64`` macros). Detailed routing did not converge in two
   attempts. The first, with a 2 um macro halo and 45% core utilization, had
@@ -100,84 +139,6 @@ failing the suite. Such tests are listed in section 3.
   hold, for a unit of 16,884 registers, under the hold uncertainty named in
   the weaknesses below.
 
-- Small build timing rests on the synthesis tool's layout estimate
-  (``make synth``, met with 44 ps to spare). Its static report before
-  placement, which times wires by fan-out without buffers, still shows
-  negative slack. The worst endpoints by unit are given in the following
-  table.
-
-  ================== ============ ==============================================
-  Unit               Worst slack  Cause
-  ================== ============ ==============================================
-  V unit             −5,892 ps    Address, enable and data pins of the 41
-                                  tiles of each accumulator bank, the drain
-                                  and rescale bank select, the forwarding
-                                  compare and the MAC operand registers
-  Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
-                                  the 256-entry ID and index arrays, run
-                                  engine tables
-  Scoreboard         −1,906 ps    Slot pool counters from the fetch
-                                  scheduler's tile allocation index, and the
-                                  score RAM address pins
-  Lane array         −1,690 ps    Write slot into the 32 score RAM tiles, and
-                                  the beat index that selects every lane's
-                                  key bits
-  Command processor  −246 ps      Fetch outcome from the descriptor fetch's
-                                  queue register into the queue control
-                                  tables (SQ_HEAD, record slot, fence and tag
-                                  registers)
-  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
-                                  write ID table, normalize stages
-  ================== ============ ==============================================
-
-  These need registered copies of the selects and RAM addresses per group of
-  tiles, which were not made in this release. The command processor's row is
-  from a ``make synth`` run of its own branch, in which the descriptor buffer
-  address and the descriptor address were registered. That removed those
-  paths, and the remaining miss was left after two attempts (−858 ps, then
-  −246 ps), against −749 ps in the run of the branch before them.
-- Small build timing rests on the synthesis tool's layout estimate
-  (``make synth``, met with 44 ps to spare). Its static report before
-  placement, which times wires by fan-out without buffers, still shows
-  negative slack. The worst endpoints by unit are given in the following
-  table.
-
-  ================== ============ ==============================================
-  Unit               Worst slack  Cause
-  ================== ============ ==============================================
-  V unit             −5,892 ps    Address, enable and data pins of the 41
-                                  tiles of each accumulator bank, the drain
-                                  and rescale bank select, the forwarding
-                                  compare and the MAC operand registers
-  Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
-                                  the 256-entry ID and index arrays, run
-                                  engine tables
-  Scoreboard         −994 ps      Reservation from the fetch scheduler's
-                                  tile allocation index into the slot pool's
-                                  input register, and the score RAM read
-                                  address from the scoreboard's stall
-                                  register (−462 ps)
-  Threshold unit     −350 ps      Input tile through the commit hazard
-                                  compare into the oldest-tile registers
-  Lane array         −302 ps      Key beat plane from the fetch scheduler's
-                                  reorder-buffer read pointer
-  Command processor  −1,679 ps    Descriptor address from the queue index,
-                                  dispatch and queue control tables
-  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
-                                  write ID table, normalize stages
-  ================== ============ ==============================================
-
-  These need registered copies of the selects and RAM addresses per group of
-  tiles, which were not made in this release for the other units. The
-  scoreboard, threshold and lane array rows are from ``make synth`` after
-  their copies were added, against −2,201 ps, −4 ps and −2,173 ps for the
-  same units in a run before. The threshold unit's RAM write address was
-  then given a register copy of its own, which takes the macro pins off the
-  input tile, and the unit has not been synthesized since. The scoreboard's
-  read address select still follows the stall through the lane array's read
-  valid, and a read request from the lanes without the stall term would take
-  it off that path. The reservation and the key beat plane paths start in
-  the fetch scheduler.
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
   4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
   decode profile with 75.5% (``top-top_perf_gqa``). The scattered-survivor
@@ -204,49 +165,7 @@ failing the suite. Such tests are listed in section 3.
   with a full reorder buffer, 250 waiting for a translation fill and 140 with
   every read ID in use, in a window of about 7,000 cycles. The
   offset-maximum figure is 73.4%. ``top-top_perf_gqa`` fails on this miss.
-- Small build timing rests on the synthesis tool's layout estimate
-  (``make synth``, met with 44 ps to spare). Its static report before
-  placement, which times wires by fan-out without buffers, still shows
-  negative slack. The worst endpoints by unit are given in the following
-  table.
 
-  ================== ============ ==============================================
-  Unit               Worst slack  Cause
-  ================== ============ ==============================================
-  V unit             −5,892 ps    Address, enable and data pins of the 41
-                                  tiles of each accumulator bank, the drain
-                                  and rescale bank select, the forwarding
-                                  compare and the MAC operand registers
-  Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
-                                  the 256-entry ID and index arrays, run
-                                  engine tables (before the changes below)
-  Scoreboard         −1,906 ps    Slot pool counters from the fetch
-                                  scheduler's tile allocation index, and the
-                                  score RAM address pins
-  Lane array         −1,690 ps    Write slot into the 32 score RAM tiles, and
-                                  the beat index that selects every lane's
-                                  key bits
-  Command processor  −1,679 ps    Descriptor address from the queue index,
-                                  dispatch and queue control tables
-  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
-                                  write ID table, normalize stages
-  ================== ============ ==============================================
-
-  These need registered copies of the selects and RAM addresses per group of
-  tiles, which were not made in this release except in the fetch scheduler.
-  There the reorder buffer keeps a registered head entry per stream and
-  writes its entry arrays through a registered port per bank of 64 entries,
-  tile entries and slot words are written from registers a cycle after
-  allocation, completed runs are read from the run tables a cycle ahead,
-  and the lookahead search takes a registered all-opened flag. ``make
-  synth`` has not been run on these changes, so the fetch scheduler's row
-  still gives the figure from before them. A synthesis of the fetch
-  scheduler alone with the same constraints, run outside the make targets,
-  still showed negative slack inside it on the burst split's address and
-  length update, on the ready-run selection into the run table and the key
-  request, on the translation output register and on the reorder buffer's
-  head entry load. The slot reservation towards the scoreboard is still
-  formed from the allocation index in the same cycle.
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
   its latest path inside the fetch scheduler's run engine. The second gave
@@ -259,77 +178,10 @@ failing the suite. Such tests are listed in section 3.
   75.5% to 73.2% (seed 1) and from 76.4% to 74.6% over seeds 1 to 3, so it
   was taken out.
 
-- Small build timing rests on the synthesis tool's layout estimate
-  (``make synth``, met with 44 ps to spare). Its static report before
-  placement, which times wires by fan-out without buffers, still shows
-  negative slack. The worst endpoints by unit are given in the following
-  table.
-
-  ================== ============ ==============================================
-  Unit               Worst slack  Cause
-  ================== ============ ==============================================
-  Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
-                                  the 256-entry ID and index arrays, run
-                                  engine tables
-  Scoreboard         −1,906 ps    Slot pool counters from the fetch
-                                  scheduler's tile allocation index, and the
-                                  score RAM address pins
-  Lane array         −1,690 ps    Write slot into the 32 score RAM tiles, and
-                                  the beat index that selects every lane's
-                                  key bits
-  Command processor  −1,679 ps    Descriptor address from the queue index,
-                                  dispatch and queue control tables
-  Writeback          −1,352 ps    Beat buffer pointers from ``m_axi_wready``,
-                                  write ID table, normalize stages
-  V unit             −202 ps      Final shift of the rescale lanes, the 16-bit
-                                  rescale multiplies and the MAC multiplies
-  ================== ============ ==============================================
-
-  The other units need registered copies of the selects and RAM addresses
-  per group of tiles, which were not made in this release. The V unit has
-  them. A run of ``make synth`` before that change gave the V unit a worst
-  slack of −5,605 ps with 1,778 failing endpoints, 42,547 registers and
-  65,212 um2. Two runs after it gave −215 ps with 28 failing endpoints,
-  55,374 registers and 67,294 um2, and then −202 ps with 137 failing
-  endpoints, 55,886 registers and 69,264 um2, the second with the forwarding
-  selects copied per half element. The V unit row gives the better figure,
-  and no third run was made.
-- Small build timing rests on the synthesis tool's layout estimate
-  (``make synth``, met with 44 ps to spare). Its static report before
-  placement, which times wires by fan-out without buffers, still shows
-  negative slack. The worst endpoints by unit are given in the following
-  table.
-
-  ================== ============ ==============================================
-  Unit               Worst slack  Cause
-  ================== ============ ==============================================
-  V unit             −5,892 ps    Address, enable and data pins of the 41
-                                  tiles of each accumulator bank, the drain
-                                  and rescale bank select, the forwarding
-                                  compare and the MAC operand registers
-  Fetch scheduler    −2,452 ps    Reorder buffer head and write index into
-                                  the 256-entry ID and index arrays, run
-                                  engine tables
-  Scoreboard         −1,906 ps    Slot pool counters from the fetch
-                                  scheduler's tile allocation index, and the
-                                  score RAM address pins
-  Lane array         −1,690 ps    Write slot into the 32 score RAM tiles, and
-                                  the beat index that selects every lane's
-                                  key bits
-  Command processor  −1,679 ps    Descriptor address from the queue index,
-                                  dispatch and queue control tables
-  ================== ============ ==============================================
-
-  These need registered copies of the selects and RAM addresses per group of
-  tiles, which were not made in this release. Writeback has no negative slack
-  in that report (``make synth``, worst endpoint 96 ps).
 3. Failing Tests
 ----------------
 
 The following tests fail and are kept outside ``make test``.
-
-- ``top-top_perf_gqa`` and ``top-top_perf_scattered`` (``make perf``) fail
-  on the bandwidth miss of section 2.
 
 - ``top-top_perf_gqa`` (``make perf``) fails on the bandwidth miss of
   section 2. ``top-top_perf_scattered`` passes with seed 1 but misses the
@@ -414,12 +266,6 @@ The following tests fail and are kept outside ``make test``.
   reading the same pages after an invalidate has flipped the epoch, as in
   top_inv_all_traffic, reads that the invalidate does not wait for count too,
   so the figure can read low. ``make reconfig`` runs the small build only.
-- ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
-  ``bsk_writeback.sv`` are just over the 600-line split rule.
-- ``bsk_cmd_proc.sv`` and ``bsk_writeback.sv`` are just over the 600-line
-  split rule.
-- ``bsk_fetch_sched.sv``, ``bsk_tile_ring.sv``, ``bsk_run_engine.sv`` and
-  ``bsk_cmd_proc.sv`` are just over the 600-line split rule.
 - The coverage figures of the README were measured before the append unit
   and the invalidate command joined the top-level runs, and ``make coverage``
   has not been run since.

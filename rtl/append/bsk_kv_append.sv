@@ -428,10 +428,10 @@ module bsk_kv_append
     end
   end
 
+  // The packet slot is a register that cannot change in a last-beat cycle,
+  // so it is copied every cycle, without the handshake as an enable
   always_ff @(posedge clk) begin
-    if (packet_loaded) begin
-      loaded_slot <= packet_slot;
-    end
+    loaded_slot <= packet_slot;
   end
 
   assign drop_release = packet_dropped && answered[packet_slot] && !dropped[packet_slot]

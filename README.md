@@ -100,45 +100,49 @@ targets are listed unchanged; misses and unbuilt features are in
 | Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 18.8% and 22.3% |
 | Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 9 to 17 cycles |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
-| Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 583,296 elements over every top-level case of both builds, all bit-exact |
+| Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 608,896 elements over every top-level case of both builds, all bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.2% branch, 68 of 71 cover points |
-| Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 57, abort 167, invalidate 245 cycles |
+| Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 85, abort 167, invalidate 452 cycles |
 | Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs of 3 cases |
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | not proved: the 1-induction at 4 read IDs and 16 reorder beats a stream was stopped undecided, and the bounded tasks found no failure in 13 steps of 14, a depth that would still not reach a head wrap of the reorder buffer or the progress bound (see known issues) |
 | Pruning soundness proof, same sizes | proved | `make formal` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum and threshold bound by 1-induction, margin by pdr; the loader lemma passes bounded at depth 20 (see known issues) |
 | No job sees a mix of old and new settings | proved | `make formal` | proved by 1-induction |
-| A quiesce finishes within a bound | proved | `make formal` | proved by pdr on queue control and dispatch with 2 clusters: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop, record write request); an abort on the same queue is not covered (see known issues) |
+| A quiesce finishes within a bound | proved | `make formal` | proved by pdr on queue control and dispatch with 2 clusters: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop); a record waiting on the write channel is no longer a wait. An abort on the same queue is not covered (see known issues) |
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14 |
-| Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 43 of 43 killed (30 drawn first, 13 added with the append unit, the translator bench, the rounding and reduction tests) |
-| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 44 ps to spare (2,560 ps). The static report before placement still shows negative slack on nets that are buffered only at placement (see `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
-| Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 18 s, 1.7 GiB |
-| Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,875 cycles in 2 min 21 s, 2.8 GiB; top_quiesce_error_record_wait passes as well. Survivors are not compared on the netlist |
-| Small build size, measured before the exact rounding of the writeback | | `make synth` | 960,644 cells, 156,141 registers, 289 register-file macros (the descriptor buffer's last tile, whose bits are never read, is dropped), 168,650 um2 |
+| Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 54 rows: 53 killed, 1 waived with its reason (30 drawn first, 24 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test and a draw over the split writeback) |
+| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 382 ps to spare (2,222 ps). The static report before placement still shows negative slack in the fetch scheduler, command processor, scoreboard, threshold unit and append unit (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
+| Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 9 s, 1.6 GiB |
+| Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,940 cycles in 1 min 33 s, 2.2 GiB. Survivors are not compared on the netlist |
+| Small build size | | `make synth` | 1,065,270 cells, 170,941 registers, 311 register-file macros, 183,380 um2 |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 329 ps (2,933 ps), latest path from `m_axi_arready` into the fetch scheduler. Missed |
 | Large build size | | `make synth-large` | 3.99 million cells, 654,606 registers, 1,116 register-file macros, 684,857 um2 |
-| Peak memory of synthesis, four threads | | `make synth`, `make synth-large` | 3.8 GiB (small), 4.5 GiB (large) |
+| Peak memory of synthesis | | `make synth`, `make synth-large` | 4.2 GiB (small, six threads), 4.5 GiB (large, four threads) |
 
 ### Size per unit
 
-The following table gives registers and area per unit, with the unit borders
-kept in synthesis. The small-build columns marked "before" are the same
-target at the start of this release's storage and fan-out changes, when the
-whole small build had 211,698 registers and 195,394 um2.
+The following table gives registers, area and the worst slack of the static
+report before placement per unit, with the unit borders kept in synthesis.
+The small-build columns are from the last run of `make synth` on this
+release's RTL. The large-build columns are from a run of `make synth-large`
+before this release's storage and fan-out changes and before the exact
+rounding of the writeback. At the start of those changes `make synth` gave
+the small build 1,186,480 cells, 177,034 registers and 192,836 um2.
 
-| Unit | Small registers, before | Small area um2, before | Small registers (`make synth`) | Small area um2 (`make synth`) | Large registers (`make synth-large`) | Large area um2 (`make synth-large`) |
-|---|---:|---:|---:|---:|---:|---:|
-| V unit | 98,153 | 85,251 | 42,547 | 63,537 | 172,608 | 269,744 |
-| Lane array | 23,197 | 32,105 | 23,221 | 28,199 | 97,012 | 116,886 |
-| Fetch scheduler | 26,614 | 22,365 | 26,614 | 22,476 | 73,296 | 65,225 |
-| Writeback | 13,132 | 13,163 | 17,088 | 15,343 | 13,178 | 13,354 |
-| Scoreboard | 5,137 | 11,613 | 5,154 | 11,656 | 23,768 | 48,107 |
-| Threshold | 13,999 | 10,407 | 13,999 | 10,259 | 111,868 | 80,021 |
-| Query loader | 16,876 | 8,854 | 16,884 | 8,998 | 132,000 | 69,067 |
-| Command processor | 7,564 | 6,705 | 7,564 | 5,357 | 10,918 | 6,904 |
-| Softmax | 3,688 | 3,030 | 3,688 | 3,072 | 15,772 | 12,979 |
-| Translator | 3,332 | 1,775 | 3,332 | 1,771 | 4,171 | 2,528 |
+| Unit | Small registers | Small area um2 | Small worst slack ps | Large registers | Large area um2 |
+|---|---:|---:|---:|---:|---:|
+| V unit | 55,886 | 68,022 | 125 | 172,608 | 269,744 |
+| Lane array | 23,293 | 32,393 | 60 | 97,012 | 116,886 |
+| Fetch scheduler | 20,106 | 20,953 | −767 | 73,296 | 65,225 |
+| Writeback | 17,088 | 15,283 | 161 | 13,178 | 13,354 |
+| Scoreboard | 5,177 | 11,653 | −391 | 23,768 | 48,107 |
+| Threshold | 10,082 | 9,328 | −13 | 111,868 | 80,021 |
+| Query loader | 16,884 | 9,047 | 320 | 132,000 | 69,067 |
+| Top level, append unit and glue | 7,354 | 5,861 | −591 | | |
+| Command processor | 7,592 | 5,300 | −512 | 10,918 | 6,904 |
+| Softmax | 3,688 | 3,099 | 430 | 15,772 | 12,979 |
+| Translator | 3,791 | 2,442 | 184 | 4,171 | 2,528 |
 
 Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
