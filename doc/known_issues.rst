@@ -141,16 +141,19 @@ failing the suite. Such tests are listed in section 3.
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
   4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
-  decode profile with 75.5% (``top-top_perf_gqa``). The scattered-survivor
-  profile meets it with 90.6% (``top-top_perf_scattered``). The same cases
-  run by the simulator with seeds 2 and 3 gave 76.1% and 77.6% (grouped) and
-  88.8% and 90.2% (scattered), so the figure moves by a few points with the
-  memory's return order, and the scattered profile misses the target with
-  seed 2. Before the reorder buffer's burst records moved into a RAM and the
-  fetch timing changes, the two make targets gave 77.2% and 87.6%, and seeds
-  2 and 3 gave 74.1% and 77.2% (grouped) and 86.8% and 88.9% (scattered).
-  The grouped make target is therefore 1.7 points lower than before, while
-  its mean over seeds 1 to 3 rose from 76.1% to 76.4%.
+  decode profile with 73.9% (``top-top_perf_gqa``) on the merged release.
+  The scattered-survivor profile meets it with 90.6%
+  (``top-top_perf_scattered``), and the offset-maximum case gives 73.6%. On
+  the fetch scheduler's branch, before the lane array, scoreboard, threshold
+  and V unit register copies were merged, the grouped case gave 75.5% and the
+  same cases run by the simulator with seeds 2 and 3 gave 76.1% and 77.6%
+  (grouped) and 88.8% and 90.2% (scattered), so the figure moves by a few
+  points with the memory's return order, and the scattered profile misses
+  the target with seed 2. The seeds were not rerun on the merged release.
+  Before the reorder buffer's burst records moved into a RAM and the fetch
+  timing changes, the two make targets gave 77.2% and 87.6%, and seeds 2 and
+  3 gave 74.1% and 77.2% (grouped) and 86.8% and 88.9% (scattered). The
+  cause of the drop from 75.5% to 73.9% in the merge has not been analysed.
   On the scheduler's own branch, before the testbench changes of the append,
   invalidate and large-build work were merged, the same target gave 78.9%
   and 91.9%. The read memory model's latency and return rules did not
@@ -266,6 +269,11 @@ The following tests fail and are kept outside ``make test``.
   reading the same pages after an invalidate has flipped the epoch, as in
   top_inv_all_traffic, reads that the invalidate does not wait for count too,
   so the figure can read low. ``make reconfig`` runs the small build only.
-- The coverage figures of the README were measured before the append unit
-  and the invalidate command joined the top-level runs, and ``make coverage``
-  has not been run since.
+- Seven cover points of ``make coverage`` are not hit. They are cover
+  statements of the formal harnesses in their simulation benches: six of the
+  fetch completeness harness (a buffer wrap, a reused read ID, the progress
+  window and others that the bench, which runs the harness at full sizes,
+  does not reach) and one of the soundness harness. Every cover point of the
+  top level is hit. ``make coverage`` is outside CI, because its last run
+  took 51 minutes on the shared machine, beyond the half hour that CI aims
+  at together with the other targets.

@@ -73,7 +73,7 @@ make lint test elab mutants
 | `make gls` | the small-build netlist of `make synth` from X without timing: control outputs known after reset, and one top-level case (outside CI) |
 | `make pnr` | synthesis, place and route at two corners, and the equivalence check of the routed netlist, for each unit of the small build (outside CI) |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
-| `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI for now) |
+| `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI, because it took 51 minutes in its last run) |
 | `make formal` | SymbiYosys proofs at small sizes (outside CI, because its tasks take longer than the CI budget, see `formal/README.rst`) |
 | `make mutants` | one-line RTL mutants of the units that have joined |
 
@@ -89,10 +89,10 @@ targets are listed unchanged; misses and unbuilt features are in
 
 | Figure | Target | Measured by | Result |
 |---|---|---|---|
-| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 77.2%, missed |
-| The same, scattered-survivor profile | at least 90% | `make perf` | 87.6%, missed (91.9% on the scheduler's own branch before the final testbench merge, see known issues) |
-| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.4% |
-| The two profiles without discarded lookahead beats | reported beside | `make perf` | 71.6% (grouped), 83.4% (scattered) |
+| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 73.9%, missed |
+| The same, scattered-survivor profile | at least 90% | `make perf` | 90.6% with seed 1; 88.8% with seed 2 on the fetch scheduler's branch, so listed as missed (see known issues) |
+| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.6% |
+| The two profiles without discarded lookahead beats | reported beside | `make perf` | 67.0% (grouped), 80.6% (scattered) |
 | The same two profiles in the schedule model, with and without discarded lookahead beats | reported beside | `make sched-model` | 79.5% and 71.9% (grouped), 89.3% and 79.9% (scattered) |
 | Block counters KEY_CYCLES and KEY_BEATS against the bus | equal | `make perf` | equal on all three cases |
 | Large build, KEY_CYCLES and KEY_BEATS of both ports against the bus, two clusters on each port | equal | `make test`, `make perf` | equal |
@@ -102,7 +102,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 608,896 elements over every top-level case of both builds, all bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
-| RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.2% branch, 68 of 71 cover points |
+| RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.3% branch, 70 of 77 cover points (the 7 missed belong to formal harnesses run in simulation, see known issues) |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 85, abort 167, invalidate 452 cycles |
 | Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs of 3 cases |
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | not proved: the 1-induction at 4 read IDs and 16 reorder beats a stream was stopped undecided, and the bounded tasks found no failure in 13 steps of 14, a depth that would still not reach a head wrap of the reorder buffer or the progress bound (see known issues) |
@@ -191,5 +191,5 @@ run again. Paths that cross a unit border and the glue of the block's top
 are not timed by this table. `doc/known_issues.rst` lists these and the
 other gaps of `make pnr`.
 
-The RTL is about 16,300 lines of SystemVerilog and the testbenches, checkers,
-harnesses and models about 28,500 lines.
+The RTL is about 18,000 lines of SystemVerilog and the testbenches, checkers,
+harnesses and models about 31,800 lines.
