@@ -220,13 +220,13 @@ PNR_UNITS   ?= bsk_bt_xlate bsk_softmax bsk_cmd_proc bsk_scoreboard bsk_query_lo
 # Parameters that the small build's top gives a unit apart from its defaults
 PNR_PARAMS_bsk_writeback := WRITE_IDS=15
 
-.PHONY: pnr pnr-results $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eqcheck-,$(PNR_UNITS))
+.PHONY: pnr pnr-results $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
 
 # Layouts run one at a time. A unit that fails still leaves the others to
 # run, and the table at the end fails the target.
 pnr:
 	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit eqcheck-$$unit || echo "pnr $$unit failed"; \
+	  $(MAKE) --no-print-directory pnr-$$unit equiv-$$unit || echo "pnr $$unit failed"; \
 	done
 	@$(MAKE) --no-print-directory pnr-results
 
@@ -242,8 +242,8 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@macros="$$(grep -o 'fakeregfile_[0-9x]*' $(PNR_DIR)/$*/synth/netlist.v | sort -u | tr '\n' ' ')"; \
 	$(call pnr_run,$*,$(PNR_DIR)/$*/synth/netlist.v,$(PNR_SDC),$(PNR_DIR)/$*/flow,$$macros,$(PNR_CONFIG),pnr/signoff.tcl)
 
-$(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%:
-	@echo "eqcheck $*"
+$(addprefix equiv-,$(PNR_UNITS)): equiv-%:
+	@echo "equivalence check $*"
 	@$(call eq_run,$*,$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/eq)
 
 # ----------------------------------------------------------------------------
