@@ -209,7 +209,7 @@ The following tests fail and are kept outside ``make test``.
 - The equivalence job of the softmax uses ``golden_x: dont_care``, because
   its reference holds an x constant. The netlist may give any value there.
 
-- In the large build each read port carried data on only 18.8% and 22.3% of
+- In the large build each read port carried data on only 17.6% and 21.0% of
   the cycles of its key windows (``make perf``, ``top_perf_ports_large``,
   four 4,096-token jobs with a group of 16, two clusters on each port,
   200-cycle memory). No target is set for the large build, and the cause has
