@@ -5,8 +5,9 @@
 module bsk_quiesce_fv
   import bsk_pkg::*;
 #(
-  parameter int unsigned CLUSTERS = 2,
-  parameter int unsigned BOUND    = 7
+  parameter int unsigned CLUSTERS    = 2,
+  parameter int unsigned QUEUE_COUNT = 2,
+  parameter int unsigned BOUND       = 7
 ) (
   input  logic                   clk,
   input  logic                   rst_n,
@@ -80,34 +81,35 @@ module bsk_quiesce_fv
     end else begin
       assume (watch == watch_held);
     end
+    assume (32'(watch) < QUEUE_COUNT);
   end
 
   // ==========================================================================
   // Queue control and dispatch
   // ==========================================================================
 
-  logic [QUEUES-1:0]      eligible;
-  logic [QUEUES-1:0]      backlog;
-  logic [ADDR_W-1:0]      sq_base      [QUEUES];
-  logic [31:0]            sq_head      [QUEUES];
-  logic [ADDR_W-1:0]      cq_base      [QUEUES];
-  logic [31:0]            cq_tail      [QUEUES];
+  logic [QUEUE_COUNT-1:0] eligible;
+  logic [QUEUE_COUNT-1:0] backlog;
+  logic [ADDR_W-1:0]      sq_base      [QUEUE_COUNT];
+  logic [31:0]            sq_head      [QUEUE_COUNT];
+  logic [ADDR_W-1:0]      cq_base      [QUEUE_COUNT];
+  logic [31:0]            cq_tail      [QUEUE_COUNT];
   logic [AXIL_DATA_W-1:0] reg_rdata;
   logic                   qrec_free;
   logic                   qrec_valid;
   cpl_rec_t               qrec;
-  logic [QUEUES-1:0]      dispatch_ready;
-  logic [QUEUES-1:0]      dispatch_ready_next;
+  logic [QUEUE_COUNT-1:0] dispatch_ready;
+  logic [QUEUE_COUNT-1:0] dispatch_ready_next;
   logic                   dispatch_valid;
   logic [QUEUE_W-1:0]     dispatch_queue;
-  logic [QUEUES-1:0]      quiesce_pend;
-  logic [QUEUES-1:0]      abort_pend;
-  logic [QUEUES-1:0]      stoppable;
-  logic [QUEUES-1:0]      running;
+  logic [QUEUE_COUNT-1:0] quiesce_pend;
+  logic [QUEUE_COUNT-1:0] abort_pend;
+  logic [QUEUE_COUNT-1:0] stoppable;
+  logic [QUEUE_COUNT-1:0] running;
   logic [CLUSTERS-1:0]    requeue_valid;
   logic [QUEUE_W-1:0]     requeue_queue[CLUSTERS];
   logic [31:0]            requeue_index[CLUSTERS];
-  logic [QUEUES-1:0]      irq_complete;
+  logic [QUEUE_COUNT-1:0] irq_complete;
   logic                   irq_quiesce;
   logic                   irq_abort;
   logic                   irq_record_error;
@@ -116,7 +118,8 @@ module bsk_quiesce_fv
   logic [15:0]            error_set;
 
   bsk_queue_ctrl #(
-    .CLUSTERS(CLUSTERS)
+    .CLUSTERS   (CLUSTERS),
+    .QUEUE_COUNT(QUEUE_COUNT)
   ) u_queue_ctrl (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -202,7 +205,8 @@ module bsk_quiesce_fv
   end
 
   bsk_dispatch #(
-    .CLUSTERS(CLUSTERS)
+    .CLUSTERS   (CLUSTERS),
+    .QUEUE_COUNT(QUEUE_COUNT)
   ) u_dispatch (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -246,7 +250,7 @@ module bsk_quiesce_fv
   // names in its request and response only a queue whose record it holds.
   logic fetch_busy;
   logic [QUEUE_W-1:0] fetch_owner;
-  logic [QUEUES-1:0] record_out;
+  logic [QUEUE_COUNT-1:0] record_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,6 +267,7 @@ module bsk_quiesce_fv
   always_comb begin
     if (rst_n && !first_cycle) begin
       if (fetch_start) begin
+        assume (32'(fetch_queue) < QUEUE_COUNT);
         assume (eligible[fetch_queue] && !fetch_busy && !end_valid);
       end
       if (end_valid) begin
@@ -270,14 +275,21 @@ module bsk_quiesce_fv
         assume (32'(end_error) + 32'(end_drop) + 32'(end_record) + 32'(end_park) == 32'd1);
       end
       if (cpl_accept) begin
+        assume (32'(cpl_queue) < QUEUE_COUNT);
         assume ((u_queue_ctrl.state[cpl_queue] == 3'd3 && record_out[cpl_queue]) ||
                 u_queue_ctrl.state[cpl_queue] == 3'd4);
+      end
+      if (rsp_valid) begin
+        assume (32'(rsp_queue) < QUEUE_COUNT);
       end
       if (rsp_valid && !rsp_fault) begin
         assume (u_queue_ctrl.state[rsp_queue] == 3'd4);
       end
       assume ((crec_accept & ~crec_valid) == '0);
       assume ((crec_accept & (crec_accept - 1'b1)) == '0);
+      if (fault_stop) begin
+        assume (32'(fault_stop_queue) < QUEUE_COUNT);
+      end
       if (qrec_accept) begin
         assume (qrec_valid && crec_accept == '0);
       end
@@ -313,7 +325,7 @@ module bsk_quiesce_fv
     if (!rst_n) begin
       record_out <= '0;
     end else begin
-      for (int q = 0; q < QUEUES; q++) begin
+      for (int q = 0; q < QUEUE_COUNT; q++) begin
         if (cpl_accept && cpl_queue == QUEUE_W'(q)) begin
           record_out[q] <= 1'b0;
         end

@@ -3,11 +3,13 @@
 # ============================================================================
 
 [tasks]
-bound       bmc
-bound_pdr   pdr
-bound_cover cover
+bound          bmc
+bound_pdr      pdr
+bound_pdr_full pdr full
+bound_cover    cover
 
 [options]
+timeout 3600
 bmc: mode bmc
 bmc: depth 24
 pdr: mode prove
@@ -20,7 +22,8 @@ pdr: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top bsk_quiesce_fv bsk_pkg.sv bsk_job_if.sv bsk_job_err_if.sv bsk_wb_done_if.sv bsk_queue_ctrl.sv bsk_dispatch.sv bsk_quiesce_fv.sv
+~full: read_slang --top bsk_quiesce_fv bsk_pkg.sv bsk_job_if.sv bsk_job_err_if.sv bsk_wb_done_if.sv bsk_queue_ctrl.sv bsk_dispatch.sv bsk_quiesce_fv.sv
+full: read_slang --top bsk_quiesce_fv -G QUEUE_COUNT=8 bsk_pkg.sv bsk_job_if.sv bsk_job_err_if.sv bsk_wb_done_if.sv bsk_queue_ctrl.sv bsk_dispatch.sv bsk_quiesce_fv.sv
 prep -top bsk_quiesce_fv
 memory_map
 opt -fast

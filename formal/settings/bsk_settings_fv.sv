@@ -5,7 +5,8 @@
 module bsk_settings_fv
   import bsk_pkg::*;
 #(
-  parameter int unsigned CLUSTERS = 4
+  parameter int unsigned CLUSTERS    = 2,
+  parameter int unsigned QUEUE_COUNT = 2
 ) (
   input  logic                     clk,
   input  logic                     rst_n,
@@ -34,10 +35,10 @@ module bsk_settings_fv
   input  logic [CLUSTER_W-1:0]     done_cluster,
   input  logic                     entered_valid,
   input  logic [CLUSTER_W-1:0]     entered_cluster,
-  input  logic [QUEUES-1:0]        dispatch_ready,
-  input  logic [QUEUES-1:0]        dispatch_ready_next,
-  input  logic [QUEUES-1:0]        quiesce_pend,
-  input  logic [QUEUES-1:0]        abort_pend,
+  input  logic [QUEUE_COUNT-1:0]   dispatch_ready,
+  input  logic [QUEUE_COUNT-1:0]   dispatch_ready_next,
+  input  logic [QUEUE_COUNT-1:0]   quiesce_pend,
+  input  logic [QUEUE_COUNT-1:0]   abort_pend,
   input  logic [DATA_W-1:0]        buf_rd_data,
   input  logic [CLUSTERS-1:0]      crec_accept
 );
@@ -140,10 +141,10 @@ module bsk_settings_fv
   bsk_wb_done_if wb_done ();
 
   job_stats_t                stats        [CLUSTERS];
-  logic [31:0]               sq_head      [QUEUES];
+  logic [31:0]               sq_head      [QUEUE_COUNT];
   logic                      cluster_available;
-  logic [QUEUES-1:0]         running;
-  logic [QUEUES-1:0]         stoppable;
+  logic [QUEUE_COUNT-1:0]    running;
+  logic [QUEUE_COUNT-1:0]    stoppable;
   logic                      dispatch_valid;
   logic [QUEUE_W-1:0]        dispatch_queue;
   logic                      buf_rd_en;
@@ -168,7 +169,8 @@ module bsk_settings_fv
   end
 
   bsk_dispatch #(
-    .CLUSTERS(CLUSTERS)
+    .CLUSTERS   (CLUSTERS),
+    .QUEUE_COUNT(QUEUE_COUNT)
   ) u_dispatch (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -5,7 +5,8 @@
 module bsk_dispatch
   import bsk_pkg::*;
 #(
-    parameter int unsigned CLUSTERS = 1
+    parameter int unsigned CLUSTERS    = 1,
+    parameter int unsigned QUEUE_COUNT = QUEUES
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,16 +23,16 @@ module bsk_dispatch
     output logic       commit_allowed,
 
     // Jobs ready in their queues
-    input  logic [ QUEUES-1:0] dispatch_ready,
-    input  logic [ QUEUES-1:0] dispatch_ready_next,
-    input  logic [       31:0] sq_head            [QUEUES],
-    output logic               cluster_available,
-    output logic [ QUEUES-1:0] running,
-    output logic [ QUEUES-1:0] stoppable,
-    output logic               dispatch_valid,
-    output logic [QUEUE_W-1:0] dispatch_queue,
-    input  logic [ QUEUES-1:0] quiesce_pend,
-    input  logic [ QUEUES-1:0] abort_pend,
+    input  logic [QUEUE_COUNT-1:0] dispatch_ready,
+    input  logic [QUEUE_COUNT-1:0] dispatch_ready_next,
+    input  logic [           31:0] sq_head            [QUEUE_COUNT],
+    output logic                   cluster_available,
+    output logic [QUEUE_COUNT-1:0] running,
+    output logic [QUEUE_COUNT-1:0] stoppable,
+    output logic                   dispatch_valid,
+    output logic [    QUEUE_W-1:0] dispatch_queue,
+    input  logic [QUEUE_COUNT-1:0] quiesce_pend,
+    input  logic [QUEUE_COUNT-1:0] abort_pend,
 
     // Descriptor buffer
     output logic              buf_rd_en,
@@ -115,7 +116,7 @@ module bsk_dispatch
     ready_queue      = '0;
     any_ready_next   = 1'b0;
     ready_queue_next = '0;
-    for (int q = QUEUES - 1; q >= 0; q--) begin
+    for (int q = QUEUE_COUNT - 1; q >= 0; q--) begin
       if (dispatch_ready[q]) begin
         any_ready   = 1'b1;
         ready_queue = QUEUE_W'(q);

@@ -5,7 +5,8 @@
 module bsk_queue_ctrl
   import bsk_pkg::*;
 #(
-    parameter int unsigned CLUSTERS = 1
+    parameter int unsigned CLUSTERS    = 1,
+    parameter int unsigned QUEUE_COUNT = QUEUES
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,16 +20,16 @@ module bsk_queue_ctrl
     output logic [AXIL_DATA_W-1:0] reg_rdata,
 
     // Arbiter
-    output logic [ QUEUES-1:0] eligible,
-    output logic [ QUEUES-1:0] backlog,
-    input  logic               fetch_start,
-    input  logic [QUEUE_W-1:0] fetch_queue,
+    output logic [QUEUE_COUNT-1:0] eligible,
+    output logic [QUEUE_COUNT-1:0] backlog,
+    input  logic                   fetch_start,
+    input  logic [    QUEUE_W-1:0] fetch_queue,
 
     // Ring pointers
-    output logic [ADDR_W-1:0] sq_base[QUEUES],
-    output logic [      31:0] sq_head[QUEUES],
-    output logic [ADDR_W-1:0] cq_base[QUEUES],
-    output logic [      31:0] cq_tail[QUEUES],
+    output logic [ADDR_W-1:0] sq_base[QUEUE_COUNT],
+    output logic [      31:0] sq_head[QUEUE_COUNT],
+    output logic [ADDR_W-1:0] cq_base[QUEUE_COUNT],
+    output logic [      31:0] cq_tail[QUEUE_COUNT],
 
     // Fetch outcome
     input  logic                  end_valid,
@@ -49,14 +50,14 @@ module bsk_queue_ctrl
     input  logic     qrec_accept,
 
     // Dispatch
-    input  logic [       31:0] append_count,
-    output logic [ QUEUES-1:0] dispatch_ready,
-    output logic [ QUEUES-1:0] dispatch_ready_next,
-    input  logic               dispatch_valid,
-    input  logic [QUEUE_W-1:0] dispatch_queue,
-    output logic [ QUEUES-1:0] quiesce_pend,
-    output logic [ QUEUES-1:0] abort_pend,
-    input  logic [ QUEUES-1:0] stoppable,
+    input  logic [           31:0] append_count,
+    output logic [QUEUE_COUNT-1:0] dispatch_ready,
+    output logic [QUEUE_COUNT-1:0] dispatch_ready_next,
+    input  logic                   dispatch_valid,
+    input  logic [    QUEUE_W-1:0] dispatch_queue,
+    output logic [QUEUE_COUNT-1:0] quiesce_pend,
+    output logic [QUEUE_COUNT-1:0] abort_pend,
+    input  logic [QUEUE_COUNT-1:0] stoppable,
 
     // Job left in its ring by a quiesce or fence
     input logic [CLUSTERS-1:0] requeue_valid,
@@ -76,13 +77,13 @@ module bsk_queue_ctrl
     input logic [QUEUE_W-1:0] fault_stop_queue,
 
     // Causes
-    output logic [QUEUES-1:0] irq_complete,
-    output logic              irq_quiesce,
-    output logic              irq_abort,
-    output logic              irq_record_error,
-    output logic              irq_queue_stop,
-    output logic              irq_idle,
-    output logic [      15:0] error_set
+    output logic [QUEUE_COUNT-1:0] irq_complete,
+    output logic                   irq_quiesce,
+    output logic                   irq_abort,
+    output logic                   irq_record_error,
+    output logic                   irq_queue_stop,
+    output logic                   irq_idle,
+    output logic [           15:0] error_set
 );
 
   typedef enum logic [2:0] {
@@ -124,56 +125,56 @@ module bsk_queue_ctrl
   // Per-queue registers
   // ==========================================================================
 
-  queue_state_e               state            [QUEUES];
-  logic         [       31:0] sq_base_lo       [QUEUES];
-  logic         [       31:0] sq_base_hi       [QUEUES];
-  logic         [       31:0] sq_size          [QUEUES];
-  logic         [       31:0] sq_tail          [QUEUES];
-  logic         [       31:0] cq_base_lo       [QUEUES];
-  logic         [       31:0] cq_base_hi       [QUEUES];
-  logic         [       31:0] cq_size          [QUEUES];
-  logic         [       31:0] cq_head          [QUEUES];
-  logic         [        2:0] ctrl             [QUEUES];
-  logic         [ QUEUES-1:0] quiesce_done;
-  logic         [ QUEUES-1:0] abort_done;
-  logic         [ QUEUES-1:0] stopped;
-  logic         [ QUEUES-1:0] fence_en;
-  logic         [       31:0] fence_count      [QUEUES];
-  logic         [ QUEUES-1:0] fence_met;
-  logic         [       31:0] job_tag          [QUEUES];
-  logic         [ QUEUES-1:0] ring_has_desc;
-  logic         [ QUEUES-1:0] cq_has_space;
-  logic         [ QUEUES-1:0] busy;
-  logic         [ QUEUES-1:0] busy_prev;
-  logic         [ QUEUES-1:0] busy_fall;
-  logic         [ QUEUES-1:0] parked;
+  queue_state_e                   state            [QUEUE_COUNT];
+  logic         [           31:0] sq_base_lo       [QUEUE_COUNT];
+  logic         [           31:0] sq_base_hi       [QUEUE_COUNT];
+  logic         [           31:0] sq_size          [QUEUE_COUNT];
+  logic         [           31:0] sq_tail          [QUEUE_COUNT];
+  logic         [           31:0] cq_base_lo       [QUEUE_COUNT];
+  logic         [           31:0] cq_base_hi       [QUEUE_COUNT];
+  logic         [           31:0] cq_size          [QUEUE_COUNT];
+  logic         [           31:0] cq_head          [QUEUE_COUNT];
+  logic         [            2:0] ctrl             [QUEUE_COUNT];
+  logic         [QUEUE_COUNT-1:0] quiesce_done;
+  logic         [QUEUE_COUNT-1:0] abort_done;
+  logic         [QUEUE_COUNT-1:0] stopped;
+  logic         [QUEUE_COUNT-1:0] fence_en;
+  logic         [           31:0] fence_count      [QUEUE_COUNT];
+  logic         [QUEUE_COUNT-1:0] fence_met;
+  logic         [           31:0] job_tag          [QUEUE_COUNT];
+  logic         [QUEUE_COUNT-1:0] ring_has_desc;
+  logic         [QUEUE_COUNT-1:0] cq_has_space;
+  logic         [QUEUE_COUNT-1:0] busy;
+  logic         [QUEUE_COUNT-1:0] busy_prev;
+  logic         [QUEUE_COUNT-1:0] busy_fall;
+  logic         [QUEUE_COUNT-1:0] parked;
 
   // ==========================================================================
   // Decode and events
   // ==========================================================================
 
-  logic                       queue_write;
-  logic         [QUEUE_W-1:0] write_queue;
-  logic         [        5:0] write_offset;
-  logic         [ QUEUES-1:0] ctrl_ok;
-  logic         [ QUEUES-1:0] fence_wait;
-  logic         [ QUEUES-1:0] wait_abort;
-  logic                       wait_abort_valid;
-  logic         [QUEUE_W-1:0] wait_abort_queue;
-  logic                       qrec_fill;
-  logic         [ QUEUES-1:0] affected;
-  logic         [ QUEUES-1:0] done_quiesce;
-  logic         [ QUEUES-1:0] done_abort;
-  logic         [ QUEUES-1:0] cpl_written;
-  logic         [ QUEUES-1:0] cpl_failed;
-  logic         [ QUEUES-1:0] self_stall;
-  logic         [ QUEUES-1:0] ctrl_write;
+  logic                           queue_write;
+  logic         [    QUEUE_W-1:0] write_queue;
+  logic         [            5:0] write_offset;
+  logic         [QUEUE_COUNT-1:0] ctrl_ok;
+  logic         [QUEUE_COUNT-1:0] fence_wait;
+  logic         [QUEUE_COUNT-1:0] wait_abort;
+  logic                           wait_abort_valid;
+  logic         [    QUEUE_W-1:0] wait_abort_queue;
+  logic                           qrec_fill;
+  logic         [QUEUE_COUNT-1:0] affected;
+  logic         [QUEUE_COUNT-1:0] done_quiesce;
+  logic         [QUEUE_COUNT-1:0] done_abort;
+  logic         [QUEUE_COUNT-1:0] cpl_written;
+  logic         [QUEUE_COUNT-1:0] cpl_failed;
+  logic         [QUEUE_COUNT-1:0] self_stall;
+  logic         [QUEUE_COUNT-1:0] ctrl_write;
 
-  queue_state_e               state_next       [QUEUES];
-  logic         [ QUEUES-1:0] quiesce_next;
-  logic         [ QUEUES-1:0] abort_next;
-  logic         [ QUEUES-1:0] fence_met_next;
-  logic         [ QUEUES-1:0] fence_reached;
+  queue_state_e                   state_next       [QUEUE_COUNT];
+  logic         [QUEUE_COUNT-1:0] quiesce_next;
+  logic         [QUEUE_COUNT-1:0] abort_next;
+  logic         [QUEUE_COUNT-1:0] fence_met_next;
+  logic         [QUEUE_COUNT-1:0] fence_reached;
 
   assign queue_write  = reg_wr && (reg_waddr[11:9] == REG_QUEUE_BASE[11:9]);
   assign write_queue  = reg_waddr[8:6];
@@ -182,7 +183,7 @@ module bsk_queue_ctrl
   // The ring flags are registered, and CQ_TAIL moves in the cycle busy falls,
   // so a queue waits one cycle after busy before it is eligible again.
   always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       busy[q] = state[q] != Q_IDLE;
       parked[q] = state[q] == Q_WAIT;
       ctrl_ok[q]        = ctrl[q][CTRL_ENABLE] && !ctrl[q][CTRL_QUIESCE] && !ctrl[q][CTRL_ABORT] &&
@@ -210,7 +211,7 @@ module bsk_queue_ctrl
   always_comb begin
     wait_abort_valid = 1'b0;
     wait_abort_queue = '0;
-    for (int q = QUEUES - 1; q >= 0; q--) begin
+    for (int q = QUEUE_COUNT - 1; q >= 0; q--) begin
       if (wait_abort[q]) begin
         wait_abort_valid = 1'b1;
         wait_abort_queue = QUEUE_W'(q);
@@ -255,7 +256,7 @@ module bsk_queue_ctrl
   // ==========================================================================
 
   always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       fence_reached[q]  = !fence_en[q] || (append_count >= fence_count[q]);
       state_next[q]     = state[q];
       quiesce_next[q]   = quiesce_pend[q];
@@ -329,7 +330,7 @@ module bsk_queue_ctrl
   // requeue or record event reaches a parked queue, so the prediction leaves
   // them out and keeps the fetch outcome off the buffer address.
   always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       dispatch_ready_next[q] = parked[q] && !(dispatch_valid && dispatch_queue == QUEUE_W'(q)) &&
                                fence_reached[q] && !quiesce_next[q] && !abort_next[q];
     end
@@ -341,7 +342,7 @@ module bsk_queue_ctrl
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int q = 0; q < QUEUES; q++) begin
+      for (int q = 0; q < QUEUE_COUNT; q++) begin
         state[q]       <= Q_IDLE;
         sq_base_lo[q]  <= '0;
         sq_base_hi[q]  <= '0;
@@ -377,7 +378,7 @@ module bsk_queue_ctrl
       fence_met      <= fence_met_next;
       dispatch_ready <= dispatch_ready_next;
 
-      for (int q = 0; q < QUEUES; q++) begin
+      for (int q = 0; q < QUEUE_COUNT; q++) begin
         ring_has_desc[q] <= (sq_size[q][RING_W-1:0] != '0) &&
                             (sq_head[q][RING_W-1:0] != sq_tail[q][RING_W-1:0]);
         cq_has_space[q] <= (cq_size[q][RING_W-1:0] != '0) && (ring_next(
@@ -507,7 +508,7 @@ module bsk_queue_ctrl
     irq_queue_stop   = 1'b0;
     error_set        = '0;
     irq_idle         = 1'b0;
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       if (cpl_failed[q] || (fault_stop && fault_stop_queue == QUEUE_W'(q))) begin
         error_set[q] = 1'b1;
       end
@@ -517,7 +518,7 @@ module bsk_queue_ctrl
       error_set[8+32'(end_queue)] = 1'b1;
     end
     // Judged a cycle after busy falls, once the ring flag has seen the new head
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       if (busy_fall[q] && !busy[q] && self_stall[q]) begin
         irq_idle = 1'b1;
       end
