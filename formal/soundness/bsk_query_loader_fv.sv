@@ -262,4 +262,126 @@ module bsk_query_loader_fv
     end
   end
 
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+
+  // The sum phase counts the cycles since the row beat was taken. Row p is
+  // issued in phase p and written in phase p + 3, and the last write moves
+  // the loader to done in phase GROUP + 3.
+  localparam int unsigned PHASE_DONE = GROUP + 3;
+
+  logic       just_started;
+  logic [4:0] phase;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      just_started <= 1'b0;
+      phase        <= '0;
+    end else begin
+      just_started <= job.start;
+      if (rows_state == ROWS_DONE && phase != 5'(PHASE_DONE)) begin
+        phase <= phase + 5'd1;
+      end
+    end
+  end
+
+  logic [CONTEXT_W-1:0] written_max;
+  int unsigned          written;
+
+  always_comb begin
+    written     = (phase >= 5'd3) ? int'(phase) - 3 : 0;
+    written_max = '0;
+    for (int row = 0; row < GROUP; row++) begin
+      if (row < written && expected_end[row] > written_max) begin
+        written_max = expected_end[row];
+      end
+    end
+  end
+
+  always_comb begin
+    if (!first_cycle && rst_n) begin
+      // Load sequence against the row read
+      assert (rows_state != 2'd3 && u_query_loader.state <= 3'd4);
+      assert (started || (u_query_loader.state == 3'd0 && rows_state == ROWS_WAIT));
+      assert (!started || u_query_loader.state != 3'd0);
+      assert ((u_query_loader.state == 3'd1) == (started && rows_state == ROWS_WAIT));
+      assert ((u_query_loader.state == 3'd2) == (rows_state == ROWS_SEND));
+      assert ((u_query_loader.state == 3'd3) == (rows_state == ROWS_DONE && phase < 5'(PHASE_DONE)));
+      assert ((u_query_loader.state == 3'd4) == (rows_state == ROWS_DONE && phase == 5'(PHASE_DONE)));
+      assert (rows_state == ROWS_DONE || phase == '0);
+      assert (!just_started || (started && u_query_loader.state == 3'd1));
+      assert (u_query_loader.clear_row == {GROUP{just_started}});
+      assert (!u_query_loader.read_error);
+      assert (u_query_loader.beat_number == ((rows_state == ROWS_DONE) ? 9'd1 : 9'd0));
+      assert (query.valid == (u_query_loader.state == 3'd4));
+      assert (!valid_last || query.valid);
+
+      // Job fields
+      if (started) begin
+        assert (u_query_loader.group_size == group_size);
+        assert (u_query_loader.h128 && query.h128);
+        assert (u_query_loader.context_length == CONTEXT_W'(context_length));
+        assert (u_query_loader.position == position);
+      end
+
+      // Rows, sum stages and the margin table once the beat is in
+      if (rows_state != ROWS_DONE) begin
+        assert (!u_query_loader.sum_issued && u_query_loader.sum_row == '0);
+        assert (u_query_loader.sum_valid == '0);
+      end else begin
+        assert (u_query_loader.sum_issued == (phase >= 5'(GROUP)));
+        assert (u_query_loader.sum_row == ((phase < 5'(GROUP)) ? 3'(phase) : 3'd0));
+        for (int stage = 1; stage <= 3; stage++) begin
+          assert (u_query_loader.sum_valid[stage] == (int'(phase) >= stage && int'(phase) - stage < GROUP));
+        end
+        for (int row = 0; row < GROUP; row++) begin
+          for (int h = 0; h < H; h++) begin
+            assert (query.q[row][h] == expected_q[row][h]);
+          end
+        end
+        if (u_query_loader.sum_valid[1]) begin
+          assert (u_query_loader.sum_row_stage[1] == 3'(phase - 5'd1));
+          assert (BOUND_W'(u_query_loader.positive_first[0])
+                  == positive_sum[u_query_loader.sum_row_stage[1]]);
+          assert (BOUND_W'(u_query_loader.negative_first[0])
+                  == negative_sum[u_query_loader.sum_row_stage[1]]);
+        end
+        if (u_query_loader.sum_valid[2]) begin
+          assert (u_query_loader.sum_row_stage[2] == 3'(phase - 5'd2));
+          assert (BOUND_W'(u_query_loader.positive_second[0])
+                  == positive_sum[u_query_loader.sum_row_stage[2]]);
+          assert (BOUND_W'(u_query_loader.negative_second[0])
+                  == negative_sum[u_query_loader.sum_row_stage[2]]);
+        end
+        if (u_query_loader.sum_valid[3]) begin
+          assert (u_query_loader.sum_row_stage[3] == 3'(phase - 5'd3));
+          assert (BOUND_W'(u_query_loader.positive_sum) == positive_sum[u_query_loader.sum_row_stage[3]]);
+          assert (BOUND_W'(u_query_loader.negative_sum) == negative_sum[u_query_loader.sum_row_stage[3]]);
+        end
+      end
+
+      for (int row = 0; row < GROUP; row++) begin
+        if (row < written) begin
+          assert (query.visible_end[row] == expected_end[row]);
+          for (int plane = 0; plane < KBITS; plane++) begin
+            assert ($signed(query.ub_margin[row][plane])
+                    == (positive_sum[row] <<< (KBITS - 1 - plane)) - positive_sum[row]);
+            assert ($signed(query.lb_margin[row][plane])
+                    == (negative_sum[row] <<< (KBITS - 1 - plane)) - negative_sum[row]);
+          end
+        end
+      end
+      if (started) begin
+        assert (query.visible_max == written_max);
+      end
+
+      // Values held once valid
+      if (valid_last) begin
+        assert (query.q == q_last && query.ub_margin == ub_last && query.lb_margin == lb_last);
+        assert (query.visible_end == end_last && query.visible_max == max_last);
+      end
+    end
+  end
+
 endmodule

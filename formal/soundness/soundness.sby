@@ -10,7 +10,7 @@ lane18           lanes  induction
 lane27           lanes  induction
 lanes_max        maxtree induction
 threshold        thr    induction
-loader           ldr    bounded
+loader           ldr    induction
 lanes_cover      lanes  cover
 threshold_cover  thr    cover
 loader_cover     ldr    cover
@@ -19,8 +19,7 @@ loader_cover     ldr    cover
 pdr: mode prove
 induction: mode prove
 induction: depth 1
-bounded: mode bmc
-bounded: depth 20
+ldr: timeout 3600
 cover: mode cover
 lanes_cover: depth 16
 threshold_cover: depth 12
@@ -29,7 +28,6 @@ loader_cover: depth 20
 [engines]
 pdr: abc pdr
 induction: smtbmc bitwuzla
-bounded: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
