@@ -307,10 +307,10 @@ FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
                 soundness:margin soundness:lane0 soundness:lane9 soundness:lane18 soundness:lane27 \
                 soundness:lanes_max soundness:threshold soundness:loader \
                 soundness:lanes_cover soundness:threshold_cover soundness:loader_cover \
-                settings:commit settings:commit_cover \
-                append:prove append:deep append:cover \
-                invalidate:bmc invalidate:cover \
-                quiesce:bound_pdr quiesce:bound quiesce:bound_cover
+                settings:commit settings:commit_full settings:commit_cover \
+                append:prove append:deep append:pdr append:cover \
+                invalidate:bmc invalidate:pdr invalidate:cover \
+                quiesce:bound_pdr quiesce:bound_pdr_full quiesce:bound quiesce:bound_cover
 
 FORMAL_FAULTS ?= twice stream
 

@@ -42,14 +42,10 @@ failing the suite. Such tests are listed in section 3.
   depth 14 does not reach a head wrap of the reorder buffer, a delivered
   beat on a reused read ID or a firing of the progress bound, so the bounded
   result does not cover every behaviour.
-- The settings proof (``settings.sby``) runs with 4 clusters and 8 queues,
-  and the quiesce proof (``quiesce.sby``) with 8 queues, which are product
-  counts, so neither runs at reduced sizes. The other harnesses do. This was
-  read from the harnesses, not rerun.
-- Pruning soundness is proved by lemmas, except the query loader's lemma,
-  which passes bounded at depth 20 with no argument yet that this depth covers
-  every load. The scoreboard's final filter and the report of a slot that
-  holds a protected pair as live are not proved.
+- Pruning soundness is proved by lemmas. The scoreboard's final filter and
+  the report of a slot that holds a protected pair as live are not proved.
+  The query loader's lemma covers one job with one row beat, without a stop
+  or a read error.
 - The append proof (``append:prove``, ``append:deep``) and the invalidate
   proof (``invalidate:bmc``) pass bounded at depths 24, 40 and 14. An
   unbounded run of the invalidate harness with ABC's pdr stopped with an
