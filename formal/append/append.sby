@@ -5,18 +5,22 @@
 [tasks]
 prove
 deep
+pdr
 cover
 
 [options]
+timeout 3600
 prove: mode bmc
 prove: depth 24
 deep: mode bmc
 deep: depth 40
 cover: mode cover
 cover: depth 40
+pdr: mode prove
 
 [engines]
-smtbmc bitwuzla
+~pdr: smtbmc bitwuzla
+pdr: abc pdr
 
 [script]
 read_slang --top bsk_kv_append_fv -G ENTRIES=2 bsk_pkg.sv bsk_xlate_if.sv bsk_append_table_if.sv bsk_fault_if.sv bsk_ram_1r1w.sv bsk_append_intake.sv bsk_append_writer.sv bsk_append_resp.sv bsk_kv_append.sv bsk_kv_append_fv.sv
