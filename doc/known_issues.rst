@@ -28,10 +28,12 @@ failing the suite. Such tests are listed in section 3.
   last run took the netlist of this release's RTL from before the append
   unit's loaded slot copy lost its enable, and that change has not been
   synthesized or run at gate level.
-- The quiesce bound (``make formal``, tasks of ``quiesce.sby``) holds for
-  queue control and dispatch only, with the descriptor fetch, arbiter and
-  record writer replaced by assumptions. It does not cover a queue that is
-  also aborted, nor the fence and invalidate drains.
+- The quiesce, abort and fence bounds (``make formal``, tasks of
+  ``quiesce.sby``) hold for queue control and dispatch only, with the
+  descriptor fetch, arbiter and record writer replaced by assumptions. The
+  invalidate drain has no bound in any proof. The simulation checker of the
+  command processor holds the quiesce bound, but not the abort or fence
+  bound.
 - Fetch completeness (``make formal``, tasks of ``fetch_complete.sby``) runs
   at 4 read IDs and 16 reorder beats per stream, with the invariants that
   1-induction needs, but the induction tasks ``small`` and ``large`` were
@@ -47,9 +49,9 @@ failing the suite. Such tests are listed in section 3.
   The query loader's lemma covers one job with one row beat, without a stop
   or a read error.
 - The append proof (``append:prove``, ``append:deep``) and the invalidate
-  proof (``invalidate:bmc``) pass bounded at depths 24, 40 and 14. An
-  unbounded run of the invalidate harness with ABC's pdr stopped with an
-  error while the design was written as an AIG.
+  proof (``invalidate:bmc``) pass bounded at depths 24, 40 and 14. The
+  unbounded task ``invalidate:pdr`` was stopped undecided after 42 minutes,
+  in frame 10, and fails ``make formal`` when it reaches its one-hour limit.
 - ``make formal`` is not in CI. Its tasks took about 116 minutes one after
   another on a loaded machine. The proofs were run on their own branch before
   the final merge of the other units, and ``make formal`` has not been run as

@@ -1,5 +1,5 @@
 // ============================================================================
-// bsk_quiesce_fv.sv : quiesce done within a bound
+// bsk_quiesce_fv.sv : quiesce, abort and fence done within a bound
 // ============================================================================
 
 module bsk_quiesce_fv
@@ -12,8 +12,9 @@ module bsk_quiesce_fv
   input  logic                   clk,
   input  logic                   rst_n,
 
-  // Watched queue, held for the run
+  // Watched queue and cluster, held for the run
   input  logic [QUEUE_W-1:0]     watch,
+  input  logic [CLUSTER_W-1:0]   watch_cluster,
 
   // Register bus
   input  logic                   reg_wr,
@@ -64,24 +65,26 @@ module bsk_quiesce_fv
 );
 
   // ==========================================================================
-  // Reset and watched queue
+  // Reset, watched queue and cluster
   // ==========================================================================
 
-  logic               first_cycle = 1'b1;
-  logic [QUEUE_W-1:0] watch_held;
+  logic                 first_cycle = 1'b1;
+  logic [QUEUE_W-1:0]   watch_held;
+  logic [CLUSTER_W-1:0] cluster_held;
 
   always_ff @(posedge clk) begin
-    first_cycle <= 1'b0;
-    watch_held  <= watch;
+    first_cycle  <= 1'b0;
+    watch_held   <= watch;
+    cluster_held <= watch_cluster;
   end
 
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
     end else begin
-      assume (watch == watch_held);
+      assume (watch == watch_held && watch_cluster == cluster_held);
     end
-    assume (32'(watch) < QUEUE_COUNT);
+    assume (32'(watch) < QUEUE_COUNT && 32'(watch_cluster) < CLUSTERS);
   end
 
   // ==========================================================================
@@ -305,22 +308,15 @@ module bsk_quiesce_fv
     end
   end
 
-  // The quiesce is watched on its own, so the host never aborts that queue
-  always_comb begin
-    if (reg_wr && reg_waddr[11:9] == REG_QUEUE_BASE[11:9] && reg_waddr[8:6] == watch &&
-        reg_waddr[5:0] == QREG_CTRL && reg_wstrb[0]) begin
-      assume (!reg_wdata[2]);
-    end
-  end
-
   // ==========================================================================
   // Waits the environment controls
   // ==========================================================================
 
-  // A quiesce may wait on a descriptor read in flight and on a stopped
-  // cluster going idle. The write of a record taken from its cluster is no
-  // such wait, and it is tracked only for the record writer's assumption and
-  // the cover below.
+  // A quiesce or abort may wait on a descriptor read in flight and on a
+  // stopped cluster going idle, and an abort of a parked job also on the
+  // record slot, which the record writer empties. The write of a record
+  // taken from its cluster is no such wait, and it is tracked only for the
+  // record writer's assumption and the covers below.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record_out <= '0;
@@ -341,7 +337,9 @@ module bsk_quiesce_fv
   logic env_wait;
 
   always_comb begin
-    env_wait = u_queue_ctrl.state[watch] == 3'd1;
+    env_wait = u_queue_ctrl.state[watch] == 3'd1 ||
+               (abort_pend[watch] && u_queue_ctrl.parked[watch] &&
+                (qrec_valid || u_queue_ctrl.qrec_fill));
     for (int c = 0; c < CLUSTERS; c++) begin
       if (u_dispatch.state[c] == 3'd3 && u_dispatch.job_reg[c].qid == watch && !cluster_idle[c]) begin
         env_wait = 1'b1;
@@ -350,11 +348,15 @@ module bsk_quiesce_fv
   end
 
   // ==========================================================================
-  // Quiesce bound
+  // Quiesce and abort bound
   // ==========================================================================
 
+  // Each request keeps its own count, because the host may raise one as the
+  // other ends
   logic [7:0] waited;
+  logic [7:0] abort_waited;
   logic       pend_prev;
+  logic       abort_prev;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !quiesce_pend[watch] || env_wait) begin
@@ -362,7 +364,13 @@ module bsk_quiesce_fv
     end else if (waited != 8'hFF) begin
       waited <= waited + 8'd1;
     end
-    pend_prev <= rst_n && quiesce_pend[watch];
+    if (!rst_n || !abort_pend[watch] || env_wait) begin
+      abort_waited <= '0;
+    end else if (abort_waited != 8'hFF) begin
+      abort_waited <= abort_waited + 8'd1;
+    end
+    pend_prev  <= rst_n && quiesce_pend[watch];
+    abort_prev <= rst_n && abort_pend[watch];
   end
 
   always_comb begin
@@ -370,19 +378,68 @@ module bsk_quiesce_fv
       if (quiesce_pend[watch]) begin
         assert (waited < BOUND);
       end
+      if (abort_pend[watch]) begin
+        assert (abort_waited < BOUND);
+      end
       if (pend_prev && !quiesce_pend[watch]) begin
         assert (u_queue_ctrl.quiesce_done[watch]);
+      end
+      if (abort_prev && !abort_pend[watch]) begin
+        assert (u_queue_ctrl.abort_done[watch]);
       end
       assert (dispatch_ready == (u_queue_ctrl.parked & u_queue_ctrl.fence_met & ~quiesce_pend &
                                  ~abort_pend));
     end
   end
 
+  // ==========================================================================
+  // Fence bound
+  // ==========================================================================
+
+  // A fence of the watched cluster waits on writeback for a job that has
+  // entered it, on a stopped cluster going idle, on the record writer for a
+  // record held on the cluster, and on the cluster going idle once free.
+  logic       fence_pend;
+  logic       fence_wait;
+  logic [7:0] fence_waited;
+
+  assign fence_pend = fence[watch_cluster] && !fence_done[watch_cluster];
+
+  always_comb begin
+    unique case (u_dispatch.state[watch_cluster])
+      3'd0:    fence_wait = !cluster_idle[watch_cluster];
+      3'd2:    fence_wait = u_dispatch.entered[watch_cluster];
+      3'd3:    fence_wait = u_dispatch.stop_armed[watch_cluster] && !cluster_idle[watch_cluster];
+      3'd4:    fence_wait = 1'b1;
+      default: fence_wait = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !fence_pend || fence_wait) begin
+      fence_waited <= '0;
+    end else if (fence_waited != 8'hFF) begin
+      fence_waited <= fence_waited + 8'd1;
+    end
+  end
+
+  always_comb begin
+    if (!first_cycle && rst_n && fence_pend) begin
+      assert (fence_waited < BOUND);
+    end
+  end
+
   always_comb begin
     if (!first_cycle && rst_n) begin
+      cover (fence_pend && fence_waited == 8'(BOUND - 1));
+      cover (fence_pend && u_dispatch.state[watch_cluster] == 3'd3 &&
+             u_dispatch.reason[watch_cluster] == 3'd3);
       cover (quiesce_pend[watch] && u_dispatch.state[0] == 3'd3 && u_dispatch.reason[0] == 3'd2);
       cover (quiesce_pend[watch] && waited == 8'(BOUND - 1));
       cover (pend_prev && !quiesce_pend[watch] && record_out[watch]);
+      cover (abort_prev && pend_prev && !abort_pend[watch] && !quiesce_pend[watch] &&
+             u_queue_ctrl.state[watch] == 3'd4);
+      cover (abort_pend[watch] && abort_waited == 8'(BOUND - 1));
     end
   end
 

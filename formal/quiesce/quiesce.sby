@@ -1,5 +1,5 @@
 # ============================================================================
-# quiesce.sby : a quiesce finishes within a bound
+# quiesce.sby : a quiesce, abort or fence finishes within a bound
 # ============================================================================
 
 [tasks]
