@@ -108,9 +108,9 @@ targets are listed unchanged; misses and unbuilt features are in
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | not proved: the 1-induction at 4 read IDs and 16 reorder beats a stream was stopped undecided, and the bounded tasks found no failure in 13 steps of 14, a depth that would still not reach a head wrap of the reorder buffer or the progress bound (see known issues) |
 | Pruning soundness proof, same sizes | proved | `make formal` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum, threshold bound and query loader by 1-induction, margin by pdr |
 | No job sees a mix of old and new settings | proved | `make formal` | proved by 1-induction with 2 clusters and 2 queues, and with 4 clusters and 8 queues |
-| A quiesce finishes within a bound | proved | `make formal` | proved by pdr on queue control and dispatch with 2 clusters and 2 queues, and with 2 clusters and 8 queues: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop); a record waiting on the write channel is no longer a wait. An abort on the same queue is not covered (see known issues) |
+| A quiesce finishes within a bound | proved | `make formal` | proved by pdr on queue control and dispatch with 2 clusters and 2 queues, and with 2 clusters and 8 queues: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop); a record waiting on the write channel is no longer a wait. An abort of the same queue (which may also wait on the record slot) and a cluster fence are proved to the same bound; the invalidate drain is not bounded (see known issues) |
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
-| Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14 |
+| Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes (see known issues) |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 54 rows: 53 killed, 1 waived with its reason (30 drawn first, 24 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test and a draw over the split writeback) |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 382 ps to spare (2,222 ps). The static report before placement still shows negative slack in the fetch scheduler, command processor, scoreboard, threshold unit and append unit (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 9 s, 1.6 GiB |
