@@ -5,7 +5,9 @@
 module bsk_beat_router
   import bsk_pkg::*;
   import bsk_fetch_pkg::*;
-(
+#(
+    parameter int unsigned BEAT_DATA_W = DATA_W
+) (
     // Beat at the head of the stream
     input  logic                         in_valid,
     output logic                         in_ready,
@@ -13,7 +15,7 @@ module bsk_beat_router
     // The cluster field selected this stream already.
     input  beat_meta_t                   in_meta,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic       [     DATA_W-1:0] in_data,
+    input  logic       [BEAT_DATA_W-1:0] in_data,
     input  logic       [SLOT_WORD_W-1:0] in_slots,
 
     // Cluster state
@@ -21,13 +23,13 @@ module bsk_beat_router
     input logic drop_key,
 
     // Read clients: descriptor, fill and query rows
-    output logic                desc_valid,
-    output logic                fill_valid,
-    output logic                query_valid,
-    output logic [  DATA_W-1:0] rsp_data,
-    output logic                rsp_last,
-    output logic                rsp_err,
-    output logic [RD_TAG_W-1:0] rsp_tag,
+    output logic                   desc_valid,
+    output logic                   fill_valid,
+    output logic                   query_valid,
+    output logic [BEAT_DATA_W-1:0] rsp_data,
+    output logic                   rsp_last,
+    output logic                   rsp_err,
+    output logic [   RD_TAG_W-1:0] rsp_tag,
 
     // Key beat
     output logic                   key_valid,

@@ -12,17 +12,18 @@ module bsk_rob
     parameter int unsigned READ_IDS = RD_IDS,
     parameter int unsigned READ_ID_W = $clog2(READ_IDS),
     parameter int unsigned REORDER_BEATS = ROB_BEATS,
-    parameter int unsigned REORDER_IDX_W = $clog2(REORDER_BEATS)
+    parameter int unsigned REORDER_IDX_W = $clog2(REORDER_BEATS),
+    parameter int unsigned BEAT_DATA_W = DATA_W
 ) (
     input logic clk,
     input logic rst_n,
 
     // R channel
-    input  logic                 m_axi_rvalid,
-    output logic                 m_axi_rready,
-    input  logic [READ_ID_W-1:0] m_axi_rid,
-    input  logic [   DATA_W-1:0] m_axi_rdata,
-    input  logic [          1:0] m_axi_rresp,
+    input  logic                   m_axi_rvalid,
+    output logic                   m_axi_rready,
+    input  logic [  READ_ID_W-1:0] m_axi_rid,
+    input  logic [BEAT_DATA_W-1:0] m_axi_rdata,
+    input  logic [            1:0] m_axi_rresp,
 
     // Issued burst
     input logic                           issue_valid,
@@ -56,7 +57,7 @@ module bsk_rob
     output logic       [STREAMS-1:0]                  out_valid,
     input  logic       [STREAMS-1:0]                  out_ready,
     output beat_meta_t [STREAMS-1:0]                  out_meta,
-    output logic       [STREAMS-1:0][     DATA_W-1:0] out_data,
+    output logic       [STREAMS-1:0][BEAT_DATA_W-1:0] out_data,
     output logic       [STREAMS-1:0][SLOT_WORD_W-1:0] out_slots
 );
 
@@ -126,7 +127,7 @@ module bsk_rob
   logic [              3:0]                r_index;
   logic                                    r_err;
   logic [REORDER_IDX_W-1:0]                r_addr;
-  logic [       DATA_W-1:0]                r_data;
+  logic [  BEAT_DATA_W-1:0]                r_data;
   logic [     READ_IDS-1:0][          3:0] beat_count;
   logic [ STREAM_IDX_W-1:0]                arrive_offset;
   logic [REORDER_IDX_W-1:0]                arrive_addr;
@@ -375,11 +376,11 @@ module bsk_rob
   // Beat data and burst record reads
   // ==========================================================================
 
-  logic [  DATA_W-1:0] read_data;
+  logic [BEAT_DATA_W-1:0] read_data;
   logic [RECORD_W-1:0] record_word;
 
   bsk_ram_1r1w #(
-      .WIDTH(DATA_W),
+      .WIDTH(BEAT_DATA_W),
       .DEPTH(REORDER_BEATS)
   ) u_data (
       .clk    (clk),
@@ -504,10 +505,10 @@ module bsk_rob
   // Output queues, loaded when the slot word returns
   // ==========================================================================
 
-  logic                      load_valid;
-  logic       [STREAM_W-1:0] load_stream;
-  beat_meta_t                load_meta;
-  logic       [  DATA_W-1:0] load_data;
+  logic                         load_valid;
+  logic       [   STREAM_W-1:0] load_stream;
+  beat_meta_t                   load_meta;
+  logic       [BEAT_DATA_W-1:0] load_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -529,7 +530,7 @@ module bsk_rob
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_out
     beat_meta_t [  OUT_DEPTH-1:0]                  fifo_meta;
-    logic       [  OUT_DEPTH-1:0][     DATA_W-1:0] fifo_data;
+    logic       [  OUT_DEPTH-1:0][BEAT_DATA_W-1:0] fifo_data;
     logic       [  OUT_DEPTH-1:0][SLOT_WORD_W-1:0] fifo_slots;
     logic       [  OUT_PTR_W-1:0]                  wr_ptr;
     logic       [  OUT_PTR_W-1:0]                  rd_ptr;
