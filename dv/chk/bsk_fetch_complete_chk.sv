@@ -6,10 +6,11 @@ module bsk_fetch_complete_chk
   import bsk_pkg::*;
   import bsk_fetch_pkg::*;
 #(
-  parameter int unsigned STREAMS  = 1,
-  parameter int unsigned STREAM_W = 1,
-  parameter int unsigned READ_IDS = RD_IDS,
-  parameter int unsigned READ_ID_W = $clog2(READ_IDS)
+  parameter int unsigned STREAMS     = 1,
+  parameter int unsigned STREAM_W    = 1,
+  parameter int unsigned READ_IDS    = RD_IDS,
+  parameter int unsigned READ_ID_W   = $clog2(READ_IDS),
+  parameter int unsigned BEAT_DATA_W = DATA_W
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
@@ -17,7 +18,7 @@ module bsk_fetch_complete_chk
   input logic                                  m_axi_rvalid,
   input logic                                  m_axi_rready,
   input logic [READ_ID_W-1:0]                    m_axi_rid,
-  input logic [DATA_W-1:0]                     m_axi_rdata,
+  input logic [BEAT_DATA_W-1:0]                m_axi_rdata,
   input logic [1:0]                            m_axi_rresp,
 
   input logic                                  issue_valid,
@@ -28,7 +29,7 @@ module bsk_fetch_complete_chk
   input logic [STREAMS-1:0]                    out_valid,
   input logic [STREAMS-1:0]                    out_ready,
   input beat_meta_t [STREAMS-1:0]              out_meta,
-  input logic [STREAMS-1:0][DATA_W-1:0]        out_data
+  input logic [STREAMS-1:0][BEAT_DATA_W-1:0]   out_data
 );
 
   localparam int unsigned BEAT_CNT_W     = 5;
@@ -54,7 +55,7 @@ module bsk_fetch_complete_chk
   logic [BURSTS-1:0][BEAT_CNT_W-1:0]    burst_returned;
   logic [BURSTS-1:0][15:0]              beat_back;
   logic [BURSTS-1:0][15:0]              beat_err;
-  logic [DATA_W-1:0]                    beat_data      [BURSTS][16];
+  logic [BEAT_DATA_W-1:0]               beat_data      [BURSTS][16];
   logic [READ_IDS-1:0]                    id_busy;
   logic [READ_IDS-1:0][BURST_W-1:0]       id_burst;
   logic                                 r_take;
@@ -152,10 +153,10 @@ module bsk_fetch_complete_chk
   a_checker_room: assert property (issue_valid |-> !burst_live[burst_next]);
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
-    logic [DATA_W-1:0] head_data;
-    logic              head_err;
-    fetch_req_t        head_req;
-    logic [7:0]        stall;
+    logic [BEAT_DATA_W-1:0] head_data;
+    logic                   head_err;
+    fetch_req_t             head_req;
+    logic [7:0]             stall;
 
     assign head_data = beat_data[head_burst[s]][head_index[s]];
     assign head_err  = beat_err[head_burst[s]][head_index[s]];
@@ -200,10 +201,11 @@ module bsk_fetch_complete_chk
 endmodule
 
 bind bsk_rob bsk_fetch_complete_chk #(
-  .STREAMS  (STREAMS),
-  .STREAM_W (STREAM_W),
-  .READ_IDS (READ_IDS),
-  .READ_ID_W(READ_ID_W)
+  .STREAMS    (STREAMS),
+  .STREAM_W   (STREAM_W),
+  .READ_IDS   (READ_IDS),
+  .READ_ID_W  (READ_ID_W),
+  .BEAT_DATA_W(BEAT_DATA_W)
 ) u_fetch_complete_chk (
   .clk         (clk),
   .rst_n       (rst_n),

@@ -19,7 +19,9 @@ module bsk_fetch_complete_fv
   parameter int unsigned REORDER_BEATS = ROB_BEATS,
   parameter bit          INVARIANTS    = 1'b1,
   parameter int unsigned GROUP         = 0,
-  parameter int unsigned READ_ID_W     = $clog2(READ_IDS)
+  parameter int unsigned READ_ID_W     = $clog2(READ_IDS),
+  parameter int unsigned BEAT_DATA_W   = DATA_W,
+  parameter int unsigned BURST_BEATS   = MAX_BURST_BEATS
 ) (
   input  logic                         clk,
   input  logic                         rst_n,
@@ -42,7 +44,7 @@ module bsk_fetch_complete_fv
   input  logic                         arready_in,
   input  logic                         rvalid_in,
   input  logic [READ_ID_W-1:0]         rid_in,
-  input  logic [DATA_W-1:0]            rdata_in,
+  input  logic [BEAT_DATA_W-1:0]       rdata_in,
   input  logic [1:0]                   rresp_in,
 
   // Clients and cluster state per stream
@@ -145,7 +147,7 @@ module bsk_fetch_complete_fv
   logic                 m_axi_rvalid;
   logic                 m_axi_rready;
   logic [READ_ID_W-1:0] m_axi_rid;
-  logic [DATA_W-1:0]    m_axi_rdata;
+  logic [BEAT_DATA_W-1:0] m_axi_rdata;
   logic [1:0]           m_axi_rresp;
 
   client_e                                        ar_kind;
@@ -225,7 +227,7 @@ module bsk_fetch_complete_fv
   logic         [STREAMS-1:0]                    out_valid;
   logic         [STREAMS-1:0]                    out_ready;
   beat_meta_t   [STREAMS-1:0]                    out_meta;
-  logic         [STREAMS-1:0][DATA_W-1:0]        out_data;
+  logic         [STREAMS-1:0][BEAT_DATA_W-1:0]   out_data;
   logic         [STREAMS-1:0][SLOT_WORD_W-1:0]   out_slots;
   logic                                          beat_accepted;
   client_e                                       beat_kind;
@@ -237,7 +239,8 @@ module bsk_fetch_complete_fv
     .STREAMS      (STREAMS),
     .STREAM_W     (STREAM_W),
     .READ_IDS     (READ_IDS),
-    .REORDER_BEATS(REORDER_BEATS)
+    .REORDER_BEATS(REORDER_BEATS),
+    .BEAT_DATA_W  (BEAT_DATA_W)
   ) u_rob (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -276,7 +279,7 @@ module bsk_fetch_complete_fv
   logic [STREAMS-1:0]                  desc_valid;
   logic [STREAMS-1:0]                  fill_rsp_valid;
   logic [STREAMS-1:0]                  query_valid;
-  logic [STREAMS-1:0][DATA_W-1:0]      rsp_data;
+  logic [STREAMS-1:0][BEAT_DATA_W-1:0] rsp_data;
   logic [STREAMS-1:0]                  rsp_last;
   logic [STREAMS-1:0]                  rsp_err;
   logic [STREAMS-1:0][RD_TAG_W-1:0]    rsp_tag;
@@ -299,7 +302,9 @@ module bsk_fetch_complete_fv
   logic [STREAMS-1:0][LPAGE_W-1:0]     error_lpage;
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_router
-    bsk_beat_router u_router (
+    bsk_beat_router #(
+      .BEAT_DATA_W(BEAT_DATA_W)
+    ) u_router (
       .in_valid      (out_valid[s]),
       .in_ready      (out_ready[s]),
       .in_meta       (out_meta[s]),
@@ -349,7 +354,7 @@ module bsk_fetch_complete_fv
   endfunction
 
   function automatic logic shape_ok(input fetch_req_t request);
-    return request.beats >= REQ_BEATS_W'(1) && request.beats <= REQ_BEATS_W'(MAX_BURST_BEATS)
+    return request.beats >= REQ_BEATS_W'(1) && request.beats <= REQ_BEATS_W'(BURST_BEATS)
            && cluster_ok(request.cluster)
            && request.plane < PLANE_W'(PLANES)
            && request.stage < STAGE_W'(V_STAGE_SECTORS)
@@ -630,7 +635,7 @@ module bsk_fetch_complete_fv
   logic [READ_ID_W-1:0] watch_id;
   logic [STREAM_W-1:0]  watch_stream;
   logic                 watch_returned;
-  logic [DATA_W-1:0]    watch_data;
+  logic [BEAT_DATA_W-1:0] watch_data;
   logic                 watch_err;
   logic [COUNT_W-1:0]   watch_ahead;
   logic                 watch_out;
@@ -850,6 +855,8 @@ module bsk_fetch_complete_fv
   localparam int unsigned OUT_DEPTH   = 5;
   localparam int unsigned OUT_PTR_W   = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned ENTRY_BANKS = (REORDER_BEATS >= 64) ? 4 : 1;
+  localparam int unsigned BANK_BEATS  = REORDER_BEATS / ENTRY_BANKS;
 
   function automatic logic record_ok(input burst_record_t record, input fetch_req_t burst);
     return record.addr == burst.addr && record.beats == burst.beats && record.tag == burst.tag
@@ -925,13 +932,13 @@ module bsk_fetch_complete_fv
     logic [REORDER_BEATS-1:0][READ_ID_W-1:0]   entry_id;
     logic [REORDER_BEATS-1:0][3:0]             entry_index;
     logic [REORDER_BEATS-1:0]                  entry_err;
-    logic [REORDER_BEATS-1:0][DATA_W-1:0]      entry_data;
+    logic [REORDER_BEATS-1:0][BEAT_DATA_W-1:0] entry_data;
     logic [STREAMS-1:0][STREAM_IDX_W-1:0]      head;
     logic [STREAMS-1:0][OUT_COUNT_W-1:0]       out_count;
     logic [STREAMS-1:0][OUT_PTR_W-1:0]         out_rd_ptr;
     logic [STREAMS-1:0][OUT_PTR_W-1:0]         out_wr_ptr;
     beat_meta_t [STREAMS-1:0][OUT_DEPTH-1:0]   out_fifo_meta;
-    logic [STREAMS-1:0][OUT_DEPTH-1:0][DATA_W-1:0]      out_fifo_data;
+    logic [STREAMS-1:0][OUT_DEPTH-1:0][BEAT_DATA_W-1:0] out_fifo_data;
     logic [STREAMS-1:0][OUT_DEPTH-1:0][SLOT_WORD_W-1:0] out_fifo_slots;
 
     always_comb begin
@@ -1020,7 +1027,7 @@ module bsk_fetch_complete_fv
             `BSK_INVARIANT(check_ids, ids_ok, u_rob.id_stream[id] == id_stream_ref[id] && 32'(id_stream_ref[id]) < STREAMS)
             `BSK_INVARIANT(check_ids, ids_ok, 32'(rob_base[id]) < STREAM_BEATS)
             `BSK_INVARIANT(check_ids, ids_ok, shape_ok(id_burst[id]) || id_burst[id].kind == CL_FILL)
-            `BSK_INVARIANT(check_ids, ids_ok, id_burst[id].beats != '0 && id_burst[id].beats <= REQ_BEATS_W'(MAX_BURST_BEATS))
+            `BSK_INVARIANT(check_ids, ids_ok, id_burst[id].beats != '0 && id_burst[id].beats <= REQ_BEATS_W'(BURST_BEATS))
             `BSK_INVARIANT(check_ids, ids_ok, id_read[id] <= id_beats[id])
             `BSK_INVARIANT(check_ids, ids_ok, rob_count[id] == 4'(id_returned[id]))
             `BSK_INVARIANT(check_ids, ids_ok, id_read[id] <= id_written[id] && id_written[id] <= id_beats[id])
@@ -1057,6 +1064,17 @@ module bsk_fetch_complete_fv
           `BSK_INVARIANT(check_ids, ids_ok, BEAT_CNT_W'(u_rob.r_index) == id_written[u_rob.r_id])
           `BSK_INVARIANT(check_ids, ids_ok, u_rob.r_addr == beat_addr(id_stream_ref[u_rob.r_id], rob_base[u_rob.r_id],
                                             id_written[u_rob.r_id]))
+        end
+
+        // Bank write ports carry the arriving beat
+        for (int b = 0; b < ENTRY_BANKS; b++) begin
+          `BSK_INVARIANT(check_ids, ids_ok, u_rob.bank_write[b]
+                         == (u_rob.r_valid && (32'(u_rob.r_addr) / BANK_BEATS == b)))
+          if (u_rob.bank_write[b]) begin
+            `BSK_INVARIANT(check_ids, ids_ok, 32'(u_rob.bank_offset[b]) == 32'(u_rob.r_addr) % BANK_BEATS
+                           && u_rob.bank_id[b] == u_rob.r_id && u_rob.bank_index[b] == u_rob.r_index
+                           && u_rob.bank_err[b] == u_rob.r_err)
+          end
         end
       end
     end
@@ -1116,6 +1134,14 @@ module bsk_fetch_complete_fv
             `BSK_INVARIANT(check_entries, entries_ok, id_gap[owner] <= distance && distance < id_gap[owner] + COUNT_W'(id_unread[owner]))
             `BSK_INVARIANT(check_entries, entries_ok, COUNT_W'(entry_index[a]) == COUNT_W'(id_read[owner]) + distance - id_gap[owner])
             `BSK_INVARIANT(check_entries, entries_ok, BEAT_CNT_W'(entry_index[a]) < id_written[owner])
+          end
+          if (32'(offset) == 0) begin
+            `BSK_INVARIANT(check_entries, entries_ok, u_rob.head_valid[stream] == entry_valid[a])
+            if (entry_valid[a]) begin
+              `BSK_INVARIANT(check_entries, entries_ok, u_rob.head_id[stream] == entry_id[a]
+                             && u_rob.head_index[stream] == entry_index[a]
+                             && u_rob.head_err[stream] == entry_err[a])
+            end
           end
           for (int id = 0; id < READ_IDS; id++) begin
             if (id_waiting[id] && id_stream_ref[id] == stream && id_gap[id] <= distance
