@@ -301,7 +301,9 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/
 # Formal: key path proofs, every task must end in PASS
 # ----------------------------------------------------------------------------
 
-FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
+FETCH_GROUPS := ids windows entries stages watch progress
+
+FORMAL_TASKS ?= $(foreach size,small large,$(addprefix fetch_complete:$(size)_,$(FETCH_GROUPS))) \
                 fetch_complete:small_bmc fetch_complete:large_bmc \
                 fetch_complete:small_cover fetch_complete:large_cover \
                 soundness:margin soundness:lane0 soundness:lane9 soundness:lane18 soundness:lane27 \
