@@ -55,15 +55,3 @@ export ADDITIONAL_LIBS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/N
 export MACRO_PLACE_HALO    = 4 4
 export GDS_ALLOW_EMPTY     = fake.*
 endif
-
-# ----------------------------------------------------------------------------
-# Per-unit settings
-# ----------------------------------------------------------------------------
-
-# The fetch scheduler's 36 macros were placed with their pin edges 5 to 15 um
-# from a neighbour or the die edge, and the router left over 3,700 spacing
-# faults on M4 at those pins. A 10 um halo across the pin edge gives the
-# wires to each pin column room to turn.
-ifeq ($(PNR_UNIT),bsk_fetch_sched)
-export MACRO_PLACE_HALO    = 10 4
-endif
