@@ -107,15 +107,39 @@ failing the suite. Such tests are listed in section 3.
   valid, and a read request from the lanes without the stall term would take
   it off that path.
 
-- Router DRC of the scoreboard (``make pnr``, ``bsk_scoreboard``, 32
-  ``fakeregfile_128x64`` macros). Detailed routing did not converge in two
-  attempts. The first, with a 2 um macro halo and 45% core utilization, had
-  3,334 violations after its fifth pass. The second, with a 4 um halo and
-  30%, had 2,986 after its sixth pass, the best figure, of which 2,565 were
-  spacing faults on M4 beside the pin edge of a macro. Both runs were
-  stopped there by hand, so the scoreboard has no timing, open net or
-  equivalence figure. The writeback (8 of the same macros) and the command processor
-  (12 ``fakeregfile_32x46``) routed without a violation.
+- Router DRC of the scoreboard and the fetch scheduler (``make pnr``,
+  ``bsk_scoreboard`` with 32 ``fakeregfile_128x64`` macros,
+  ``bsk_fetch_sched`` with 36). Detailed routing did not converge in two
+  attempts on either unit. The scoreboard's first attempt, with a 2 um macro
+  halo and 45% core utilization, had 3,334 violations after its fifth pass.
+  The second, with a 4 um halo and 30%, had 2,986 after its sixth pass, the
+  best figure, of which 2,565 were spacing faults on M4 beside the pin edge
+  of a macro. Both were stopped there by hand. The fetch scheduler's first
+  attempt, with the shared settings (4 um halo, 30%), ended with 3,809
+  violations, the best figure, when the router gave up after five rounds.
+  Its second attempt, with a 10 um halo across the pin edge, ended with
+  4,233. In both runs 96% to 98% of the violations lay within 1 um of a
+  macro, nearly all on M4. In the second run 93% of those on M4 lay inside
+  the macro outline, spread over every pin group (write mask, write data,
+  read data, addresses). The router
+  reaches many of the 24 nm pins with a V4 via whose 46 nm M4 pad runs past
+  the pin into the spacing of the macro's own M4 obstruction and supply
+  straps, which begin 100 nm and 48 nm inside the edge. The wider halo did
+  not change this, so more room around the macros is not the cure. Neither
+  unit has timing, open net or equivalence figures. The writeback (8 of the
+  same macros) and the command processor (12 ``fakeregfile_32x46``) routed
+  without a violation.
+
+- Setup of the fetch scheduler at the WC corner, seen after global routing
+  in both layouts (``make pnr``, ``bsk_fetch_sched``). The worst path, at
+  −382 ps and −381 ps, runs from the job descriptor input (``job[0].job[945]``) through
+  the run engine, the key request and the read arbiter to the value run's
+  ready output (``vrun[0].req_ready``). A path from input to output has 20%
+  of the period under ``syn/bsk_unit.sdc``. Synthesis of the unit alone
+  reports the same kind of path (``job[0].job[914]`` to
+  ``query_rd[0].req_ready``) 292 ps short. Registering the key request
+  ahead of the arbiter, or taking the job fields from a register in the
+  unit, would take the job port off the ready outputs.
 
 - Hold of the writeback at the BC corner (``make pnr``,
   ``bsk_writeback``), missed by 51.2 ps in its only layout, which ran before
