@@ -84,12 +84,14 @@ def unit_row(pnr_dir, unit):
     if row["drc"] != 0:
         failures.append(f"{row['drc']} router DRC violations")
 
-    final = read_metrics(logs / "6_report.json")
-    if final is None:
+    # A final report that stopped early leaves its metrics file without counts
+    final = read_metrics(logs / "6_report.json") or {}
+    stdcells = final.get("finish__design__instance__count__stdcell")
+    macros = final.get("finish__design__instance__count__macros")
+    if stdcells is None or macros is None:
         failures.append("no final report")
     else:
-        row["routed_cells"] = final["finish__design__instance__count__stdcell"] + \
-            final["finish__design__instance__count__macros"]
+        row["routed_cells"] = stdcells + macros
 
     # Timing per corner and open nets
     signoff = read_signoff(reports / "signoff.txt")
