@@ -181,7 +181,7 @@ The following table gives the figures of the last run of each unit.
 | Query loader (`bsk_query_loader`) | 81,974 | 0 | global route congested | | | | | | | not run | | |
 | Threshold (`bsk_threshold`) | 118,250 | 0 | 169,234 | 0 | 0 | 667.1 | 20.2 | 996.1 | 15.6 | pass | 9.5 | 2.0 |
 | Writeback (`bsk_writeback`), earlier settings | 165,662 | 8 | 241,849 | 0 | 0 | 21.9 | 33.7 | 162.5 | −51.2 | pass | 15.3 | 2.6 |
-| Lane array (`bsk_lane_array`) | not laid out | | | | | | | | | | | |
+| Lane array (`bsk_lane_array`) | 249,337 | 0 | 369,851 | 0 | 0 | 74.6 | 40.0 | 198.7 | 15.2 | pass | 15.4 | 4.1 |
 | Fetch scheduler (`bsk_fetch_sched`) | not laid out | | | | | | | | | | | |
 | V unit (`bsk_v_unit`) | not laid out | | | | | | | | | | | |
 
