@@ -367,6 +367,358 @@ def case_mid_tile_errors(case):
     gc.finish(case)
 
 # ============================================================================
+# Control against appends
+# ============================================================================
+
+
+def header_then_body(case, beats, wait=1500):
+    """The header beat alone, accepted, and the rest of the packet later."""
+    cr.stream(case, beats[:1])
+    case.cmd("STREAM_IDLE 20000")
+    case.cmd(f"WAIT {wait}")
+
+
+def stop_queue(case, queue, job, request, done, limit=5000):
+    q = queue.index
+    kind = "abort" if request == CTRL_ABORT else "quiesce"
+    cr.drained(case, cr.job_regions(job))
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | request)
+    case.poll(qreg(q, gc.Q_STATUS), done, done, limit)
+    case.cmd(f"RDRAIN {kind} {DRAIN_LIMIT}")
+    case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, 0, limit)
+
+
+def resume_queue(case, queue, done):
+    case.write(qreg(queue.index, gc.Q_STATUS), done)
+    case.write(qreg(queue.index, gc.Q_CTRL), CTRL_ENABLE)
+
+
+def case_quiesce_mid_packet(case):
+    """A quiesce, then an abort, while an append packet has had its header
+    accepted and the rest of its beats are withheld by the source. The
+    packet's token shares a sector with the job's last tokens, so the job's
+    runs are held. The packet is then finished, the quiesced job runs again
+    and a job whose fence is met by a bare header reads the new token."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(2, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    q = queue.index
+    sequence = cr.Sequence(case, 128, 4)
+
+    # quiesce with the header of token 203 accepted
+    job = sequence.job(case, 202)
+    sequence.place(case, queue, job, restart=True)
+    _, beats = sequence.append(case, 203)
+    case.doorbell(queue)
+    case.cmd(f"WAIT_AR {job.desc['kv_base']:x} {POOL * 192 * 128} 40000")
+    sequence.hazard(case, 203)
+    header_then_body(case, beats)
+    case.read(qreg(q, gc.Q_STATUS), QS_BUSY, QS_BUSY)
+    stop_queue(case, queue, job, CTRL_QUIESCE, QS_QUIESCE_DONE)
+    case.read(qreg(q, gc.Q_SQ_HEAD), 0)
+    case.read(qreg(q, gc.Q_CQ_TAIL), 0)
+    cr.stream(case, beats[1:])
+    case.cmd("STREAM_IDLE 20000")
+    case.cmd("WAIT 1000")
+    case.cmd("HAZARD_DONE")
+    resume_queue(case, queue, QS_QUIESCE_DONE)
+    case.wait_records(queue)
+
+    # abort with the header of token 207 accepted
+    job = sequence.job(case, 206)
+    sequence.place(case, queue, job, status=bm.ST_ABORTED, partial=True)
+    _, beats = sequence.append(case, 207)
+    case.doorbell(queue)
+    case.cmd(f"WAIT_AR {job.desc['q_base']:x} 64 40000")
+    case.cmd("WAIT 300")
+    sequence.hazard(case, 207)
+    header_then_body(case, beats)
+    stop_queue(case, queue, job, CTRL_ABORT, QS_ABORT_DONE)
+    case.read(qreg(q, gc.Q_SQ_HEAD), 2)
+    case.read(qreg(q, gc.Q_CQ_TAIL), 2)
+    cr.stream(case, beats[1:])
+    case.cmd("STREAM_IDLE 20000")
+    case.cmd("WAIT 1000")
+    case.cmd("HAZARD_DONE")
+    resume_queue(case, queue, QS_ABORT_DONE)
+
+    # a fence met by the header alone, the body streamed after dispatch
+    _, beats = sequence.append(case, 210)
+    fenced = sequence.job(case, 211, bits=10)
+    sequence.place(case, queue, fenced, fence=3)
+    case.doorbell(queue)
+    case.poll(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 20000)
+    sequence.hazard(case, 210)
+    header_then_body(case, beats)
+    case.read(qreg(q, gc.Q_STATUS), QS_BUSY, QS_BUSY | QS_FENCE_WAIT)
+    case.read(qreg(q, gc.Q_CQ_TAIL), 2)
+    cr.stream(case, beats[1:])
+    case.cmd("STREAM_IDLE 20000")
+    case.wait_records(queue)
+    case.cmd("HAZARD_DONE")
+    case.read(REG_APPEND_COUNT, 3)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+
+def post(case, queue, job):
+    """The host writes a descriptor into a reused ring slot before the
+    doorbell, so the memory image need not hold it."""
+    slot = queue.sq_base + 128 * job.sq_index
+    data = case.mem.read(slot, 128)
+    for word in range(32):
+        value = int.from_bytes(data[4 * word:4 * word + 4], "little")
+        case.cmd(f"MEMW {slot + 4 * word:x} {value:08x}")
+
+
+def case_header_race(case):
+    """A packet's header is accepted 0 to 9 cycles after a job's first key
+    read, while the job's plane-0 runs are still being issued. The token
+    shares a sector of the job's last page with tokens the job sees, so no
+    read of that sector may be accepted from the header's cycle until the
+    sector's write response."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(1, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    sequences = []
+    for delay in range(10):
+        sequence = cr.Sequence(case, 128, 4)
+        sequences.append(sequence)
+        job = sequence.job(case, 202)
+        sequence.place(case, queue, job)
+        _, beats = sequence.append(case, 203)
+        case.doorbell(queue)
+        case.cmd(f"WAIT_AR {job.desc['kv_base']:x} {POOL * 192 * 128} 40000")
+        if delay:
+            case.cmd(f"WAIT {delay}")
+        sequence.hazard(case, 203)
+        cr.stream(case, beats)
+        case.cmd("STREAM_IDLE 20000")
+        case.wait_records(queue)
+        case.cmd("WAIT 200")
+        case.cmd("HAZARD_DONE")
+    case.read(REG_APPEND_COUNT, 10)
+    cr.finalize(case, *sequences)
+    gc.finish(case)
+
+
+def ring_round(case, queue, sequence, count, rng):
+    """Post count jobs, wait for their records and hand the entries back."""
+    for _ in range(count):
+        job = sequence.job(case, int(rng.integers(60, 250)), bits=float(rng.uniform(6, 12)),
+                           group_size=int(rng.integers(1, 9)))
+        sequence.place(case, queue, job, cluster=None if case.large else 0)
+        post(case, queue, job)
+    case.doorbell(queue)
+    case.wait_records(queue)
+    case.write(qreg(queue.index, gc.Q_CQ_HEAD), queue.cq_index % queue.cq_size)
+
+
+def case_parked_quiesce_wrap(case):
+    """A job parked on its fence is quiesced while another queue wraps its
+    three-entry rings. Its fence is met while the quiesce is held, and it
+    must not start until the request is cleared. A second parked job is
+    aborted the same way."""
+    gc.setup_faults(case, 8)
+    rng = case.rng
+    parked_queue = case.add_queue(5, sq_size=4, cq_size=4)
+    busy_queue = case.add_queue(1, sq_size=3, cq_size=3)
+    case.program_queue(parked_queue)
+    case.program_queue(busy_queue)
+    q = parked_queue.index
+    sequence = cr.Sequence(case, 64, 3)
+    other = cr.Sequence(case, 128, 4)
+
+    # park, quiesce, round of the busy queue
+    _, beats = sequence.append(case, 150)
+    parked = sequence.job(case, 151, bits=10)
+    sequence.place(case, parked_queue, parked, fence=1, restart=True)
+    case.doorbell(parked_queue)
+    case.poll(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 20000)
+    ring_round(case, busy_queue, other, 2, rng)
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_QUIESCE)
+    case.poll(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE, QS_QUIESCE_DONE, 2000)
+    case.poll(qreg(q, gc.Q_STATUS), QS_BUSY | QS_FENCE_WAIT, 0, 2000)
+    case.read(qreg(q, gc.Q_SQ_HEAD), 0)
+
+    # the fence is met under the quiesce, no read of the parked job
+    case.cmd(f"FORBID_RD {parked.desc['q_base']:x} {2 * 64 * case.group}")
+    case.cmd(f"FORBID_RD {parked_queue.sq_base:x} 128")
+    cr.stream(case, beats)
+    case.cmd("STREAM_IDLE 20000")
+    case.read(REG_APPEND_COUNT, 1)
+    for _ in range(3):
+        ring_round(case, busy_queue, other, 2, rng)
+    case.read(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE, QS_QUIESCE_DONE | QS_BUSY | QS_FENCE_WAIT)
+    case.read(qreg(q, gc.Q_CQ_TAIL), 0)
+    case.cmd("ALLOW")
+    resume_queue(case, parked_queue, QS_QUIESCE_DONE)
+    ring_round(case, busy_queue, other, 1, rng)
+    case.wait_records(parked_queue)
+
+    # park again, abort while the busy queue wraps
+    aborted = sequence.job(case, 152, bits=10)
+    sequence.place(case, parked_queue, aborted, fence=2, status=bm.ST_ABORTED, partial=True)
+    cr.set_record_cluster(case, parked_queue, 0xFF)
+    case.doorbell(parked_queue)
+    case.poll(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 20000)
+    for _ in range(2):
+        job = other.job(case, 200, bits=9)
+        other.place(case, busy_queue, job, cluster=None if case.large else 0)
+        post(case, busy_queue, job)
+    case.doorbell(busy_queue)
+    case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_ABORT)
+    case.poll(qreg(q, gc.Q_STATUS), QS_ABORT_DONE, QS_ABORT_DONE, 2000)
+    case.poll(qreg(q, gc.Q_STATUS), QS_BUSY | QS_FENCE_WAIT, 0, 2000)
+    case.wait_records(busy_queue)
+    case.read(qreg(q, gc.Q_SQ_HEAD), 2)
+    case.read(qreg(q, gc.Q_CQ_TAIL), 2)
+    resume_queue(case, parked_queue, QS_ABORT_DONE)
+    case.read(REG_APPEND_COUNT, 1)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    cr.finalize(case, sequence, other)
+    gc.finish(case)
+
+
+def case_inv_append_reads(case):
+    """Range and all invalidates of a table while eight packets through it
+    wait for their write responses and jobs read the same pages. Every
+    invalidate completes within the drain target after the last response,
+    the tokens land and a fenced job reads them."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(0, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    sequence = cr.Sequence(case, 64, 6)
+    tokens = [301 + n for n in range(3)] + [330, 331, 345, 360, 370]
+    pages = [sequence.page(lp) for lp in (4, 5)]
+
+    # a reader that sees none of the new tokens but shares their sectors
+    reader = sequence.job(case, 301, bits=12)
+    sequence.place(case, queue, reader)
+    for base, size in pages:
+        case.cmd(f"HOLD_WR {base:x} {size} 1200")
+    case.doorbell(queue)
+    case.cmd(f"WAIT_AR {reader.desc['kv_base']:x} {POOL * 192 * 64} 40000")
+    for token in tokens:
+        sequence.hazard(case, token)
+        cr.stream(case, sequence.append(case, token)[1])
+    case.cmd("STREAM_IDLE 20000")
+    case.cmd("WAIT 200")
+
+    # invalidates while the writes are held
+    cr.drained(case, cr.job_regions(reader))
+    cr.invalidate(case, sequence.bt_base, 6)
+    case.write(cr.REG_INV_CMD, cr.INV_ALL)
+    case.read(cr.REG_INV_CMD, cr.INV_BUSY | cr.INV_PENDING)
+    cr.wait_invalidate(case, 40000)
+    case.cmd(f"RDRAIN invalidate {DRAIN_LIMIT}")
+    case.cmd("UNTRACK")
+    case.wait_records(queue)
+    case.cmd("HAZARD_DONE")
+
+    # fenced jobs read every new token, one more invalidate in flight
+    case.cmd("CFG latency 150")
+    final = sequence.job(case, 371, bits=10)
+    sequence.place(case, queue, final, fence=len(tokens))
+    causal = sequence.job(case, 371, bits=8, positions=[300, 302, 329, 331, 345, 359, 360, 370])
+    sequence.place(case, queue, causal, fence=len(tokens))
+    case.doorbell(queue)
+    case.cmd(f"WAIT_AR {final.desc['kv_base']:x} {POOL * 192 * 64} 40000")
+    case.cmd("WAIT 400")
+    case.write(cr.REG_INV_CMD, cr.INV_ALL)
+    case.wait_records(queue)
+    cr.wait_invalidate(case)
+    case.read(REG_APPEND_COUNT, len(tokens))
+    case.read(gc.REG_FAULT_TAIL, 0)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+# ============================================================================
+# Settings between back-to-back jobs
+# ============================================================================
+
+
+def effective(value, top):
+    return min(max(value, 1), top)
+
+
+def case_settings_steps(case):
+    """A commit requested while each job runs, so that every next job runs
+    with a new read-ID limit, key burst cap, lookahead, tenant check and
+    pool limit. Out-of-range settings read back as written and act as their
+    clamp. Faults follow the set each job was dispatched with."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(3, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    steps = (
+        # rdlimit, burst cap, flags, pool, data
+        (64, 16, FLAG_TENANT, POOL, "ok"),
+        (1, 1, FLAG_TENANT, POOL, "ok"),
+        (0, 0, 0, POOL, "tenant"),
+        (100, 31, FLAG_TENANT, POOL, "tenant"),
+        (3, 5, FLAG_TENANT | FLAG_LOOKAHEAD, 2048, "pool"),
+        (7, 2, FLAG_TENANT, POOL, "pool"),
+        (2, 16, FLAG_LOOKAHEAD, 2048, "ok"),
+    )
+    fault = 0
+    case.write(gc.REG_SET_FLAGS, FLAG_TENANT)
+    case.commit()
+    previous = None
+    for rdlimit, burstcap, flags, pool, data in steps:
+        job = gc.random_job(case, (128, 64)[len(queue.jobs) % 2], 8,
+                            int(case.rng.integers(300, 700)))
+        pages = (job.context_length + 63) // 64
+        ppns = [int(p) for p in case.rng.choice(2048, size=pages, replace=False)]
+        bad = pages // 2
+        exact = not flags & FLAG_LOOKAHEAD
+        if data == "ok":
+            case.place(queue, job, ppns=ppns, compare_key_beats=exact)
+        elif data == "tenant":
+            entry = (1 << 31) | (0x12 << 23) | ppns[bad]
+            status = bm.ST_FAULT if flags & FLAG_TENANT else bm.ST_OK
+            case.place(queue, job, ppns=ppns, bt_over={bad: entry}, status=status,
+                       partial=status != bm.ST_OK,
+                       compare_key_beats=exact and status == bm.ST_OK)
+            if status == bm.ST_FAULT:
+                case.expect_fault(fault, job.tag, gc.FC_TENANT, queue.index, gc.FS_XLATE,
+                                  address=job.desc["bt_base"] + 4 * bad, lpage=bad,
+                                  entry=entry)
+                fault += 1
+        else:
+            ppns[bad] = 3000 + bad
+            status = bm.ST_FAULT if pool <= ppns[bad] else bm.ST_OK
+            case.place(queue, job, ppns=ppns, status=status, partial=status != bm.ST_OK,
+                       compare_key_beats=exact and status == bm.ST_OK)
+            if status == bm.ST_FAULT:
+                entry = (1 << 31) | (0x11 << 23) | ppns[bad]
+                case.expect_fault(fault, job.tag, gc.FC_POOL_BOUND, queue.index,
+                                  gc.FS_XLATE, address=job.desc["bt_base"] + 4 * bad,
+                                  lpage=bad, entry=entry)
+                fault += 1
+
+        # the commit waits for the running job, the next job gets the new set
+        case.write(REG_SET_RDLIMIT, rdlimit)
+        case.write(REG_SET_BURSTCAP, burstcap)
+        case.write(gc.REG_SET_FLAGS, flags)
+        case.write(gc.REG_SET_POOL, pool)
+        case.write(gc.REG_SET_COMMIT, 1)
+        if previous is not None:
+            case.read(gc.REG_SET_COMMIT, 1, 1)
+        case.poll(gc.REG_SET_COMMIT, 1, 0, 400000)
+        case.read(REG_ACT_RDLIMIT, rdlimit)
+        case.read(REG_ACT_BURSTCAP, burstcap)
+        case.read(gc.REG_ACT_FLAGS, flags)
+        case.read(gc.REG_ACT_POOL, pool)
+        case.cmd(f"CFG rdlimit {effective(rdlimit, 64)}")
+        case.doorbell(queue)
+        case.cmd(f"WAIT_AR {job.desc['q_base']:x} 64 40000")
+        previous = job
+    case.wait_records(queue)
+    case.read(gc.REG_FAULT_TAIL, fault)
+    gc.finish(case)
+
+# ============================================================================
 # Registration
 # ============================================================================
 
@@ -380,5 +732,15 @@ for _name, _function, _title in (
      "write channel stalls with appends and rows"),
     ("top_stress_mid_tile_errors", case_mid_tile_errors,
      "read errors in the middle tile of a job"),
+    ("top_stress_header_race", case_header_race,
+     "append header accepted as a job issues its first runs"),
+    ("top_stress_quiesce_mid_packet", case_quiesce_mid_packet,
+     "quiesce and abort between an append header and its body"),
+    ("top_stress_parked_quiesce_wrap", case_parked_quiesce_wrap,
+     "parked job quiesced while another queue wraps"),
+    ("top_stress_inv_append_reads", case_inv_append_reads,
+     "invalidates racing appends and reads of one table"),
+    ("top_stress_settings_steps", case_settings_steps,
+     "settings changed between back-to-back jobs"),
 ):
     gc.register(_name, _function, _title)
