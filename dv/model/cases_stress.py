@@ -6,6 +6,7 @@
 import numpy as np
 
 import bsk_model as bm
+import cases_large as cl
 import cases_reconfig as cr
 import gen_cases as gc
 from gen_cases import qreg
@@ -635,6 +636,95 @@ def case_inv_append_reads(case):
     gc.finish(case)
 
 # ============================================================================
+# Requests swept across a boundary
+# ============================================================================
+
+
+def rows_window(job):
+    return job.desc["out_base"], job.group_size * 2 * job.head_dim
+
+
+def case_writeback_sweep(case):
+    """An abort or a quiesce written 0 to 45 cycles after the first output
+    write address of a job. The job has entered writeback, so it keeps its
+    own OK record and outputs, the done bit comes at once and SQ_HEAD
+    advances past it."""
+    gc.start(case)
+    queue = case.add_queue(6, sq_size=32, cq_size=32)
+    case.program_queue(queue)
+    q = queue.index
+    sequence = cr.Sequence(case, 64, 4)
+    for step, delay in enumerate(range(0, 48, 3)):
+        request, done = ((CTRL_ABORT, QS_ABORT_DONE), (CTRL_QUIESCE, QS_QUIESCE_DONE))[step % 2]
+        job = sequence.job(case, int(case.rng.integers(100, 250)), bits=10)
+        sequence.place(case, queue, job)
+        case.doorbell(queue)
+        case.cmd("WAIT_AW {:x} {} 200000".format(*rows_window(job)))
+        if delay:
+            case.cmd(f"WAIT {delay}")
+        case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | request)
+        case.poll(qreg(q, gc.Q_STATUS), done, done, 200)
+        case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, 0, 20000)
+        case.read(qreg(q, gc.Q_SQ_HEAD), step + 1)
+        case.read(qreg(q, gc.Q_CQ_TAIL), step + 1)
+        resume_queue(case, queue, done)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+
+def case_doorbell_sweep(case):
+    """A quiesce written 0 to 256 cycles after the doorbell, so that it meets
+    the job in its descriptor fetch, at dispatch, in its query read and in
+    its first key runs. The job stays in the ring with no record and no
+    output write, then runs to the model once the queue is resumed."""
+    gc.start(case)
+    queue = case.add_queue(4, sq_size=32, cq_size=32)
+    case.program_queue(queue)
+    q = queue.index
+    sequence = cr.Sequence(case, 128, 16)
+    delays = (0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64, 96, 128, 192, 256)
+    for step, delay in enumerate(delays):
+        job = sequence.job(case, int(case.rng.integers(600, 1000)), bits=10)
+        sequence.place(case, queue, job, restart=True)
+        case.doorbell(queue)
+        if delay:
+            case.cmd(f"WAIT {delay}")
+        case.cmd("FORBID_WR {:x} {}".format(*rows_window(job)))
+        case.cmd(f"FORBID_WR {queue.cq_base + 32 * step:x} 32")
+        stop_queue(case, queue, job, CTRL_QUIESCE, QS_QUIESCE_DONE)
+        case.read(qreg(q, gc.Q_SQ_HEAD), step)
+        case.read(qreg(q, gc.Q_CQ_TAIL), step)
+        case.cmd("WAIT 300")
+        case.cmd("ALLOW")
+        resume_queue(case, queue, QS_QUIESCE_DONE)
+        case.wait_records(queue)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+
+def case_fence_dispatch_sweep(case):
+    """Cluster 0 fenced 0 to 256 cycles after the doorbell of a job that
+    finds every cluster free, so the fence meets the dispatch, the query
+    read and the first key runs. The job ends on some cluster with its own
+    result, and cluster 0 returns to service for the next step."""
+    gc.start(case)
+    queue = case.add_queue(2, sq_size=32, cq_size=32)
+    case.program_queue(queue)
+    sequence = cr.Sequence(case, 128, 12)
+    delays = (0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64, 96, 128, 192, 256)
+    for delay in delays:
+        job = sequence.job(case, int(case.rng.integers(400, 760)), bits=10)
+        sequence.place(case, queue, job, restart=True, cluster=None)
+        case.doorbell(queue)
+        if delay:
+            case.cmd(f"WAIT {delay}")
+        cl.fence(case, 0x1, 20000)
+        case.wait_records(queue)
+        cl.unfence(case)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+# ============================================================================
 # Settings between back-to-back jobs
 # ============================================================================
 
@@ -740,6 +830,12 @@ for _name, _function, _title in (
      "parked job quiesced while another queue wraps"),
     ("top_stress_inv_append_reads", case_inv_append_reads,
      "invalidates racing appends and reads of one table"),
+    ("top_stress_writeback_sweep", case_writeback_sweep,
+     "abort and quiesce swept past the first output write"),
+    ("top_stress_doorbell_sweep", case_doorbell_sweep,
+     "quiesce swept from the doorbell into the first runs"),
+    ("top_stress_fence_dispatch_sweep_large", case_fence_dispatch_sweep,
+     "cluster fence swept across a dispatch"),
     ("top_stress_settings_steps", case_settings_steps,
      "settings changed between back-to-back jobs"),
 ):
