@@ -190,6 +190,25 @@ The following tests fail and are kept outside ``make test``.
   section 2. ``top-top_perf_scattered`` passes with seed 1 but misses the
   target with seed 2, so it stays in this list.
 
+The following tests run in ``make test`` and fail on faults of the block
+that are not yet fixed.
+
+- ``top-top_stress_header_race`` and ``top-top_stress_header_race_large``
+  fail in the step where the append header is accepted two cycles after the
+  job's first key read address. One cycle after the header, the read port
+  accepts a three-beat plane-0 key read that covers the sector of the
+  packet's token, while the body of the packet has not yet arrived. Rules 1
+  and 2 of section "Append and Attention Reads" of the datasheet hold every
+  run that touches the sector from the cycle in which the header is accepted
+  until the sector's write response. The nine other steps pass.
+- ``top-top_stress_quiesce_mid_packet`` and
+  ``top-top_stress_quiesce_mid_packet_large`` fail on the same fault, in the
+  first step, where the header is accepted two cycles after the job's first
+  key read address. Every other check of the case passes on seed 1: the
+  quiesce and the abort with the body withheld, their drain times, the rerun
+  of the quiesced job and the job whose fence a bare header meets. Seed 2 is
+  not reached, because the target stops at the first failing seed.
+
 4. Weaknesses
 -------------
 

@@ -784,6 +784,114 @@ top_queue_strobes        A register write changes only strobed bytes,  A quiesce
                                                                        unstrobed clears nothing.
 =======================  ============================================  =====================================
 
+Stress crosses
+--------------
+
+The cases in the following table come from ``dv/model/cases_stress.py``. They
+cross rules that the cases above exercise one at a time: the extremes of the
+sizes and the offset, memory timing that changes within a job, read errors in
+the middle of a tile, control requests against append packets, and requests
+swept cycle by cycle across a boundary. Every case but
+``top_stress_max_context`` also runs on the large build under its ``_large``
+name, and the fence sweep runs on the large build only.
+
+=====================================  =========================================================
+Case                                   Sequence and check
+=====================================  =========================================================
+top_stress_offsets                     Full-scale queries and keys at offsets of 0, 1, 2^29,
+                                       2^30 − 1, 2^30, 3 × 2^29, 2^31 − 1, 2^31, 2^31 + 1,
+                                       2^32 − 2 and 2^32 − 1. Rows of one sign with one top
+                                       and one bottom token, at offsets one below, equal to and
+                                       one above their score span near 2^30, so the final
+                                       filter drops or keeps the bottom token by one unit.
+                                       All-negative scores at offsets above 2^31, where the
+                                       threshold lies below −2^32, and equal scores at offsets
+                                       0 and 2^32 − 1.
+top_stress_sizes                       One token with one row and with a full group at H = 64
+                                       and 128, contexts of exactly 64, 256, 512, 768 and
+                                       1,024 tokens, rows that see only token 0 and rows on
+                                       both sides of a tile boundary, first with exact
+                                       key_beats, then again with pruning and lookahead.
+top_stress_max_context                 One job of 131,072 tokens at H = 64 with rows that end
+                                       at token 0, at tile boundaries and at the last token.
+top_stress_latency_swing               Jobs of 700 to 2,500 tokens on three queues while the
+                                       read latency is redrawn from 1 to 700 cycles and the
+                                       backpressure from 0 to 50% every 50 to 600 cycles (each
+                                       port on its own in the large build).
+top_stress_write_backpressure          Output rows, records and twelve append packets while
+                                       AWREADY and WREADY drop for 100 to 900 cycles at a time,
+                                       row write responses are held and every channel, the
+                                       stream included, has 40% backpressure. A fenced job
+                                       reads every appended token.
+top_stress_mid_tile_errors             SLVERR on a plane-0 key sector and DECERR on a value
+                                       sector of a survivor in tile 1 of a three-tile job,
+                                       SLVERR on a descriptor beat of queue 7 while queue 0
+                                       runs its middle tile, and DECERR on the block-table line
+                                       of tiles 4 to 7 of a ten-tile job, with a 200-cycle
+                                       memory and 30% backpressure. Each fault record, the
+                                       stopped queue and the next job of each queue are
+                                       checked.
+top_stress_header_race                 Ten jobs, each with a packet whose header is accepted 0
+                                       to 9 cycles after the job's first key address. The
+                                       token shares a sector with the job's last visible
+                                       tokens, so no read of the sector may be accepted from
+                                       the header's cycle to its write response.
+top_stress_quiesce_mid_packet          A quiesce, then an abort, while a packet's header has
+                                       been accepted and its body is withheld by the source.
+                                       Done within the drain target, SQ_HEAD and CQ_TAIL as
+                                       required, the quiesced job run again to the model.
+                                       Then a job whose fence is met by a bare header is
+                                       dispatched and reads the token once the body arrives.
+top_stress_parked_quiesce_wrap         A job parked on its fence is quiesced while queue 1
+                                       wraps its three-entry rings. The fence is met under the
+                                       quiesce, and neither the job's descriptor nor its query
+                                       is read until the request is cleared. A second parked
+                                       job is aborted with cluster 0xFF.
+top_stress_inv_append_reads            Eight packets fill the in-flight table with their
+                                       write responses held while a job reads the same pages.
+                                       A range and a pending all invalidate of the table
+                                       complete within the drain target, and fenced jobs,
+                                       one of them causal, read every new token during a
+                                       third invalidate.
+top_stress_settings_steps              Seven jobs back to back, each commit requested while
+                                       the previous job runs. Read-ID limits of 64, 1, 0, 100,
+                                       3, 7 and 2, burst caps from 0 to 31, lookahead, tenant
+                                       check and a pool limit of 2,048 change between jobs.
+                                       Every ACT register reads back as written, the testbench
+                                       holds the open read IDs to each job's limit, and the
+                                       TENANT and POOL_BOUND faults follow the set of each job.
+top_stress_writeback_sweep             An abort or a quiesce written 0 to 45 cycles after a
+                                       job's first output write address. The job keeps its OK
+                                       record and outputs, the done bit comes within 200
+                                       cycles and SQ_HEAD advances.
+top_stress_doorbell_sweep              A quiesce written 0 to 256 cycles after the doorbell.
+                                       No record and no output write while the job is out,
+                                       SQ_HEAD stays on it, and it runs to the model when the
+                                       queue is resumed.
+top_stress_fence_dispatch_sweep_large  Cluster 0 fenced 0 to 256 cycles after the doorbell of a
+                                       job that finds every cluster free. The job ends with its
+                                       own result on some cluster.
+=====================================  =========================================================
+
+The random cases in the following table run with more seeds than their first
+rows. The seed changes the random choices of the testbench (ready and valid
+stretches, the order of returns across IDs, random waits), not the vectors.
+
+==========================  ==================  =====================================
+Case                        Added seeds         Plusargs
+==========================  ==================  =====================================
+top_random_mix              5, 6, 7 and 8       8 with ``+bp=60 +latency=500``
+top_reconfig_random         7, 8 and 9          9 with ``+bp=40 +latency=250``
+top_backpressure            4 and 5
+top_quiesce_abort           5 and 6
+top_append_decode           5 and 6             6 with ``+bp=50 +latency=300``
+top_xlate_pipe_sweeps       4 and 5
+top_inv_range_random        4 and 5
+top_ring_wrap               4 and 5             5 with ``+bp=50 +latency=300``
+top_reset_mid_traffic       5 and 6
+top_fence_restart_large     3                   ``+bp=40 +latency=300``
+==========================  ==================  =====================================
+
 Reconfiguration runs
 --------------------
 

@@ -220,14 +220,22 @@ def case_latency_swing(case):
     for queue in queues:
         case.program_queue(queue)
     shapes = ((128, 2500, 10), (64, 1800, 12), (128, 1100, 6), (64, 700, 14))
+    jobs = []
     for n, queue in enumerate(queues):
         for head_dim, ctx, bits in shapes[n:n + 2]:
-            case.place(queue, gc.random_job(case, head_dim, 8, ctx, bits=bits))
+            job = gc.random_job(case, head_dim, 8, ctx, bits=bits)
+            case.place(queue, job)
+            jobs.append(job)
+    for job in jobs:
+        case.cmd(f"KV_REGION {job.desc['kv_base']:x} {192 * job.head_dim} {POOL}")
+    case.write(gc.REG_PERF_CTRL, 1)
+    for queue in queues:
         case.doorbell(queue)
     swing(case, 160, (1, 1, 2, 5, 40, 300, 500, 700), (0, 0, 10, 50))
     calm(case)
     for queue in queues:
         case.wait_records(queue)
+    case.cmd("BUS_COUNTERS")
     gc.finish(case)
 
 
@@ -367,6 +375,40 @@ def case_mid_tile_errors(case):
     calm(case)
     gc.finish(case)
 
+def case_burst_edge_errors(case):
+    """Errors on the first and the last beat of full key and value bursts:
+    beat 15 of a 16-sector key plane at H = 128, beat 0 of a plane, and
+    plane 11, the last beat of a value sector. Each fault record names the
+    failing beat, and the next job of the queue runs to the model."""
+    gc.setup_faults(case, 8)
+    gc.lookahead_off(case)
+    queue = case.add_queue(1, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    fault = 0
+    for kind, head_dim, plane, sector, resp in (("key", 128, 0, 15, gc.AXI_SLVERR),
+                                                ("key", 128, 0, 0, gc.AXI_DECERR),
+                                                ("key", 64, 5, 7, gc.AXI_SLVERR),
+                                                ("value", 128, 11, 9, gc.AXI_DECERR),
+                                                ("value", 64, 0, 3, gc.AXI_SLVERR)):
+        job = gc.random_job(case, head_dim, 8, 4 * 64)
+        case.place(queue, job, status=bm.ST_READ_ERROR, partial=True)
+        if kind == "key":
+            address = gc.Case.key_addr(job, 2, plane, sector)
+            cause = gc.FC_KEY_READ
+        else:
+            address = gc.Case.value_addr(job, 2, plane, sector)
+            cause = gc.FC_VALUE_READ
+        case.cmd(f"ERR_RD {address:x} 64 {resp}")
+        case.expect_fault(fault, job.tag, cause, queue.index, gc.FS_FETCH, address=address,
+                          lpage=2, entry=0)
+        fault += 1
+        case.place(queue, gc.random_job(case, head_dim, 8, 4 * 64), compare_key_beats=True)
+        case.doorbell(queue)
+        case.wait_records(queue)
+        case.cmd("ERR_CLEAR")
+    case.read(gc.REG_FAULT_TAIL, fault)
+    gc.finish(case)
+
 # ============================================================================
 # Control against appends
 # ============================================================================
@@ -500,6 +542,37 @@ def case_header_race(case):
         case.cmd("WAIT 200")
         case.cmd("HAZARD_DONE")
     case.read(REG_APPEND_COUNT, 10)
+    cr.finalize(case, *sequences)
+    gc.finish(case)
+
+
+def case_header_race_values(case):
+    """As the key race, in the value phase. The header is accepted 0 to 15
+    cycles after the first value read of the job's last page, and the
+    token shares a value sector with tokens that survive, because nothing
+    is pruned."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(3, sq_size=32, cq_size=32)
+    case.program_queue(queue)
+    sequences = []
+    for delay in range(16):
+        sequence = cr.Sequence(case, 64, 3)
+        sequences.append(sequence)
+        job = sequence.job(case, 170)
+        sequence.place(case, queue, job)
+        _, beats = sequence.append(case, 171)
+        base, size = sequence.page(2)
+        case.doorbell(queue)
+        case.cmd(f"WAIT_AR {base + 96 * 64:x} {size - 96 * 64} 40000")
+        if delay:
+            case.cmd(f"WAIT {delay}")
+        sequence.hazard(case, 171)
+        cr.stream(case, beats)
+        case.cmd("STREAM_IDLE 20000")
+        case.wait_records(queue)
+        case.cmd("WAIT 200")
+        case.cmd("HAZARD_DONE")
+    case.read(REG_APPEND_COUNT, 16)
     cr.finalize(case, *sequences)
     gc.finish(case)
 
@@ -822,8 +895,12 @@ for _name, _function, _title in (
      "write channel stalls with appends and rows"),
     ("top_stress_mid_tile_errors", case_mid_tile_errors,
      "read errors in the middle tile of a job"),
+    ("top_stress_burst_edge_errors", case_burst_edge_errors,
+     "errors on the first and last beats of full bursts"),
     ("top_stress_header_race", case_header_race,
      "append header accepted as a job issues its first runs"),
+    ("top_stress_header_race_values", case_header_race_values,
+     "append header accepted as a job issues value reads"),
     ("top_stress_quiesce_mid_packet", case_quiesce_mid_packet,
      "quiesce and abort between an append header and its body"),
     ("top_stress_parked_quiesce_wrap", case_parked_quiesce_wrap,
