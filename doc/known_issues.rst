@@ -201,6 +201,10 @@ that are not yet fixed.
   and 2 of section "Append and Attention Reads" of the datasheet hold every
   run that touches the sector from the cycle in which the header is accepted
   until the sector's write response. The nine other steps pass.
+- ``top-top_stress_header_race_planes`` fails on the same fault at a later
+  plane. With lookahead on, the header is accepted 11 cycles after the first
+  plane-1 read of the job's last page, and one cycle later the port accepts
+  the plane-2 read of the packet's sector.
 - ``top-top_stress_quiesce_mid_packet`` and
   ``top-top_stress_quiesce_mid_packet_large`` fail on the same fault, in the
   first step, where the header is accepted two cycles after the job's first
@@ -208,6 +212,15 @@ that are not yet fixed.
   quiesce and the abort with the body withheld, their drain times, the rerun
   of the quiesced job and the job whose fence a bare header meets. Seed 2 is
   not reached, because the target stops at the first failing seed.
+- ``top-top_fence_restart_large`` fails with seed 3 (``+bp=40
+  +latency=300``) on a race of the testbench, not of the block. The poll
+  of FENCE_STATUS returns the set bit in the cycle in which ``irq`` rises,
+  one cycle after FENCE_STATUS and IRQ_CAUSE.fence_done were set, as the
+  datasheet requires. ``FENCE_DRAIN`` runs in that cycle and judges the
+  interrupt before the testbench has sampled it, so it reports that no
+  fence_done interrupt was seen. Every other check of the run passes. The
+  command should wait one more cycle for the interrupt. Seeds 1 and 2 pass
+  when run alone, and they are masked by this entry while it stands.
 
 4. Weaknesses
 -------------

@@ -793,7 +793,7 @@ sizes and the offset, memory timing that changes within a job, read errors in
 the middle of a tile, control requests against append packets, and requests
 swept cycle by cycle across a boundary. Every case but
 ``top_stress_max_context`` also runs on the large build under its ``_large``
-name, and the fence sweep runs on the large build only.
+name, and the two fence cases run on the large build only.
 
 =====================================  =========================================================
 Case                                   Sequence and check
@@ -817,7 +817,8 @@ top_stress_max_context                 One job of 131,072 tokens at H = 64 with 
 top_stress_latency_swing               Jobs of 700 to 2,500 tokens on three queues while the
                                        read latency is redrawn from 1 to 700 cycles and the
                                        backpressure from 0 to 50% every 50 to 600 cycles (each
-                                       port on its own in the large build).
+                                       port on its own in the large build). The key window
+                                       and beat counters must equal the bus figures.
 top_stress_write_backpressure          Output rows, records and twelve append packets while
                                        AWREADY and WREADY drop for 100 to 900 cycles at a time,
                                        row write responses are held and every channel, the
@@ -831,11 +832,35 @@ top_stress_mid_tile_errors             SLVERR on a plane-0 key sector and DECERR
                                        memory and 30% backpressure. Each fault record, the
                                        stopped queue and the next job of each queue are
                                        checked.
+top_stress_burst_edge_errors           SLVERR and DECERR on beat 15 and beat 0 of 16-beat key
+                                       bursts, on plane 5 of an 8-sector key plane and on the
+                                       first and last beat of a value sector, with lookahead
+                                       off and nothing pruned. The fault record names the
+                                       failing beat, and the next job runs with exact
+                                       key_beats.
 top_stress_header_race                 Ten jobs, each with a packet whose header is accepted 0
                                        to 9 cycles after the job's first key address. The
                                        token shares a sector with the job's last visible
                                        tokens, so no read of the sector may be accepted from
                                        the header's cycle to its write response.
+top_stress_header_race_values          The same for value reads. The header is accepted 0 to
+                                       15 cycles after the first value read of the job's last
+                                       page, whose value sectors are read in quick succession.
+top_stress_header_race_planes          The same with lookahead on, 0 to 9 cycles after the
+                                       first read of plane 1, 4 or 8 of the job's last page.
+top_stress_fence_met_quiesce           A quiesce written from 3 cycles before to 12 cycles
+                                       after the header that meets a parked job's fence. The
+                                       job stays in its ring with no record, the done bit comes
+                                       within the drain target, and the job runs to the model
+                                       once resumed.
+top_stress_abort_error_sweep           An abort written 40 to 100 cycles after the address of a
+                                       plane-0 key read that returns SLVERR. Exactly one record
+                                       (READ_ERROR or ABORTED, the status byte masked), the
+                                       abort done, SQ_HEAD advanced and the next job exact.
+top_stress_fence_held_run_large        Cluster 0 fenced while its job's runs wait behind a
+                                       packet whose write responses are held. The fence
+                                       completes without the writes, and the job finishes on
+                                       another cluster once they respond.
 top_stress_quiesce_mid_packet          A quiesce, then an abort, while a packet's header has
                                        been accepted and its body is withheld by the source.
                                        Done within the drain target, SQ_HEAD and CQ_TAIL as

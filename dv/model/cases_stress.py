@@ -577,6 +577,153 @@ def case_header_race_values(case):
     gc.finish(case)
 
 
+def case_header_race_planes(case):
+    """As the key race, at later planes with lookahead on. The header is
+    accepted 0 to 9 cycles after the first read of plane 1, 4 or 8 of the
+    job's last page."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(1, sq_size=32, cq_size=32)
+    case.program_queue(queue)
+    sequences = []
+    for plane in (1, 4, 8):
+        for delay in range(10):
+            sequence = cr.Sequence(case, 128, 4)
+            sequences.append(sequence)
+            job = sequence.job(case, 202)
+            sequence.place(case, queue, job)
+            _, beats = sequence.append(case, 203)
+            base, _ = sequence.page(3)
+            case.doorbell(queue)
+            case.cmd(f"WAIT_AR {base + plane * 8 * 128:x} {8 * 128} 40000")
+            if delay:
+                case.cmd(f"WAIT {delay}")
+            sequence.hazard(case, 203)
+            cr.stream(case, beats)
+            case.cmd("STREAM_IDLE 20000")
+            case.wait_records(queue)
+            case.cmd("WAIT 200")
+            case.cmd("HAZARD_DONE")
+    case.read(REG_APPEND_COUNT, len(sequences))
+    cr.finalize(case, *sequences)
+    gc.finish(case)
+
+
+def case_fence_met_quiesce(case):
+    """A quiesce written from 3 cycles before to 12 cycles after the header
+    that meets a parked job's fence, so it finds the job parked, being
+    dispatched or reading. The job stays in its ring with no record and
+    runs to the model once the queue is resumed."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(5, sq_size=32, cq_size=32)
+    case.program_queue(queue)
+    q = queue.index
+    sequence = cr.Sequence(case, 64, 4)
+    for step, delay in enumerate(range(-3, 13)):
+        token = 100 + 2 * step
+        _, beats = sequence.append(case, token)
+        job = sequence.job(case, token + 1, bits=10)
+        sequence.place(case, queue, job, fence=step + 1, restart=True)
+        case.doorbell(queue)
+        case.poll(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 20000)
+        cr.drained(case, cr.job_regions(job))
+        if delay < 0:
+            case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_QUIESCE)
+            if delay < -1:
+                case.cmd(f"WAIT {-delay - 1}")
+            cr.stream(case, beats)
+        else:
+            cr.stream(case, beats)
+            case.cmd("STREAM_IDLE 20000")
+            if delay:
+                case.cmd(f"WAIT {delay}")
+            case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_QUIESCE)
+        case.poll(qreg(q, gc.Q_STATUS), QS_QUIESCE_DONE, QS_QUIESCE_DONE, 5000)
+        case.cmd(f"RDRAIN quiesce {DRAIN_LIMIT}")
+        case.poll(qreg(q, gc.Q_STATUS), QS_BUSY | QS_FENCE_WAIT, 0, 5000)
+        case.read(qreg(q, gc.Q_SQ_HEAD), step)
+        case.read(qreg(q, gc.Q_CQ_TAIL), step)
+        case.cmd("STREAM_IDLE 20000")
+        resume_queue(case, queue, QS_QUIESCE_DONE)
+        case.wait_records(queue)
+    case.read(REG_APPEND_COUNT, 16)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+
+def case_abort_error_sweep(case):
+    """An abort written 40 to 100 cycles after the address of a plane-0 key
+    read that returns SLVERR, so the two meet in either order. The job
+    retires once, READ_ERROR or ABORTED (the status byte is not compared),
+    the abort completes, SQ_HEAD advances and the next job runs to the
+    model."""
+    gc.start(case)
+    gc.lookahead_off(case)
+    queue = case.add_queue(0, sq_size=64, cq_size=64)
+    case.program_queue(queue)
+    q = queue.index
+    for step, delay in enumerate(range(40, 104, 4)):
+        job = gc.random_job(case, 128, 8, 300)
+        case.place(queue, job, status=bm.ST_ABORTED, partial=True)
+        record = queue.cq_base + 32 * (queue.cq_index - 1)
+        for n, (where, data, mask) in enumerate(case.expect):
+            if where == record:
+                mask = bytearray(mask)
+                mask[4] = 0
+                case.expect[n] = (where, data, bytes(mask))
+        address = gc.Case.key_addr(job, 2, 0, 6)
+        case.cmd(f"ERR_RD {address:x} 64 {gc.AXI_SLVERR}")
+        case.doorbell(queue)
+        case.cmd(f"WAIT_AR {address:x} 64 40000")
+        case.cmd(f"WAIT {delay}")
+        case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_ABORT)
+        case.poll(qreg(q, gc.Q_STATUS), QS_ABORT_DONE, QS_ABORT_DONE, 5000)
+        case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, 0, 5000)
+        case.read(qreg(q, gc.Q_SQ_HEAD), 2 * step + 1)
+        case.read(qreg(q, gc.Q_CQ_TAIL), 2 * step + 1)
+        case.cmd("ERR_CLEAR")
+        resume_queue(case, queue, QS_ABORT_DONE)
+        case.place(queue, gc.random_job(case, 64, 8, 200, bits=10))
+        case.doorbell(queue)
+        case.wait_records(queue)
+    gc.finish(case)
+
+
+def case_fence_held_run(case):
+    """Cluster 0 is fenced while its job's runs are held behind a packet
+    whose write responses are held. The fence completes without the writes,
+    the job starts again on another cluster and finishes once they
+    respond."""
+    gc.start(case)
+    queue = case.add_queue(0, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    sequence = cr.Sequence(case, 128, 4)
+    job = sequence.job(case, 202)
+    sequence.place(case, queue, job, restart=True, cluster=None)
+    _, beats = sequence.append(case, 203)
+    page, size = sequence.page(3)
+    case.cmd(f"HOLD_WR {page:x} {size} 0")
+    case.doorbell(queue)
+    case.cmd(f"WAIT_AR {job.desc['kv_base']:x} {POOL * 192 * 128} 40000")
+    case.cmd("WAIT 400")
+    cr.stream(case, beats)
+    case.cmd("STREAM_IDLE 20000")
+    case.cmd("WAIT 1500")
+    case.read(qreg(0, gc.Q_STATUS), QS_BUSY, QS_BUSY)
+    cl.fence(case, 0x1, 5000)
+    case.cmd("WAIT 1500")
+    case.read(qreg(0, gc.Q_CQ_TAIL), 0)
+    case.cmd("RELEASE_WR")
+    case.wait_records(queue)
+    cl.unfence(case)
+    later = sequence.job(case, 204, bits=10)
+    sequence.place(case, queue, later, fence=1)
+    case.doorbell(queue)
+    case.wait_records(queue)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+
 def ring_round(case, queue, sequence, count, rng):
     """Post count jobs, wait for their records and hand the entries back."""
     for _ in range(count):
@@ -901,6 +1048,14 @@ for _name, _function, _title in (
      "append header accepted as a job issues its first runs"),
     ("top_stress_header_race_values", case_header_race_values,
      "append header accepted as a job issues value reads"),
+    ("top_stress_header_race_planes", case_header_race_planes,
+     "append header accepted as later planes are read"),
+    ("top_stress_fence_met_quiesce", case_fence_met_quiesce,
+     "quiesce swept across the header that meets a fence"),
+    ("top_stress_abort_error_sweep", case_abort_error_sweep,
+     "abort swept across a key read error"),
+    ("top_stress_fence_held_run_large", case_fence_held_run,
+     "cluster fence of a job held behind a packet"),
     ("top_stress_quiesce_mid_packet", case_quiesce_mid_packet,
      "quiesce and abort between an append header and its body"),
     ("top_stress_parked_quiesce_wrap", case_parked_quiesce_wrap,
