@@ -885,6 +885,21 @@ top_stress_settings_steps              Seven jobs back to back, each commit requ
                                        Every ACT register reads back as written, the testbench
                                        holds the open read IDs to each job's limit, and the
                                        TENANT and POOL_BOUND faults follow the set of each job.
+top_stress_commit_parked               A commit requested while the only job is parked on its
+                                       fence completes within 500 cycles, and the job then runs
+                                       with the tenant check off. A second parked job whose
+                                       fence is met while a commit waits for a 3,000-token job
+                                       of another queue is dispatched only after the commit,
+                                       so it faults under the tenant check the commit turns on.
+top_stress_readahead_edges             With bt_length exactly 16 the block-table line of entry
+                                       16 is never read. With bt_length 2^32 − 1 that line may
+                                       be read ahead after the last tile, and its SLVERR
+                                       produces no fault record.
+top_stress_address_extremes            Query rows, output rows and block tables whose bytes
+                                       carry across bit 32, bit 34 and up to bit 63, page
+                                       pools at 0xFFFF_F000_0000_0000 with ppns up to
+                                       2^23 − 1, and a DECERR whose 64-bit address goes into
+                                       the KEY_READ record.
 top_stress_writeback_sweep             An abort or a quiesce written 0 to 45 cycles after a
                                        job's first output write address. The job keeps its OK
                                        record and outputs, the done bit comes within 200

@@ -5,6 +5,7 @@
 
 import numpy as np
 
+import bsk_append as ba
 import bsk_model as bm
 import cases_large as cl
 import cases_reconfig as cr
@@ -1028,6 +1029,129 @@ def case_settings_steps(case):
     case.read(gc.REG_FAULT_TAIL, fault)
     gc.finish(case)
 
+def case_commit_parked(case):
+    """A commit requested while the only job is parked on its fence
+    completes at once, and the job then runs with the new set. A second
+    parked job whose fence is met while a commit waits for another queue's
+    running job stays undispatched until the commit, so it faults under the
+    tenant check that the commit turns on."""
+    gc.setup_faults(case, 8)
+    case.write(gc.REG_SET_FLAGS, FLAG_TENANT)
+    case.commit()
+    parked_queue = case.add_queue(0, sq_size=8, cq_size=8)
+    long_queue = case.add_queue(1, sq_size=8, cq_size=8)
+    case.program_queue(parked_queue)
+    case.program_queue(long_queue)
+    sequence = cr.Sequence(case, 64, 4)
+    foreign = ba.entry_word(sequence.ppns[1], 0x12)
+
+    # commit with nothing running, tenant check off
+    _, beats = sequence.append(case, 200)
+    job = sequence.job(case, 201, bits=10)
+    sequence.entries[1] = foreign
+    sequence.place(case, parked_queue, job, fence=1, cluster=None if case.large else 0)
+    case.doorbell(parked_queue)
+    case.poll(qreg(0, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 20000)
+    case.write(gc.REG_SET_FLAGS, 0)
+    case.write(gc.REG_SET_COMMIT, 1)
+    case.poll(gc.REG_SET_COMMIT, 1, 0, 500)
+    case.read(gc.REG_ACT_FLAGS, 0)
+    case.read(qreg(0, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT)
+    cr.stream(case, beats)
+    case.cmd("STREAM_IDLE 20000")
+    case.wait_records(parked_queue)
+
+    # fence met while a commit waits for a running job
+    long_job = gc.random_job(case, 128, 8, 3000, bits=10)
+    case.place(long_queue, long_job, cluster=None if case.large else 0)
+    _, beats = sequence.append(case, 210)
+    late = sequence.job(case, 211, bits=10)
+    sequence.place(case, parked_queue, late, fence=2, status=bm.ST_FAULT, partial=True,
+                   cluster=None if case.large else 0)
+    case.expect_fault(0, late.tag, gc.FC_TENANT, 0, gc.FS_XLATE,
+                      address=sequence.bt_base + 4, lpage=1, entry=foreign,
+                      cluster=None if case.large else 0)
+    case.doorbell(parked_queue)
+    case.poll(qreg(0, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 20000)
+    case.doorbell(long_queue)
+    case.cmd(f"WAIT_AR {long_job.desc['kv_base']:x} {POOL * 192 * 128} 40000")
+    case.write(gc.REG_SET_FLAGS, FLAG_TENANT)
+    case.write(gc.REG_SET_COMMIT, 1)
+    cr.stream(case, beats)
+    case.cmd("STREAM_IDLE 20000")
+    case.read(gc.REG_SET_COMMIT, 1, 1)
+    case.read(REG_APPEND_COUNT, 2)
+    case.poll(gc.REG_SET_COMMIT, 1, 0, 400000)
+    case.wait_records(long_queue)
+    case.wait_records(parked_queue)
+    case.read(gc.REG_FAULT_TAIL, 1)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+
+def case_readahead_edges(case):
+    """Block-table read-ahead at the end of a table. With bt_length exactly
+    16 the line of entry 16 must never be read. With bt_length 2^32 - 1 it
+    may be read ahead, and its SLVERR must fault nothing."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(0, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    exact = gc.random_job(case, 64, 8, 1024, bits=10)
+    case.place(queue, exact, desc_over=dict(bt_length=16))
+    case.cmd(f"FORBID_RD {exact.desc['bt_base'] + 64:x} 64")
+    case.doorbell(queue)
+    case.wait_records(queue)
+    case.cmd("ALLOW")
+    for ctx in (1024, 1000, 4096 - 50):
+        job = gc.random_job(case, 128, 8, ctx, bits=10)
+        case.place(queue, job)
+        slot = queue.sq_base + 128 * job.sq_index
+        case.mem.write(slot + 0x38, gc.u32(0xFFFFFFFF))
+        pages = (ctx + 63) // 64
+        ahead = (ctx + 255) // 256 * 4
+        assert (pages - 1) // 16 < ahead // 16
+        line = job.desc["bt_base"] + 64 * (ahead // 16)
+        case.cmd(f"ERR_RD {line:x} 64 {gc.AXI_SLVERR}")
+        case.doorbell(queue)
+        case.wait_records(queue)
+        case.cmd("ERR_CLEAR")
+    case.read(gc.REG_FAULT_TAIL, 0)
+    case.read(gc.REG_FAULT_STATUS, 0)
+    gc.finish(case)
+
+
+def case_address_extremes(case):
+    """Bases whose offsets carry across bit 32 and bit 34, a page pool near
+    the top of the 64-bit space with ppns up to 2^23 - 1, and a key read
+    error whose 64-bit address goes into the fault record."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(0, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    high_pool = 0xFFFF_F000_0000_0000
+    ppns = [0x7FFFFF, 0x7FFFFE, 0x400000, 1, 0] + [0x7FFF00 + n for n in range(15)]
+    job = gc.random_job(case, 128, 8, 20 * 64, bits=10)
+    over = dict(kv_base=high_pool, q_base=0x2_FFFF_FC00, out_base=0x3_FFFF_FC00,
+                bt_base=0x1_FFFF_FFC0)
+    case.place(queue, job, desc_over=over, ppns=ppns)
+
+    carry_pool = 0x0000_0000_FFFF_0000
+    job = gc.random_job(case, 64, 8, 5 * 64, bits=8)
+    over = dict(kv_base=carry_pool, q_base=0x7FFF_FFFF_FFFF_FC00,
+                out_base=0x7FFF_FFFF_FFFF_E000, bt_base=0x6FFF_FFFF_FFFF_FFC0)
+    case.place(queue, job, desc_over=over, ppns=[1, 2, 0x3FFFFF, 0x200000, 3])
+
+    failing = gc.random_job(case, 128, 8, 300)
+    case.place(queue, failing, status=bm.ST_READ_ERROR, partial=True,
+               desc_over=dict(kv_base=high_pool + (1 << 40)), ppns=[0x7FFFF0, 9, 0x500000, 7, 8])
+    address = gc.Case.key_addr(failing, 2, 0, 5)
+    case.cmd(f"ERR_RD {address:x} 64 {gc.AXI_DECERR}")
+    case.expect_fault(0, failing.tag, gc.FC_KEY_READ, 0, gc.FS_FETCH, address=address,
+                      lpage=2, entry=0)
+    case.doorbell(queue)
+    case.wait_records(queue)
+    case.read(gc.REG_FAULT_TAIL, 1)
+    gc.finish(case)
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -1068,6 +1192,12 @@ for _name, _function, _title in (
      "quiesce swept from the doorbell into the first runs"),
     ("top_stress_fence_dispatch_sweep_large", case_fence_dispatch_sweep,
      "cluster fence swept across a dispatch"),
+    ("top_stress_commit_parked", case_commit_parked,
+     "commit against jobs parked on their fence"),
+    ("top_stress_readahead_edges", case_readahead_edges,
+     "block-table read-ahead at the end of a table"),
+    ("top_stress_address_extremes", case_address_extremes,
+     "64-bit bases, carries and the top of the page pool"),
     ("top_stress_settings_steps", case_settings_steps,
      "settings changed between back-to-back jobs"),
 ):
