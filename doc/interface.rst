@@ -1090,7 +1090,11 @@ accepted, and the following rules apply from that cycle.
    or a table copy, is held as well.
 2. The comparison with the in-flight table and the issue of the read are one
    step. A packet registered after a run was compared still holds that run if
-   its read has not been issued.
+   its read has not been issued. A read is issued in the first cycle its
+   ARVALID is high, because it cannot be withdrawn after that. Every run is
+   held from the cycle in which a header can be accepted, so a header is
+   accepted no earlier than the cycle after it is first offered, unless it
+   directly follows the last beat of a packet or the end of reset.
 3. A held run gives back its translation and its epoch count. It repeats the
    lookup once the packet that holds it is translated or its entry has
    cleared.

@@ -15,6 +15,7 @@ module bsk_kv_append_chk
     input logic                      s_axis_tvalid,
     input logic                      s_axis_tready,
     input logic                      s_axis_tlast,
+    input logic                      header_offered,
     input logic                      header_take,
     input logic                      alloc,
     input append_hdr_t               alloc_header,
@@ -107,6 +108,10 @@ module bsk_kv_append_chk
   assert property (alloc |=> live[$past(tail)] && !translated[$past(tail)]);
   alloc_is_header :
   assert property (alloc |-> header_take);
+
+  // Runs are held in every cycle a header is taken
+  header_held :
+  assert property (header_take |-> header_offered);
 
   // Packet buffer data is taken only for the read of the cycle before
   logic read_before;
@@ -271,6 +276,7 @@ bind bsk_kv_append bsk_kv_append_chk #(
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .s_axis_tlast (s_axis_tlast),
+    .header_offered(header_offered),
     .header_take  (header_take),
     .alloc        (alloc),
     .alloc_header (alloc_header),

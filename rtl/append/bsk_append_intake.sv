@@ -22,6 +22,7 @@ module bsk_append_intake
     input logic [ENTRY_W-1:0] slot,
 
     // Header accepted, and registered when well formed
+    output logic        header_offered,
     output logic        header_take,
     output logic        alloc,
     output append_hdr_t alloc_header,
@@ -78,8 +79,21 @@ module bsk_append_intake
 
   // A beat that can end in a fault waits for room in the fault register, so
   // every beat is taken only when room exists.
-  assign s_axis_tready = rst_n && !fault_valid && (active || discard || slot_free);
+  assign s_axis_tready = rst_n && !fault_valid && (active || discard || (slot_free && header_offered));
   assign take = s_axis_tvalid && s_axis_tready;
+
+  // Runs are held from the cycle a header can be taken, so that a run compared
+  // in that cycle already sees the packet without a path from the stream to
+  // the read address. A header is therefore taken a cycle after it is first
+  // offered, except straight after reset or the last beat of a packet.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      header_offered <= 1'b1;
+    end else begin
+      header_offered <= (s_axis_tvalid && !take && !active && !discard && slot_free && !fault_valid)
+                     || (take && s_axis_tlast);
+    end
+  end
 
   assign header_take = take && !active && !discard;
   assign alloc = header_take && header_ok && !s_axis_tlast;

@@ -99,6 +99,7 @@ module bsk_kv_append
   // Intake and packet buffer
   // ==========================================================================
 
+  logic                                    header_offered;
   logic                                    header_take;
   logic                                    alloc;
   // Reserved header bytes are not read
@@ -130,7 +131,8 @@ module bsk_kv_append
       .s_axis_tlast (s_axis_tlast),
       .slot_free    (!busy[tail]),
       .slot         (tail),
-      .header_take  (header_take),
+      .header_offered(header_offered),
+      .header_take   (header_take),
       .alloc        (alloc),
       .alloc_header (alloc_header),
       .beat_write   (beat_write),
@@ -533,6 +535,7 @@ module bsk_kv_append
     end
   end
 
+  assign table_out.offered    = header_offered;
   assign table_out.valid      = live;
   assign table_out.translated = translated;
   assign table_out.kv_base    = slot_kv_base;

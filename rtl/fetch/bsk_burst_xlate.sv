@@ -48,6 +48,7 @@ module bsk_burst_xlate
     output logic                           xl_release_epoch,
 
     // Append in-flight table
+    input logic                           at_offered,
     input logic [ENTRIES-1:0]             at_valid,
     input logic [ENTRIES-1:0]             at_translated,
     input logic [ENTRIES-1:0][ADDR_W-1:0] at_kv_base,
@@ -299,7 +300,7 @@ module bsk_burst_xlate
     logic [4:0] span_end;
     span_end   = 5'(out_req.sector) + ((out_req.kind == CL_KEY) ? 5'(out_req.beats) - 5'd1 : 5'd2);
     span_last  = (span_end > 5'd15) ? 4'd15 : 4'(span_end);
-    out_hazard = 1'b0;
+    out_hazard = at_offered;
     for (int e = 0; e < ENTRIES; e++) begin
       if (at_valid[e] && !at_translated[e]) begin
         out_hazard = 1'b1;

@@ -197,6 +197,7 @@ module bsk_read_port
       .xl_rsp_tag        (xlate.rsp_tag),
       .xl_release_valid  (xlate.release_valid),
       .xl_release_epoch  (xlate.release_epoch),
+      .at_offered        (append_table.offered),
       .at_valid          (append_table.valid),
       .at_translated     (append_table.translated),
       .at_kv_base        (append_table.kv_base),

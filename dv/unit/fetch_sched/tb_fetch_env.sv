@@ -167,8 +167,10 @@ module tb_fetch_env
   // Append in-flight table: episodes that hold runs
   // ==========================================================================
 
-  // An episode registers one untranslated entry, which holds every run, then
-  // translates it to one sector of a page that cluster 0 reads.
+  // An episode offers a header for a cycle, registers one untranslated entry,
+  // which holds every run, then translates it to one sector of a page that
+  // cluster 0 reads.
+  logic                    append_offered;
   logic                    append_valid;
   logic                    append_translated;
   logic        [PPN_W-1:0] append_ppn;
@@ -177,6 +179,7 @@ module tb_fetch_env
   bit                      append_enable;
   int unsigned             append_episodes;
 
+  assign append_table.offered    = append_offered;
   assign append_table.valid      = {{(append_table.ENTRIES - 1) {1'b0}}, append_valid};
   assign append_table.translated = {{(append_table.ENTRIES - 1) {1'b0}}, append_translated};
   assign append_table.kv_base    = {{(append_table.ENTRIES - 1) {64'd0}}, 64'(kv_base(0))};
@@ -223,8 +226,9 @@ module tb_fetch_env
         int     beats;
         addr  = longint'(u_dut.g_port[p].u_port.u_issue.pick_req.addr);
         beats = int'(u_dut.g_port[p].u_port.u_issue.pick_req.beats);
-        if (append_valid && !append_translated) begin
-          $error("port %0d: burst at %h issued while an append was untranslated", p, addr);
+        if (append_offered || (append_valid && !append_translated)) begin
+          $error("port %0d: burst at %h issued while an append was offered or untranslated", p,
+                 addr);
         end
         if (append_valid && append_translated
             && burst_covers(addr, beats, int'(append_ppn), int'(append_sector))) begin
@@ -249,6 +253,7 @@ module tb_fetch_env
   end
 
   initial begin
+    append_offered    = 1'b0;
     append_valid      = 1'b0;
     append_translated = 1'b0;
     append_ppn        = '0;
@@ -266,6 +271,9 @@ module tb_fetch_env
         int sector;
         ppn               = int'(u_dut.g_port[0].u_port.u_xlate.s3_ppn);
         sector            = int'(u_dut.g_port[0].u_port.u_xlate.s3_req.sector);
+        append_offered    <= 1'b1;
+        @(posedge clk);
+        append_offered    <= 1'b0;
         append_valid      <= 1'b1;
         append_translated <= 1'b0;
         late_active = 1'b1;
