@@ -618,6 +618,9 @@ module tb_top #(
   xfer_t           wr_open [1 << WR_ID_W][$];
   longint unsigned hazard_pending[$];
   longint unsigned hazard_armed[$];
+  longint unsigned hazard_header[$];
+  longint unsigned ar_raised[PORTS];
+  bit              ar_waiting[PORTS];
   longint unsigned last_affected;
   longint unsigned poll_hit_affected;
   longint unsigned mark_cycle;
@@ -643,16 +646,20 @@ module tb_top #(
   end
 
   function automatic void check_read_issue(input int port, input longint unsigned addr,
-                                           input longint unsigned bytes);
+                                           input longint unsigned bytes,
+                                           input longint unsigned raised);
     int index;
     index = tb_pkg::region_index(tb_pkg::rd_forbid, addr, bytes);
     if (index >= 0)
       fail($sformatf("read port %0d: read of %h (%0d bytes) inside a forbidden region at %h",
                      port, addr, bytes, tb_pkg::rd_forbid[index].base));
+    // A read is issued in the first cycle its ARVALID is high, because it
+    // cannot be withdrawn after that. One issued in the header's cycle was
+    // compared before the packet was registered.
     foreach (hazard_armed[n]) begin
-      if (tb_pkg::range_touches(addr, bytes, hazard_armed[n], 64))
-        fail($sformatf("read port %0d: read of %h between an append header and the write response of sector %h",
-                       port, addr, hazard_armed[n]));
+      if (raised > hazard_header[n] && tb_pkg::range_touches(addr, bytes, hazard_armed[n], 64))
+        fail($sformatf("read port %0d: read of %h issued at cycle %0d, after the append header of cycle %0d and before the write response of sector %h",
+                       port, addr, raised, hazard_header[n], hazard_armed[n]));
     end
     if (!watch_write && watch_size != 0 &&
         tb_pkg::range_touches(addr, bytes, watch_base, watch_size))
@@ -665,8 +672,10 @@ module tb_top #(
     xfer = wr_open[id].pop_front();
     if (tb_pkg::region_index(tb_pkg::tracked, xfer.addr, xfer.bytes) >= 0) last_affected = cycle;
     for (int n = hazard_armed.size() - 1; n >= 0; n--) begin
-      if (tb_pkg::range_touches(xfer.addr, xfer.bytes, hazard_armed[n], 64))
+      if (tb_pkg::range_touches(xfer.addr, xfer.bytes, hazard_armed[n], 64)) begin
         hazard_armed.delete(n);
+        hazard_header.delete(n);
+      end
     end
   endfunction
 
@@ -675,15 +684,19 @@ module tb_top #(
       foreach (rd_open[port, id]) rd_open[port][id].delete();
       foreach (wr_open[id]) wr_open[id].delete();
       hazard_armed.delete();
+      hazard_header.delete();
+      foreach (ar_waiting[port]) ar_waiting[port] = 0;
       headers_seen  = 0;
       stream_inside = 0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
+        if (m_axi_arvalid[port] && !ar_waiting[port]) ar_raised[port] = cycle;
+        ar_waiting[port] = m_axi_arvalid[port] && !m_axi_arready[port];
         if (m_axi_arvalid[port] && m_axi_arready[port]) begin
           xfer_t xfer;
           xfer.addr  = m_axi_araddr[port];
           xfer.bytes = (longint'(m_axi_arlen[port]) + 1) * LINE_BYTES;
-          check_read_issue(port, xfer.addr, xfer.bytes);
+          check_read_issue(port, xfer.addr, xfer.bytes, ar_raised[port]);
           rd_open[port][m_axi_arid[port]].push_back(xfer);
         end
         if (m_axi_rvalid[port] && m_axi_rready[port] &&
@@ -715,7 +728,10 @@ module tb_top #(
       if (s_axis_tvalid && s_axis_tready) begin
         if (!stream_inside) begin
           headers_seen++;
-          foreach (hazard_pending[n]) hazard_armed.push_back(hazard_pending[n]);
+          foreach (hazard_pending[n]) begin
+            hazard_armed.push_back(hazard_pending[n]);
+            hazard_header.push_back(cycle);
+          end
           hazard_pending.delete();
         end
         stream_inside = !s_axis_tlast;
@@ -1362,6 +1378,9 @@ module tb_top #(
         limit   = dec_word(text);
         compare = dec_word(text) != 0;
         checks++;
+        // A poll can return FENCE_STATUS in the cycle irq rises, before the
+        // monitor has sampled it
+        repeat (2) @(posedge clk);
         if (!irq_seen) fail("FENCE_DRAIN: no fence_done interrupt seen");
         else if (!watch_seen) fail("FENCE_DRAIN: no read of the fenced job seen on its port");
         else if (watch_last_beat >= irq_rise || watched_pending() != 0)
