@@ -301,6 +301,13 @@ that are not yet fixed.
   reading the same pages after an invalidate has flipped the epoch, as in
   top_inv_all_traffic, reads that the invalidate does not wait for count too,
   so the figure can read low. ``make reconfig`` runs the small build only.
+- The datasheet does not say which settings a job uses when a cluster
+  fence stops it and a settings commit copies the shadow set before the
+  job is dispatched again. Section "Cluster Fence" says that the job's
+  outcome is unchanged, and section "Settings Commit and Dispatch" says that
+  a job dispatched after the commit runs with the new set. The two differ
+  when the commit changes the tenant check or the pool limit. No case
+  covers it, and the rule was found by reading the datasheet.
 - Seven cover points of ``make coverage`` are not hit. They are cover
   statements of the formal harnesses in their simulation benches: six of the
   fetch completeness harness (a buffer wrap, a reused read ID, the progress

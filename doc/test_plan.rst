@@ -878,6 +878,10 @@ top_stress_inv_append_reads            Eight packets fill the in-flight table wi
                                        complete within the drain target, and fenced jobs,
                                        one of them causal, read every new token during a
                                        third invalidate.
+top_stress_ring_sizes                  Four queues with rings of 65,536 entries, which read
+                                       back as written and take three jobs each, and four with
+                                       rings of two entries, which run three rounds of one job,
+                                       all eight at once under weights of 0 to 15.
 top_stress_settings_steps              Seven jobs back to back, each commit requested while
                                        the previous job runs. Read-ID limits of 64, 1, 0, 100,
                                        3, 7 and 2, burst caps from 0 to 31, lookahead, tenant

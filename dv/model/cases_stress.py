@@ -1152,6 +1152,44 @@ def case_address_extremes(case):
     case.read(gc.REG_FAULT_TAIL, 1)
     gc.finish(case)
 
+def case_ring_sizes(case):
+    """Rings of the largest size, 65,536 entries, which must read back as
+    written and take jobs, and rings of two entries, which hold one
+    descriptor and one record at a time, on all eight queues at once with
+    weights of 0 (acting as 1) to 15."""
+    gc.start(case)
+    weights = 0
+    for q, weight in enumerate((0, 15, 1, 7, 0, 3, 15, 2)):
+        weights |= weight << (4 * q)
+    case.write(gc.REG_SET_WEIGHTS, weights)
+    case.commit()
+    case.read(gc.REG_ACT_WEIGHTS, weights)
+    wide = [case.add_queue(q, sq_size=65536, cq_size=65536) for q in (0, 2, 4, 6)]
+    narrow = [case.add_queue(q, sq_size=2, cq_size=2) for q in (1, 3, 5, 7)]
+    for queue in wide + narrow:
+        case.program_queue(queue)
+        case.read(qreg(queue.index, gc.Q_SQ_SIZE), queue.sq_size)
+        case.read(qreg(queue.index, gc.Q_CQ_SIZE), queue.cq_size)
+    for queue in wide:
+        for _ in range(3):
+            case.place(queue, gc.random_job(case, 64, int(case.rng.integers(1, 9)),
+                                            int(case.rng.integers(50, 300)), bits=10),
+                       cluster=None)
+        case.doorbell(queue)
+    for _ in range(3):
+        for queue in narrow:
+            job = gc.random_job(case, 128, 8, int(case.rng.integers(50, 200)), bits=10)
+            case.place(queue, job, cluster=None)
+            post(case, queue, job)
+            case.doorbell(queue)
+        for queue in narrow:
+            case.wait_records(queue)
+            case.write(qreg(queue.index, gc.Q_CQ_HEAD), queue.cq_index % queue.cq_size)
+    for queue in wide:
+        case.wait_records(queue)
+        case.read(qreg(queue.index, gc.Q_SQ_HEAD), 3)
+    gc.finish(case)
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -1198,6 +1236,8 @@ for _name, _function, _title in (
      "block-table read-ahead at the end of a table"),
     ("top_stress_address_extremes", case_address_extremes,
      "64-bit bases, carries and the top of the page pool"),
+    ("top_stress_ring_sizes", case_ring_sizes,
+     "rings of 65,536 and of two entries on eight queues"),
     ("top_stress_settings_steps", case_settings_steps,
      "settings changed between back-to-back jobs"),
 ):
