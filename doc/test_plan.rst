@@ -807,6 +807,10 @@ top_stress_offsets                     Full-scale queries and keys at offsets of
                                        All-negative scores at offsets above 2^31, where the
                                        threshold lies below −2^32, and equal scores at offsets
                                        0 and 2^32 − 1.
+top_stress_row_mix                     One group with an all-zero row, rows of 2,047 and of
+                                       −2,048 in every element, a row with one non-zero
+                                       element and rows that end at token 0 and token 255, at
+                                       offsets of 0, 1 and 5 and with ls_mant 0.
 top_stress_sizes                       One token with one row and with a full group at H = 64
                                        and 128, contexts of exactly 64, 256, 512, 768 and
                                        1,024 tokens, rows that see only token 0 and rows on
@@ -819,6 +823,11 @@ top_stress_latency_swing               Jobs of 700 to 2,500 tokens on three queu
                                        backpressure from 0 to 50% every 50 to 600 cycles (each
                                        port on its own in the large build). The key window
                                        and beat counters must equal the bus figures.
+top_stress_xlate_thrash                Two jobs on each of four queues over tables of 100 to
+                                       160 pages, one a fork that shares 80 pages with another,
+                                       so the 64-entry translation cache misses throughout and
+                                       several clusters fill the same lines, while latency and
+                                       backpressure swing.
 top_stress_write_backpressure          Output rows, records and twelve append packets while
                                        AWREADY and WREADY drop for 100 to 900 cycles at a time,
                                        row write responses are held and every channel, the

@@ -156,6 +156,36 @@ def case_offsets(case):
     gc.finish(case)
 
 
+def case_row_mix(case):
+    """One group holding an all-zero row, rows at both ends of the INT12
+    range, a row with one non-zero element and a row that sees only token
+    0, at offsets 0 and 1 and with a logit scale of 0, so that rows prune
+    very differently within one job."""
+    gc.start(case)
+    queue = case.add_queue(0, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    rng = case.rng
+    for head_dim in (64, 128):
+        for offset, ls in ((0, (46341, 20)), (1, (65535, 12)), (0, (0, 0)), (5, (0, 0))):
+            q = rng.integers(-300, 300, size=(case.group, head_dim))
+            q[0] = 0
+            q[1] = INT12_MAX
+            q[2] = INT12_MIN
+            q[3] = 0
+            q[3, int(rng.integers(0, head_dim))] = INT12_MIN
+            ctx = int(rng.integers(300, 700))
+            positions = [ctx - 1] * case.group
+            positions[4] = 0
+            positions[5] = 255
+            keys = rng.integers(-64, 64, size=((ctx + 63) // 64 * 64, head_dim))
+            job = case.make_job(head_dim, case.group, ctx, positions=positions, offset=offset,
+                                ls=ls, q=q, keys=keys)
+            case.place(queue, job)
+    case.doorbell(queue)
+    case.wait_records(queue)
+    gc.finish(case)
+
+
 def case_sizes(case):
     """The smallest and largest shapes: one token with one row and with a
     full group, contexts that end on a page, a tile and two tiles, rows that
@@ -286,6 +316,60 @@ def case_write_backpressure(case):
     case.read(REG_APPEND_COUNT, len(tokens))
     case.read(gc.REG_FAULT_TAIL, 0)
     cr.finalize(case, sequence)
+    gc.finish(case)
+
+def forked(case, parent, shared, pages):
+    """A table that maps the parent's first pages to the same physical
+    pages and the rest to pages of its own."""
+    ppns = list(parent.ppns[:shared])
+    taken = set(parent.ppns)
+    while len(ppns) < pages:
+        ppn = int(case.rng.integers(0, POOL))
+        if ppn not in taken:
+            taken.add(ppn)
+            ppns.append(ppn)
+    child = cr.Sequence(case, parent.head_dim, pages, tenant=parent.tenant, ppns=ppns,
+                        kv_base=parent.kv_base)
+    rows = slice(0, 64 * shared)
+    child.keys[rows] = parent.keys[rows]
+    child.values[rows] = parent.values[rows]
+    child.initial = (child.keys.copy(), child.values.copy())
+    return child
+
+
+def case_xlate_thrash(case):
+    """Jobs of up to 10,240 tokens on four queues over three tables of 100
+    to 160 pages, one of them a fork that shares 80 pages with another, so
+    the 64-entry translation cache misses all the time and jobs on several
+    clusters fill the same lines. Latency and backpressure swing
+    throughout."""
+    gc.start(case, latency=40)
+    rng = case.rng
+    queues = [case.add_queue(q, sq_size=8, cq_size=8) for q in (0, 1, 2, 3)]
+    for queue in queues:
+        case.program_queue(queue)
+    first = cr.Sequence(case, 64, 160)
+    second = cr.Sequence(case, 128, 100)
+    fork = forked(case, first, 80, 120)
+    sources = (first, second, fork)
+    for n, queue in enumerate(queues):
+        for m in range(2):
+            sequence = sources[(n + m) % 3]
+            pages = len(sequence.ppns)
+            ctx = int(rng.integers(pages * 64 // 2, pages * 64 + 1))
+            positions = None
+            if m:
+                positions = sorted(int(p) for p in rng.integers(0, ctx, size=8))
+                positions[-1] = ctx - 1
+            job = sequence.job(case, ctx, group_size=8, positions=positions,
+                               bits=float(rng.uniform(8, 13)))
+            sequence.place(case, queue, job, cluster=None)
+        case.doorbell(queue)
+    swing(case, 120, (1, 5, 40, 120, 300, 600), (0, 10, 30, 60), gap=(200, 1500))
+    calm(case)
+    for queue in queues:
+        case.wait_records(queue)
+    cr.finalize(case, *sources)
     gc.finish(case)
 
 # ============================================================================
@@ -1197,9 +1281,12 @@ def case_ring_sizes(case):
 
 for _name, _function, _title in (
     ("top_stress_offsets", case_offsets, "offsets 0 to 2^32 - 1 at full-scale scores"),
+    ("top_stress_row_mix", case_row_mix, "rows that prune differently in one job"),
     ("top_stress_sizes", case_sizes, "one token, one row, full groups, tile ends"),
     ("top_stress_max_context", case_max_context, "one job of 131,072 tokens"),
     ("top_stress_latency_swing", case_latency_swing, "read latency from 1 to 700 mid-job"),
+    ("top_stress_xlate_thrash", case_xlate_thrash,
+     "translation cache thrashed by long jobs over shared tables"),
     ("top_stress_write_backpressure", case_write_backpressure,
      "write channel stalls with appends and rows"),
     ("top_stress_mid_tile_errors", case_mid_tile_errors,
