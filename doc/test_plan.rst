@@ -870,6 +870,13 @@ top_stress_fence_held_run_large        Cluster 0 fenced while its job's runs wai
                                        packet whose write responses are held. The fence
                                        completes without the writes, and the job finishes on
                                        another cluster once they respond.
+top_stress_malformed_held              A job's runs wait behind a packet that turns out
+                                       malformed: no tlast on its last beat with the rest of
+                                       the stream withheld, tlast on beat 4 of 9, and tlast on
+                                       the header. Each drop releases the runs, so the job
+                                       completes while the stream is still withheld, and the
+                                       token's bytes stay unchanged. A good packet and a
+                                       fenced job follow.
 top_stress_quiesce_mid_packet          A quiesce, then an abort, while a packet's header has
                                        been accepted and its body is withheld by the source.
                                        Done within the drain target, SQ_HEAD and CQ_TAIL as

@@ -809,6 +809,59 @@ def case_fence_held_run(case):
     gc.finish(case)
 
 
+def case_malformed_held(case):
+    """A job's runs wait behind a packet for a token in its last sector,
+    and the packet turns out malformed: no tlast on its last beat with the
+    rest of the stream withheld, tlast on beat 4 of 9, and tlast on the
+    header. The dropped packet must release the runs at once, its token's
+    bytes stay as they were, and a good packet and a fenced job follow."""
+    gc.setup_faults(case, 16)
+    queue = case.add_queue(0, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    sequences = []
+    faults = []
+    for cut in (None, 4, 1):
+        sequence = cr.Sequence(case, 128, 4)
+        sequences.append(sequence)
+        job = sequence.job(case, 202)
+        sequence.place(case, queue, job)
+        header, beats = sequence.append(case, 203, write=False)
+        if cut is None:
+            beats[-1] = (beats[-1][0], False)
+        else:
+            beats = beats[:cut]
+            beats[-1] = (beats[-1][0], True)
+        case.doorbell(queue)
+        case.cmd(f"WAIT_AR {job.desc['kv_base']:x} {POOL * 192 * 128} 40000")
+        case.cmd("WAIT 300")
+        cr.stream(case, beats)
+        case.cmd("STREAM_IDLE 20000")
+        case.wait_records(queue, limit=40000)
+        if cut is None:
+            filler = bytes(case.rng.integers(0, 256, 64, dtype=np.uint8))
+            cr.stream(case, [(filler, False), (filler, True)])
+            case.cmd("STREAM_IDLE 20000")
+        cr.pace(case)
+        faults.append(header)
+        sequence.untouched.append(203)
+
+    last = sequences[-1]
+    last.untouched.clear()
+    _, beats = last.append(case, 203)
+    cr.stream(case, beats)
+    fenced = last.job(case, 204, bits=10)
+    last.place(case, queue, fenced, fence=4)
+    case.doorbell(queue)
+    case.wait_records(queue)
+    case.cmd("HEADERS 4")
+    case.read(REG_APPEND_COUNT, 4)
+    case.read(gc.REG_FAULT_TAIL, 3)
+    for index, header in enumerate(faults):
+        cr.expect_append_fault(case, index, header, ba.FC_APPEND_FORMAT, address=0)
+    cr.finalize(case, *sequences)
+    gc.finish(case)
+
+
 def ring_round(case, queue, sequence, count, rng):
     """Post count jobs, wait for their records and hand the entries back."""
     for _ in range(count):
@@ -1305,6 +1358,8 @@ for _name, _function, _title in (
      "abort swept across a key read error"),
     ("top_stress_fence_held_run_large", case_fence_held_run,
      "cluster fence of a job held behind a packet"),
+    ("top_stress_malformed_held", case_malformed_held,
+     "malformed packets that hold a job's runs"),
     ("top_stress_quiesce_mid_packet", case_quiesce_mid_packet,
      "quiesce and abort between an append header and its body"),
     ("top_stress_parked_quiesce_wrap", case_parked_quiesce_wrap,
