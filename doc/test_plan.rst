@@ -877,6 +877,11 @@ top_stress_malformed_held              A job's runs wait behind a packet that tu
                                        completes while the stream is still withheld, and the
                                        token's bytes stay unchanged. A good packet and a
                                        fenced job follow.
+top_stress_reset_in_flight             A reset while a job's runs wait behind a packet whose
+                                       body is withheld, a job is parked on its fence, a commit
+                                       is pending and an invalidate has been started. Registers
+                                       read their reset values, and a table entry moved during
+                                       the reset is never read through its old page.
 top_stress_quiesce_mid_packet          A quiesce, then an abort, while a packet's header has
                                        been accepted and its body is withheld by the source.
                                        Done within the drain target, SQ_HEAD and CQ_TAIL as

@@ -862,6 +862,80 @@ def case_malformed_held(case):
     gc.finish(case)
 
 
+def case_reset_in_flight(case):
+    """A reset while a job's runs wait behind a packet whose body is
+    withheld, another job is parked on its fence, a commit is pending and an
+    invalidate has been started. Every register returns to its reset value,
+    and after the host moves a table entry during the reset, the next job
+    never reads the old page, so no translation survives the reset."""
+    gc.setup_faults(case, 8)
+    first = case.add_queue(0)
+    second = case.add_queue(1)
+    case.program_queue(first)
+    case.program_queue(second)
+    sequence = cr.Sequence(case, 64, 4)
+    held = sequence.job(case, 250)
+    sequence.place(case, first, held, status=bm.ST_ABORTED, partial=True, record=False,
+                   outputs=False)
+    parked = sequence.job(case, 100)
+    sequence.place(case, second, parked, fence=5, status=bm.ST_ABORTED, record=False,
+                   outputs=False)
+    _, beats = sequence.append(case, 251, write=False)
+
+    # everything in flight, then reset
+    case.doorbell(first)
+    case.doorbell(second)
+    case.cmd(f"WAIT_AR {held.desc['kv_base']:x} {POOL * 192 * 64} 40000")
+    case.cmd("WAIT 300")
+    cr.stream(case, beats[:1])
+    case.cmd("STREAM_IDLE 20000")
+    case.write(gc.REG_SET_FLAGS, 0)
+    case.write(gc.REG_SET_COMMIT, 1)
+    case.write(cr.REG_INV_CMD, cr.INV_ALL)
+    case.read(gc.REG_SET_COMMIT, 1, 1)
+    case.read(qreg(1, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT)
+    case.read(qreg(0, gc.Q_CQ_TAIL), 0)
+    case.cmd("RESET 2")
+
+    # reset values
+    for register, value in ((gc.REG_SET_COMMIT, 0), (cr.REG_INV_CMD, 0),
+                            (gc.REG_SET_FLAGS, 0x3), (gc.REG_ACT_FLAGS, 0x3),
+                            (REG_APPEND_COUNT, 0), (gc.REG_IRQ_CAUSE, 0),
+                            (gc.REG_FAULT_SIZE, 0), (gc.REG_FAULT_TAIL, 0),
+                            (gc.REG_ERROR, 0)):
+        case.read(register, value)
+    for q in (0, 1):
+        for offset in (gc.Q_CTRL, gc.Q_STATUS, gc.Q_SQ_SIZE, gc.Q_SQ_HEAD, gc.Q_CQ_TAIL):
+            case.read(qreg(q, offset), 0)
+    case.cmd("RELEASE_RD")
+    case.cmd("RELEASE_WR")
+
+    # entry 3 moved while in reset, then new rings and jobs
+    moved = cr.unused_ppn(case, sequence)
+    fresh = cr.remapped(case, sequence, 3, moved)
+    case.cmd(f"MEMW {sequence.bt_base + 12:x} {ba.entry_word(moved, sequence.tenant):08x}")
+    old_page, old_size = sequence.page(3)
+    case.cmd(f"FORBID_RD {old_page:x} {old_size}")
+    case.write(gc.REG_IRQ_ENABLE, 0x3FFFF)
+    case.fault_ring(8)
+    queue = case.add_queue(0)
+    case.program_queue(queue)
+    job = fresh.job(case, 250, bits=10)
+    fresh.place(case, queue, job)
+    _, beats = fresh.append(case, 251)
+    fenced = fresh.job(case, 252, bits=10)
+    fresh.place(case, queue, fenced, fence=1)
+    case.doorbell(queue)
+    cr.stream(case, beats)
+    case.wait_records(queue)
+    case.cmd("HEADERS 1")
+    case.read(REG_APPEND_COUNT, 1)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    case.cmd("ALLOW")
+    cr.finalize_remapped(case, sequence, fresh, 3)
+    gc.finish(case)
+
+
 def ring_round(case, queue, sequence, count, rng):
     """Post count jobs, wait for their records and hand the entries back."""
     for _ in range(count):
@@ -1360,6 +1434,8 @@ for _name, _function, _title in (
      "cluster fence of a job held behind a packet"),
     ("top_stress_malformed_held", case_malformed_held,
      "malformed packets that hold a job's runs"),
+    ("top_stress_reset_in_flight", case_reset_in_flight,
+     "reset with a held run, a parked job, a commit and an invalidate"),
     ("top_stress_quiesce_mid_packet", case_quiesce_mid_packet,
      "quiesce and abort between an append header and its body"),
     ("top_stress_parked_quiesce_wrap", case_parked_quiesce_wrap,
