@@ -882,6 +882,13 @@ top_stress_reset_in_flight             A reset while a job's runs wait behind a 
                                        is pending and an invalidate has been started. Registers
                                        read their reset values, and a table entry moved during
                                        the reset is never read through its old page.
+top_stress_inv_quiesce_remap           With a 150-cycle memory, the host moves entry 2 to a
+                                       copy of its page while a job reads the table, starts an
+                                       invalidate of the entry and quiesces the queue in the
+                                       next write. Both complete within the drain target, and
+                                       the job, run again, never reads the old page. An abort
+                                       with an invalidate of every entry follows while another
+                                       queue's job waits on the same table.
 top_stress_quiesce_mid_packet          A quiesce, then an abort, while a packet's header has
                                        been accepted and its body is withheld by the source.
                                        Done within the drain target, SQ_HEAD and CQ_TAIL as

@@ -45,10 +45,6 @@ INT12_MIN        = -2048
 # ============================================================================
 
 
-def kv_window(job):
-    return job.desc["kv_base"], POOL * 192 * job.head_dim
-
-
 def tile_sector(job, token):
     """Logical page and sector of a token."""
     tps = bm.tokens_per_sector(job.head_dim)
@@ -936,6 +932,65 @@ def case_reset_in_flight(case):
     gc.finish(case)
 
 
+def case_inv_quiesce_remap(case):
+    """The host moves entry 2 to a copy of its page while a job reads the
+    table, starts an invalidate of the entry and quiesces the queue in the
+    next write. Both complete within the drain target, and the job, run
+    again, never reads the old page. An abort and an invalidate of every
+    entry follow in the same way while another queue waits on the table."""
+    gc.start(case, latency=150)
+    case.fault_ring(8)
+    first = case.add_queue(0, sq_size=8, cq_size=8)
+    second = case.add_queue(1, sq_size=8, cq_size=8)
+    case.program_queue(first)
+    case.program_queue(second)
+    sequence = cr.Sequence(case, 128, 6)
+    pages = [sequence.ppns[2]]
+
+    for step, (request, done) in enumerate(((CTRL_QUIESCE, QS_QUIESCE_DONE),
+                                            (CTRL_ABORT, QS_ABORT_DONE))):
+        old_page, old_size = sequence.page(2)
+        moved = cr.unused_ppn(case, sequence)
+        pages.append(moved)
+        job = sequence.job(case, 6 * 64 - 9, bits=12)
+        if request == CTRL_QUIESCE:
+            sequence.place(case, first, job, restart=True)
+        else:
+            sequence.place(case, first, job, status=bm.ST_ABORTED, partial=True)
+            waiting = sequence.job(case, 300, bits=10)
+            sequence.place(case, second, waiting, cluster=None if case.large else 0)
+        case.doorbell(first)
+        case.cmd(f"WAIT_AR {old_page:x} {old_size} 40000")
+        if request == CTRL_ABORT:
+            case.doorbell(second)
+        case.cmd(f"MEMW {sequence.bt_base + 8:x} {ba.entry_word(moved, sequence.tenant):08x}")
+        cr.drained(case, cr.job_regions(job))
+        if request == CTRL_QUIESCE:
+            cr.invalidate(case, sequence.bt_base + 8, 1)
+        else:
+            case.write(cr.REG_INV_CMD, cr.INV_ALL)
+        case.write(qreg(0, gc.Q_CTRL), CTRL_ENABLE | request)
+        cr.wait_invalidate(case)
+        case.cmd(f"RDRAIN invalidate {DRAIN_LIMIT}")
+        case.cmd(f"FORBID_RD {old_page:x} {old_size}")
+        case.poll(qreg(0, gc.Q_STATUS), done, done, 5000)
+        case.poll(qreg(0, gc.Q_STATUS), QS_BUSY, 0, 5000)
+        resume_queue(case, first, done)
+        case.wait_records(first)
+        if request == CTRL_ABORT:
+            case.wait_records(second)
+        case.cmd("ALLOW")
+        sequence.ppns[2] = moved
+
+    # every copy of page 2 holds the same rows, the table the first entry
+    keys, values = sequence.initial
+    cr.finalize(case, sequence)
+    for ppn in pages[:-1]:
+        case.write_page(sequence.kv_base, ppn, 128, keys[128:192], values[128:192])
+    case.read(gc.REG_FAULT_TAIL, 0)
+    gc.finish(case)
+
+
 def ring_round(case, queue, sequence, count, rng):
     """Post count jobs, wait for their records and hand the entries back."""
     for _ in range(count):
@@ -1436,6 +1491,8 @@ for _name, _function, _title in (
      "malformed packets that hold a job's runs"),
     ("top_stress_reset_in_flight", case_reset_in_flight,
      "reset with a held run, a parked job, a commit and an invalidate"),
+    ("top_stress_inv_quiesce_remap", case_inv_quiesce_remap,
+     "invalidate of a moved entry with a quiesce or abort"),
     ("top_stress_quiesce_mid_packet", case_quiesce_mid_packet,
      "quiesce and abort between an append header and its body"),
     ("top_stress_parked_quiesce_wrap", case_parked_quiesce_wrap,
