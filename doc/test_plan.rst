@@ -806,7 +806,8 @@ top_stress_offsets                     Full-scale queries and keys at offsets of
                                        filter drops or keeps the bottom token by one unit.
                                        All-negative scores at offsets above 2^31, where the
                                        threshold lies below −2^32, and equal scores at offsets
-                                       0 and 2^32 − 1.
+                                       0 and 2^32 − 1. JOBS, VALUE_BEATS and UNDERFLOW must
+                                       equal the sums over the records.
 top_stress_row_mix                     One group with an all-zero row, rows of 2,047 and of
                                        −2,048 in every element, a row with one non-zero
                                        element and rows that end at token 0 and token 255, at
@@ -816,6 +817,8 @@ top_stress_sizes                       One token with one row and with a full gr
                                        1,024 tokens, rows that see only token 0 and rows on
                                        both sides of a tile boundary, first with exact
                                        key_beats, then again with pruning and lookahead.
+                                       After the first pass JOBS, KEY_DATA_BEATS, VALUE_BEATS
+                                       and UNDERFLOW must equal the sums over the records.
 top_stress_max_context                 One job of 131,072 tokens at H = 64 with rows that end
                                        at token 0, at tile boundaries and at the last token.
 top_stress_latency_swing               Jobs of 700 to 2,500 tokens on three queues while the

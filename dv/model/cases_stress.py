@@ -35,6 +35,11 @@ QS_ABORT_DONE    = 0x08
 QS_STOPPED       = 0x10
 QS_FENCE_WAIT    = 0x20
 
+PERF_KEY_DATA    = 4
+PERF_VALUE_BEATS = 5
+PERF_JOBS        = 6
+PERF_UNDERFLOW   = 7
+
 DRAIN_LIMIT      = 1000
 POOL             = 4096
 INT12_MAX        = 2047
@@ -97,6 +102,17 @@ def extreme_job(case, head_dim, context_length, q_sign, top, bottom, offset, ls,
                          keys=keys)
 
 
+def check_totals(case, jobs, key_beats=False):
+    """Counters summed over jobs that all completed OK, from a clear."""
+    perf = gc.REG_PERF_BASE
+    case.read(perf + 4 * PERF_JOBS, len(jobs))
+    case.read(perf + 4 * PERF_VALUE_BEATS, sum(job.result.value_beats for job in jobs))
+    case.read(perf + 4 * PERF_UNDERFLOW, sum(job.result.weight_underflow for job in jobs))
+    if key_beats:
+        case.read(perf + 4 * PERF_KEY_DATA,
+                  sum(job.result.key_beats_no_pruning for job in jobs))
+
+
 def score_span(job):
     result = bm.run_job(job)
     return int(result.scores.max()) - int(result.scores.min())
@@ -113,6 +129,7 @@ def case_offsets(case):
     gc.start(case)
     queue = case.add_queue(0, sq_size=32, cq_size=32)
     case.program_queue(queue)
+    case.write(gc.REG_PERF_CTRL, 1)
     ls = gc.scale_for(2.0e7, 3.0)
 
     # random full-scale data at every offset class
@@ -149,6 +166,7 @@ def case_offsets(case):
 
     case.doorbell(queue)
     case.wait_records(queue)
+    check_totals(case, queue.jobs)
     gc.finish(case)
 
 
@@ -208,8 +226,10 @@ def case_sizes(case):
 
     # the same shapes with pruning and lookahead back on
     case.write(gc.REG_SET_FLAGS, FLAG_LOOKAHEAD | FLAG_TENANT)
+    case.write(gc.REG_PERF_CTRL, 1)
     case.doorbell(queue)
     case.wait_records(queue)
+    check_totals(case, list(queue.jobs), key_beats=True)
     case.commit()
     for head_dim, rows, ctx, positions in shapes:
         case.place(queue, gc.random_job(case, head_dim, rows, ctx, bits=6,
