@@ -892,6 +892,11 @@ top_stress_inv_quiesce_remap           With a 150-cycle memory, the host moves e
                                        the job, run again, never reads the old page. An abort
                                        with an invalidate of every entry follows while another
                                        queue's job waits on the same table.
+top_stress_fence_values                Jobs fenced on 2^31 and 2^32 − 1 packets stay parked
+                                       for 3,000 cycles with no read of their query, then retire
+                                       ABORTED with cluster 0xFF. A fence of 0 is met at once,
+                                       a fence of 2^32 − 1 with the enable clear is ignored,
+                                       and fences of 1 and 2 follow the packets.
 top_stress_quiesce_mid_packet          A quiesce, then an abort, while a packet's header has
                                        been accepted and its body is withheld by the source.
                                        Done within the drain target, SQ_HEAD and CQ_TAIL as

@@ -1011,6 +1011,61 @@ def case_inv_quiesce_remap(case):
     gc.finish(case)
 
 
+def case_fence_values(case):
+    """Append fences compared unsigned: fences of 2^31 and 2^32 - 1 stay
+    parked until aborted, a fence of 0 is met at once, a large fence with
+    the enable clear is ignored, and fences of 1 and 2 follow the packets."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(2, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    q = queue.index
+    sequence = cr.Sequence(case, 64, 3)
+
+    # parked until aborted
+    for fence in (1 << 31, (1 << 32) - 1):
+        job = sequence.job(case, 150, bits=10)
+        sequence.place(case, queue, job, fence=fence, status=bm.ST_ABORTED, partial=True)
+        cr.set_record_cluster(case, queue, 0xFF)
+        case.cmd(f"FORBID_RD {job.desc['q_base']:x} {2 * 64 * case.group}")
+        case.doorbell(queue)
+        case.poll(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 20000)
+        case.cmd("WAIT 3000")
+        case.read(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT | QS_BUSY, QS_FENCE_WAIT | QS_BUSY)
+        case.read(qreg(q, gc.Q_CQ_TAIL), queue.cq_index - 1)
+        case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_ABORT)
+        case.poll(qreg(q, gc.Q_STATUS), QS_ABORT_DONE, QS_ABORT_DONE, 2000)
+        case.poll(qreg(q, gc.Q_STATUS), QS_BUSY | QS_FENCE_WAIT, 0, 2000)
+        case.cmd("ALLOW")
+        resume_queue(case, queue, QS_ABORT_DONE)
+        case.read(qreg(q, gc.Q_CQ_TAIL), queue.cq_index)
+
+    # met at once or ignored
+    sequence.place(case, queue, sequence.job(case, 150, bits=10), fence=0)
+    job = sequence.job(case, 150, bits=10)
+    case.place(queue, job, desc_over=dict(bt_base=sequence.bt_base, kv_base=sequence.kv_base,
+                                          bt_length=sequence.bt_length,
+                                          append_fence=(1 << 32) - 1),
+               ppns=sequence.ppns)
+    case.doorbell(queue)
+    case.wait_records(queue)
+
+    # fences of 1 and 2 against the packets
+    _, beats = sequence.append(case, 160)
+    cr.stream(case, beats)
+    case.cmd("STREAM_IDLE 20000")
+    sequence.place(case, queue, sequence.job(case, 161, bits=10), fence=1)
+    _, beats = sequence.append(case, 170)
+    sequence.place(case, queue, sequence.job(case, 171, bits=10), fence=2)
+    case.doorbell(queue)
+    case.poll(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 40000)
+    case.read(qreg(q, gc.Q_CQ_TAIL), queue.cq_index - 1)
+    cr.stream(case, beats)
+    case.wait_records(queue)
+    case.read(REG_APPEND_COUNT, 2)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+
 def ring_round(case, queue, sequence, count, rng):
     """Post count jobs, wait for their records and hand the entries back."""
     for _ in range(count):
@@ -1513,6 +1568,8 @@ for _name, _function, _title in (
      "reset with a held run, a parked job, a commit and an invalidate"),
     ("top_stress_inv_quiesce_remap", case_inv_quiesce_remap,
      "invalidate of a moved entry with a quiesce or abort"),
+    ("top_stress_fence_values", case_fence_values,
+     "append fences compared unsigned at their extremes"),
     ("top_stress_quiesce_mid_packet", case_quiesce_mid_packet,
      "quiesce and abort between an append header and its body"),
     ("top_stress_parked_quiesce_wrap", case_parked_quiesce_wrap,
