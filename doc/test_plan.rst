@@ -897,6 +897,11 @@ top_stress_fence_values                Jobs fenced on 2^31 and 2^32 − 1 packet
                                        ABORTED with cluster 0xFF. A fence of 0 is met at once,
                                        a fence of 2^32 − 1 with the enable clear is ignored,
                                        and fences of 1 and 2 follow the packets.
+top_stress_queue_control               A parked job keeps its place when its queue's enable is
+                                       cleared, runs once its packet arrives and sets
+                                       queue_idle. DECERR on the first beat, then on both beats,
+                                       of a later descriptor stops the queue with SQ_HEAD on it,
+                                       and after enable is cleared and set the descriptor runs.
 top_stress_quiesce_mid_packet          A quiesce, then an abort, while a packet's header has
                                        been accepted and its body is withheld by the source.
                                        Done within the drain target, SQ_HEAD and CQ_TAIL as

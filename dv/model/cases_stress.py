@@ -35,6 +35,8 @@ QS_ABORT_DONE    = 0x08
 QS_STOPPED       = 0x10
 QS_FENCE_WAIT    = 0x20
 
+IRQ_QUEUE_IDLE   = 1 << 17
+
 PERF_KEY_DATA    = 4
 PERF_VALUE_BEATS = 5
 PERF_JOBS        = 6
@@ -1066,6 +1068,63 @@ def case_fence_values(case):
     gc.finish(case)
 
 
+def case_queue_control(case):
+    """A parked job keeps its place when the queue's enable is cleared and
+    runs once its packet arrives, and queue_idle follows. A descriptor read
+    error on the first beat, then on both beats, of a later descriptor stops
+    the queue with SQ_HEAD on it, and after enable is cleared and set again
+    the same descriptor runs."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(6, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    q = queue.index
+    sequence = cr.Sequence(case, 128, 3)
+
+    # parked, then disabled
+    _, beats = sequence.append(case, 150)
+    job = sequence.job(case, 151, bits=10)
+    sequence.place(case, queue, job, fence=1)
+    case.doorbell(queue)
+    case.poll(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 20000)
+    case.write(qreg(q, gc.Q_CTRL), 0)
+    case.write(gc.REG_IRQ_CAUSE, 0x3FFFF)
+    case.cmd("WAIT 500")
+    case.read(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT | QS_BUSY, 0x3F)
+    cr.stream(case, beats)
+    case.wait_records(queue)
+    case.read(qreg(q, gc.Q_STATUS), 0, 0x3F)
+    case.read(gc.REG_IRQ_CAUSE, IRQ_QUEUE_IDLE | (1 << q), IRQ_QUEUE_IDLE | (1 << q))
+    case.write(gc.REG_IRQ_CAUSE, 0x3FFFF)
+
+    # descriptor read errors on one beat, then on both
+    for first_beat_only in (True, False):
+        case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+        good = sequence.job(case, 140, bits=10)
+        sequence.place(case, queue, good)
+        failing = sequence.job(case, 120, bits=10)
+        sequence.place(case, queue, failing)
+        slot = queue.sq_base + 128 * failing.sq_index
+        size = 64 if first_beat_only else 128
+        case.cmd(f"ERR_RD {slot:x} {size} {gc.AXI_DECERR}")
+        case.doorbell(queue)
+        case.poll(qreg(q, gc.Q_STATUS), QS_STOPPED | QS_BUSY, QS_STOPPED, 200000)
+        case.read(qreg(q, gc.Q_SQ_HEAD), failing.sq_index)
+        case.read(qreg(q, gc.Q_CQ_TAIL), failing.sq_index)
+        case.read(gc.REG_ERROR, 1 << (8 + q), 1 << (8 + q))
+        index = 0 if first_beat_only else 1
+        case.expect_fault(index, 0, gc.FC_DESC_READ, q, gc.FS_CMD, address=slot, lpage=0,
+                          entry=0, cluster=0xFF)
+        case.cmd("ERR_CLEAR")
+        case.write(gc.REG_ERROR, 0xFFFF)
+        case.write(qreg(q, gc.Q_CTRL), 0)
+        case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+        case.wait_records(queue)
+        case.read(qreg(q, gc.Q_STATUS), CTRL_ENABLE, 0x3F)
+    case.read(gc.REG_FAULT_TAIL, 2)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+
 def ring_round(case, queue, sequence, count, rng):
     """Post count jobs, wait for their records and hand the entries back."""
     for _ in range(count):
@@ -1570,6 +1629,8 @@ for _name, _function, _title in (
      "invalidate of a moved entry with a quiesce or abort"),
     ("top_stress_fence_values", case_fence_values,
      "append fences compared unsigned at their extremes"),
+    ("top_stress_queue_control", case_queue_control,
+     "parked job of a disabled queue, descriptor errors and restart"),
     ("top_stress_quiesce_mid_packet", case_quiesce_mid_packet,
      "quiesce and abort between an append header and its body"),
     ("top_stress_parked_quiesce_wrap", case_parked_quiesce_wrap,
