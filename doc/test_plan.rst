@@ -812,6 +812,9 @@ top_stress_row_mix                     One group with an all-zero row, rows of 2
                                        −2,048 in every element, a row with one non-zero
                                        element and rows that end at token 0 and token 255, at
                                        offsets of 0, 1 and 5 and with ls_mant 0.
+top_stress_reserved_bits               Descriptors with random values in bits 31:8 of the
+                                       tenant word and bits 31:22 of the logit-scale word, under
+                                       the tenant check, at logit scales from (0, 5) to (1, 63).
 top_stress_sizes                       One token with one row and with a full group at H = 64
                                        and 128, contexts of exactly 64, 256, 512, 768 and
                                        1,024 tokens, rows that see only token 0 and rows on

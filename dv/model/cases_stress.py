@@ -202,6 +202,30 @@ def case_row_mix(case):
     gc.finish(case)
 
 
+def case_reserved_bits(case):
+    """Descriptors with every reserved bit of the tenant and logit-scale
+    words set at random, under the tenant check, at several scales. The
+    block must take only the defined fields."""
+    gc.start(case)
+    queue = case.add_queue(0, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    rng = case.rng
+    for head_dim, ls in ((128, (46341, 20)), (64, (65535, 0)), (128, (1, 63)),
+                         (64, (30000, 17)), (128, (0, 5))):
+        job = gc.random_job(case, head_dim, 8, int(rng.integers(100, 600)), bits=10)
+        job.ls_mant, job.ls_shift = ls
+        job.tenant = int(rng.integers(0, 256))
+        case.place(queue, job)
+        slot = queue.sq_base + 128 * job.sq_index
+        tenant_word = job.tenant | (int(rng.integers(1, 1 << 24)) << 8)
+        scale_word = ls[0] | (ls[1] << 16) | (int(rng.integers(1, 1 << 10)) << 22)
+        case.mem.write(slot + 0x0C, gc.u32(tenant_word))
+        case.mem.write(slot + 0x14, gc.u32(scale_word))
+    case.doorbell(queue)
+    case.wait_records(queue)
+    gc.finish(case)
+
+
 def case_sizes(case):
     """The smallest and largest shapes: one token with one row and with a
     full group, contexts that end on a page, a tile and two tiles, rows that
@@ -1598,6 +1622,7 @@ def case_ring_sizes(case):
 for _name, _function, _title in (
     ("top_stress_offsets", case_offsets, "offsets 0 to 2^32 - 1 at full-scale scores"),
     ("top_stress_row_mix", case_row_mix, "rows that prune differently in one job"),
+    ("top_stress_reserved_bits", case_reserved_bits, "reserved descriptor bits set"),
     ("top_stress_sizes", case_sizes, "one token, one row, full groups, tile ends"),
     ("top_stress_max_context", case_max_context, "one job of 131,072 tokens"),
     ("top_stress_latency_swing", case_latency_swing, "read latency from 1 to 700 mid-job"),
