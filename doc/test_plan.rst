@@ -1224,6 +1224,14 @@ fault record write error                        top_fault_write_error
 fault ring of size 0, size and head writes      top_fault_ring_regs
 strobed QCTRL and QSTATUS writes                top_queue_strobes
 quiesce and abort of a parked job               top_quiesce_parked
+offsets above 2^31, threshold below −2^32       top_stress_offsets
+context of 131,072 tokens                       top_stress_max_context
+read latency from 1 to 700 cycles within a job  top_stress_latency_swing
+append header accepted with its body withheld   top_stress_quiesce_mid_packet,
+                                                top_stress_malformed_held
+append header in the cycle before a key read    top_stress_header_race
+rings of 65,536 entries                         top_stress_ring_sizes
+bases carrying across bit 32 and ppn 2^23 − 1   top_stress_address_extremes
 ==============================================  =============================
 
 Running
