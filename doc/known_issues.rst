@@ -204,7 +204,9 @@ that are not yet fixed.
 - ``top-top_stress_header_race_planes`` fails on the same fault at a later
   plane. With lookahead on, the header is accepted 11 cycles after the first
   plane-1 read of the job's last page, and one cycle later the port accepts
-  the plane-2 read of the packet's sector.
+  the plane-2 read of the packet's sector. The 29 other steps pass, and
+  the large-build run of the case passes because its runs are timed
+  differently.
 - ``top-top_stress_quiesce_mid_packet`` and
   ``top-top_stress_quiesce_mid_packet_large`` fail on the same fault, in the
   first step, where the header is accepted two cycles after the job's first
