@@ -537,7 +537,7 @@ def case_burst_edge_errors(case):
     gc.finish(case)
 
 # ============================================================================
-# Control against appends
+# Control requests and appends
 # ============================================================================
 
 
@@ -1370,7 +1370,7 @@ def case_fence_dispatch_sweep(case):
     gc.finish(case)
 
 # ============================================================================
-# Settings between back-to-back jobs
+# Settings, tables and rings
 # ============================================================================
 
 
