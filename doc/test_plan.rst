@@ -861,6 +861,13 @@ top_stress_header_race                 Ten jobs, each with a packet whose header
 top_stress_header_race_values          The same for value reads. The header is accepted 0 to
                                        15 cycles after the first value read of the job's last
                                        page, whose value sectors are read in quick succession.
+top_stress_header_at_clear             A job's runs wait behind a packet whose write responses
+                                       are held for 1,500 cycles. A second packet for the same
+                                       sector is accepted at 17 points around the first
+                                       packet's last response (from 11 cycles before it to 5
+                                       cycles after it in the small build with seed 1), so the
+                                       entry that holds the runs clears as the next one
+                                       registers.
 top_stress_header_race_planes          The same with lookahead on, 0 to 9 cycles after the
                                        first read of plane 1, 4 or 8 of the job's last page.
 top_stress_fence_met_quiesce           A quiesce written from 3 cycles before to 12 cycles

@@ -673,6 +673,45 @@ def case_header_race(case):
     gc.finish(case)
 
 
+def case_header_at_clear(case):
+    """A job's runs wait behind a packet whose write responses are held for
+    1,500 cycles. A second packet for the same sector is accepted at 17
+    points around the first packet's last response, so the entry that holds
+    the runs clears as the next one registers. No read of the sector may be
+    accepted from the second header to its write response."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(1, sq_size=32, cq_size=32)
+    case.program_queue(queue)
+    sequences = []
+    hold = 1500
+    for delay in range(-8, 9):
+        sequence = cr.Sequence(case, 128, 4)
+        sequences.append(sequence)
+        job = sequence.job(case, 202)
+        sequence.place(case, queue, job)
+        _, first = sequence.append(case, 203)
+        _, second = sequence.append(case, 202)
+        page, size = sequence.page(3)
+        last_key = ba.key_sector(sequence.kv_base, sequence.ppns[3], 128, 11, 2)
+        case.doorbell(queue)
+        case.cmd(f"WAIT_AR {job.desc['kv_base']:x} {POOL * 192 * 128} 40000")
+        case.cmd("WAIT 300")
+        case.cmd(f"HOLD_WR {page:x} {size} {hold}")
+        cr.stream(case, first)
+        case.cmd(f"WAIT_AW {last_key:x} 64 40000")
+        case.cmd(f"WAIT {hold + delay - 4}")
+        sequence.hazard(case, 202)
+        cr.stream(case, second)
+        case.cmd("STREAM_IDLE 20000")
+        case.wait_records(queue)
+        case.cmd("WAIT 200")
+        case.cmd("HAZARD_DONE")
+        case.cmd("RELEASE_WR")
+    case.read(REG_APPEND_COUNT, 2 * len(sequences))
+    cr.finalize(case, *sequences)
+    gc.finish(case)
+
+
 def case_header_race_values(case):
     """As the key race, in the value phase. The header is accepted 0 to 15
     cycles after the first value read of the job's last page, and the
@@ -1636,6 +1675,8 @@ for _name, _function, _title in (
      "errors on the first and last beats of full bursts"),
     ("top_stress_header_race", case_header_race,
      "append header accepted as a job issues its first runs"),
+    ("top_stress_header_at_clear", case_header_at_clear,
+     "append header accepted as a held entry clears"),
     ("top_stress_header_race_values", case_header_race_values,
      "append header accepted as a job issues value reads"),
     ("top_stress_header_race_planes", case_header_race_planes,
