@@ -226,7 +226,9 @@ that are not yet fixed.
 - ``top-top_stress_header_race_planes`` fails on the same fault at a later
   plane. With lookahead on, the header is accepted 11 cycles after the first
   plane-1 read of the job's last page, and one cycle later the port accepts
-  the plane-2 read of the packet's sector.
+  the plane-2 read of the packet's sector. The 29 other steps pass, and
+  the large-build run of the case passes because its runs are timed
+  differently.
 - ``top-top_stress_quiesce_mid_packet`` and
   ``top-top_stress_quiesce_mid_packet_large`` fail on the same fault, in the
   first step, where the header is accepted two cycles after the job's first
@@ -323,6 +325,13 @@ that are not yet fixed.
   reading the same pages after an invalidate has flipped the epoch, as in
   top_inv_all_traffic, reads that the invalidate does not wait for count too,
   so the figure can read low. ``make reconfig`` runs the small build only.
+- The datasheet does not say which settings a job uses when a cluster
+  fence stops it and a settings commit copies the shadow set before the
+  job is dispatched again. Section "Cluster Fence" says that the job's
+  outcome is unchanged, and section "Settings Commit and Dispatch" says that
+  a job dispatched after the commit runs with the new set. The two differ
+  when the commit changes the tenant check or the pool limit. No case
+  covers it, and the rule was found by reading the datasheet.
 - Seven cover points of ``make coverage`` are not hit. They are cover
   statements of the formal harnesses in their simulation benches: six of the
   fetch completeness harness (a buffer wrap, a reused read ID, the progress

@@ -806,12 +806,22 @@ top_stress_offsets                     Full-scale queries and keys at offsets of
                                        filter drops or keeps the bottom token by one unit.
                                        All-negative scores at offsets above 2^31, where the
                                        threshold lies below −2^32, and equal scores at offsets
-                                       0 and 2^32 − 1.
+                                       0 and 2^32 − 1. JOBS, VALUE_BEATS and UNDERFLOW must
+                                       equal the sums over the records.
+top_stress_row_mix                     One group with an all-zero row, rows of 2,047 and of
+                                       −2,048 in every element, a row with one non-zero
+                                       element and rows that end at token 0 and token 255, at
+                                       offsets of 0, 1 and 5 and with ls_mant 0.
+top_stress_reserved_bits               Descriptors with random values in bits 31:8 of the
+                                       tenant word and bits 31:22 of the logit-scale word, under
+                                       the tenant check, at logit scales from (0, 5) to (1, 63).
 top_stress_sizes                       One token with one row and with a full group at H = 64
                                        and 128, contexts of exactly 64, 256, 512, 768 and
                                        1,024 tokens, rows that see only token 0 and rows on
                                        both sides of a tile boundary, first with exact
                                        key_beats, then again with pruning and lookahead.
+                                       After the first pass JOBS, KEY_DATA_BEATS, VALUE_BEATS
+                                       and UNDERFLOW must equal the sums over the records.
 top_stress_max_context                 One job of 131,072 tokens at H = 64 with rows that end
                                        at token 0, at tile boundaries and at the last token.
 top_stress_latency_swing               Jobs of 700 to 2,500 tokens on three queues while the
@@ -819,6 +829,11 @@ top_stress_latency_swing               Jobs of 700 to 2,500 tokens on three queu
                                        backpressure from 0 to 50% every 50 to 600 cycles (each
                                        port on its own in the large build). The key window
                                        and beat counters must equal the bus figures.
+top_stress_xlate_thrash                Two jobs on each of four queues over tables of 100 to
+                                       160 pages, one a fork that shares 80 pages with another,
+                                       so the 64-entry translation cache misses throughout and
+                                       several clusters fill the same lines, while latency and
+                                       backpressure swing.
 top_stress_write_backpressure          Output rows, records and twelve append packets while
                                        AWREADY and WREADY drop for 100 to 900 cycles at a time,
                                        row write responses are held and every channel, the
@@ -846,6 +861,13 @@ top_stress_header_race                 Ten jobs, each with a packet whose header
 top_stress_header_race_values          The same for value reads. The header is accepted 0 to
                                        15 cycles after the first value read of the job's last
                                        page, whose value sectors are read in quick succession.
+top_stress_header_at_clear             A job's runs wait behind a packet whose write responses
+                                       are held for 1,500 cycles. A second packet for the same
+                                       sector is accepted at 17 points around the first
+                                       packet's last response (from 11 cycles before it to 5
+                                       cycles after it in the small build with seed 1), so the
+                                       entry that holds the runs clears as the next one
+                                       registers.
 top_stress_header_race_planes          The same with lookahead on, 0 to 9 cycles after the
                                        first read of plane 1, 4 or 8 of the job's last page.
 top_stress_fence_met_quiesce           A quiesce written from 3 cycles before to 12 cycles
@@ -861,6 +883,35 @@ top_stress_fence_held_run_large        Cluster 0 fenced while its job's runs wai
                                        packet whose write responses are held. The fence
                                        completes without the writes, and the job finishes on
                                        another cluster once they respond.
+top_stress_malformed_held              A job's runs wait behind a packet that turns out
+                                       malformed: no tlast on its last beat with the rest of
+                                       the stream withheld, tlast on beat 4 of 9, and tlast on
+                                       the header. Each drop releases the runs, so the job
+                                       completes while the stream is still withheld, and the
+                                       token's bytes stay unchanged. A good packet and a
+                                       fenced job follow.
+top_stress_reset_in_flight             A reset while a job's runs wait behind a packet whose
+                                       body is withheld, a job is parked on its fence, a commit
+                                       is pending and an invalidate has been started. Registers
+                                       read their reset values, and a table entry moved during
+                                       the reset is never read through its old page.
+top_stress_inv_quiesce_remap           With a 150-cycle memory, the host moves entry 2 to a
+                                       copy of its page while a job reads the table, starts an
+                                       invalidate of the entry and quiesces the queue in the
+                                       next write. Both complete within the drain target, and
+                                       the job, run again, never reads the old page. An abort
+                                       with an invalidate of every entry follows while another
+                                       queue's job waits on the same table.
+top_stress_fence_values                Jobs fenced on 2^31 and 2^32 − 1 packets stay parked
+                                       for 3,000 cycles with no read of their query, then retire
+                                       ABORTED with cluster 0xFF. A fence of 0 is met at once,
+                                       a fence of 2^32 − 1 with the enable clear is ignored,
+                                       and fences of 1 and 2 follow the packets.
+top_stress_queue_control               A parked job keeps its place when its queue's enable is
+                                       cleared, runs once its packet arrives and sets
+                                       queue_idle. DECERR on the first beat, then on both beats,
+                                       of a later descriptor stops the queue with SQ_HEAD on it,
+                                       and after enable is cleared and set the descriptor runs.
 top_stress_quiesce_mid_packet          A quiesce, then an abort, while a packet's header has
                                        been accepted and its body is withheld by the source.
                                        Done within the drain target, SQ_HEAD and CQ_TAIL as
@@ -878,6 +929,10 @@ top_stress_inv_append_reads            Eight packets fill the in-flight table wi
                                        complete within the drain target, and fenced jobs,
                                        one of them causal, read every new token during a
                                        third invalidate.
+top_stress_ring_sizes                  Four queues with rings of 65,536 entries, which read
+                                       back as written and take three jobs each, and four with
+                                       rings of two entries, which run three rounds of one job,
+                                       all eight at once under weights of 0 to 15.
 top_stress_settings_steps              Seven jobs back to back, each commit requested while
                                        the previous job runs. Read-ID limits of 64, 1, 0, 100,
                                        3, 7 and 2, burst caps from 0 to 31, lookahead, tenant
@@ -1176,6 +1231,14 @@ fault record write error                        top_fault_write_error
 fault ring of size 0, size and head writes      top_fault_ring_regs
 strobed QCTRL and QSTATUS writes                top_queue_strobes
 quiesce and abort of a parked job               top_quiesce_parked
+offsets above 2^31, threshold below −2^32       top_stress_offsets
+context of 131,072 tokens                       top_stress_max_context
+read latency from 1 to 700 cycles within a job  top_stress_latency_swing
+append header accepted with its body withheld   top_stress_quiesce_mid_packet,
+                                                top_stress_malformed_held
+append header in the cycle before a key read    top_stress_header_race
+rings of 65,536 entries                         top_stress_ring_sizes
+bases carrying across bit 32 and ppn 2^23 − 1   top_stress_address_extremes
 ==============================================  =============================
 
 Running

@@ -35,6 +35,13 @@ QS_ABORT_DONE    = 0x08
 QS_STOPPED       = 0x10
 QS_FENCE_WAIT    = 0x20
 
+IRQ_QUEUE_IDLE   = 1 << 17
+
+PERF_KEY_DATA    = 4
+PERF_VALUE_BEATS = 5
+PERF_JOBS        = 6
+PERF_UNDERFLOW   = 7
+
 DRAIN_LIMIT      = 1000
 POOL             = 4096
 INT12_MAX        = 2047
@@ -43,10 +50,6 @@ INT12_MIN        = -2048
 # ============================================================================
 # Helpers
 # ============================================================================
-
-
-def kv_window(job):
-    return job.desc["kv_base"], POOL * 192 * job.head_dim
 
 
 def tile_sector(job, token):
@@ -101,6 +104,17 @@ def extreme_job(case, head_dim, context_length, q_sign, top, bottom, offset, ls,
                          keys=keys)
 
 
+def check_totals(case, jobs, key_beats=False):
+    """Counters summed over jobs that all completed OK, from a clear."""
+    perf = gc.REG_PERF_BASE
+    case.read(perf + 4 * PERF_JOBS, len(jobs))
+    case.read(perf + 4 * PERF_VALUE_BEATS, sum(job.result.value_beats for job in jobs))
+    case.read(perf + 4 * PERF_UNDERFLOW, sum(job.result.weight_underflow for job in jobs))
+    if key_beats:
+        case.read(perf + 4 * PERF_KEY_DATA,
+                  sum(job.result.key_beats_no_pruning for job in jobs))
+
+
 def score_span(job):
     result = bm.run_job(job)
     return int(result.scores.max()) - int(result.scores.min())
@@ -117,6 +131,7 @@ def case_offsets(case):
     gc.start(case)
     queue = case.add_queue(0, sq_size=32, cq_size=32)
     case.program_queue(queue)
+    case.write(gc.REG_PERF_CTRL, 1)
     ls = gc.scale_for(2.0e7, 3.0)
 
     # random full-scale data at every offset class
@@ -153,6 +168,61 @@ def case_offsets(case):
 
     case.doorbell(queue)
     case.wait_records(queue)
+    check_totals(case, queue.jobs)
+    gc.finish(case)
+
+
+def case_row_mix(case):
+    """One group holding an all-zero row, rows at both ends of the INT12
+    range, a row with one non-zero element and a row that sees only token
+    0, at offsets 0 and 1 and with a logit scale of 0, so that rows prune
+    very differently within one job."""
+    gc.start(case)
+    queue = case.add_queue(0, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    rng = case.rng
+    for head_dim in (64, 128):
+        for offset, ls in ((0, (46341, 20)), (1, (65535, 12)), (0, (0, 0)), (5, (0, 0))):
+            q = rng.integers(-300, 300, size=(case.group, head_dim))
+            q[0] = 0
+            q[1] = INT12_MAX
+            q[2] = INT12_MIN
+            q[3] = 0
+            q[3, int(rng.integers(0, head_dim))] = INT12_MIN
+            ctx = int(rng.integers(300, 700))
+            positions = [ctx - 1] * case.group
+            positions[4] = 0
+            positions[5] = 255
+            keys = rng.integers(-64, 64, size=((ctx + 63) // 64 * 64, head_dim))
+            job = case.make_job(head_dim, case.group, ctx, positions=positions, offset=offset,
+                                ls=ls, q=q, keys=keys)
+            case.place(queue, job)
+    case.doorbell(queue)
+    case.wait_records(queue)
+    gc.finish(case)
+
+
+def case_reserved_bits(case):
+    """Descriptors with every reserved bit of the tenant and logit-scale
+    words set at random, under the tenant check, at several scales. The
+    block must take only the defined fields."""
+    gc.start(case)
+    queue = case.add_queue(0, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    rng = case.rng
+    for head_dim, ls in ((128, (46341, 20)), (64, (65535, 0)), (128, (1, 63)),
+                         (64, (30000, 17)), (128, (0, 5))):
+        job = gc.random_job(case, head_dim, 8, int(rng.integers(100, 600)), bits=10)
+        job.ls_mant, job.ls_shift = ls
+        job.tenant = int(rng.integers(0, 256))
+        case.place(queue, job)
+        slot = queue.sq_base + 128 * job.sq_index
+        tenant_word = job.tenant | (int(rng.integers(1, 1 << 24)) << 8)
+        scale_word = ls[0] | (ls[1] << 16) | (int(rng.integers(1, 1 << 10)) << 22)
+        case.mem.write(slot + 0x0C, gc.u32(tenant_word))
+        case.mem.write(slot + 0x14, gc.u32(scale_word))
+    case.doorbell(queue)
+    case.wait_records(queue)
     gc.finish(case)
 
 
@@ -182,8 +252,10 @@ def case_sizes(case):
 
     # the same shapes with pruning and lookahead back on
     case.write(gc.REG_SET_FLAGS, FLAG_LOOKAHEAD | FLAG_TENANT)
+    case.write(gc.REG_PERF_CTRL, 1)
     case.doorbell(queue)
     case.wait_records(queue)
+    check_totals(case, list(queue.jobs), key_beats=True)
     case.commit()
     for head_dim, rows, ctx, positions in shapes:
         case.place(queue, gc.random_job(case, head_dim, rows, ctx, bits=6,
@@ -286,6 +358,60 @@ def case_write_backpressure(case):
     case.read(REG_APPEND_COUNT, len(tokens))
     case.read(gc.REG_FAULT_TAIL, 0)
     cr.finalize(case, sequence)
+    gc.finish(case)
+
+def forked(case, parent, shared, pages):
+    """A table that maps the parent's first pages to the same physical
+    pages and the rest to pages of its own."""
+    ppns = list(parent.ppns[:shared])
+    taken = set(parent.ppns)
+    while len(ppns) < pages:
+        ppn = int(case.rng.integers(0, POOL))
+        if ppn not in taken:
+            taken.add(ppn)
+            ppns.append(ppn)
+    child = cr.Sequence(case, parent.head_dim, pages, tenant=parent.tenant, ppns=ppns,
+                        kv_base=parent.kv_base)
+    rows = slice(0, 64 * shared)
+    child.keys[rows] = parent.keys[rows]
+    child.values[rows] = parent.values[rows]
+    child.initial = (child.keys.copy(), child.values.copy())
+    return child
+
+
+def case_xlate_thrash(case):
+    """Jobs of up to 10,240 tokens on four queues over three tables of 100
+    to 160 pages, one of them a fork that shares 80 pages with another, so
+    the 64-entry translation cache misses all the time and jobs on several
+    clusters fill the same lines. Latency and backpressure swing
+    throughout."""
+    gc.start(case, latency=40)
+    rng = case.rng
+    queues = [case.add_queue(q, sq_size=8, cq_size=8) for q in (0, 1, 2, 3)]
+    for queue in queues:
+        case.program_queue(queue)
+    first = cr.Sequence(case, 64, 160)
+    second = cr.Sequence(case, 128, 100)
+    fork = forked(case, first, 80, 120)
+    sources = (first, second, fork)
+    for n, queue in enumerate(queues):
+        for m in range(2):
+            sequence = sources[(n + m) % 3]
+            pages = len(sequence.ppns)
+            ctx = int(rng.integers(pages * 64 // 2, pages * 64 + 1))
+            positions = None
+            if m:
+                positions = sorted(int(p) for p in rng.integers(0, ctx, size=8))
+                positions[-1] = ctx - 1
+            job = sequence.job(case, ctx, group_size=8, positions=positions,
+                               bits=float(rng.uniform(8, 13)))
+            sequence.place(case, queue, job, cluster=None)
+        case.doorbell(queue)
+    swing(case, 120, (1, 5, 40, 120, 300, 600), (0, 10, 30, 60), gap=(200, 1500))
+    calm(case)
+    for queue in queues:
+        case.wait_records(queue)
+    cr.finalize(case, *sources)
     gc.finish(case)
 
 # ============================================================================
@@ -411,7 +537,7 @@ def case_burst_edge_errors(case):
     gc.finish(case)
 
 # ============================================================================
-# Control against appends
+# Control requests and appends
 # ============================================================================
 
 
@@ -543,6 +669,45 @@ def case_header_race(case):
         case.cmd("WAIT 200")
         case.cmd("HAZARD_DONE")
     case.read(REG_APPEND_COUNT, 10)
+    cr.finalize(case, *sequences)
+    gc.finish(case)
+
+
+def case_header_at_clear(case):
+    """A job's runs wait behind a packet whose write responses are held for
+    1,500 cycles. A second packet for the same sector is accepted at 17
+    points around the first packet's last response, so the entry that holds
+    the runs clears as the next one registers. No read of the sector may be
+    accepted from the second header to its write response."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(1, sq_size=32, cq_size=32)
+    case.program_queue(queue)
+    sequences = []
+    hold = 1500
+    for delay in range(-8, 9):
+        sequence = cr.Sequence(case, 128, 4)
+        sequences.append(sequence)
+        job = sequence.job(case, 202)
+        sequence.place(case, queue, job)
+        _, first = sequence.append(case, 203)
+        _, second = sequence.append(case, 202)
+        page, size = sequence.page(3)
+        last_key = ba.key_sector(sequence.kv_base, sequence.ppns[3], 128, 11, 2)
+        case.doorbell(queue)
+        case.cmd(f"WAIT_AR {job.desc['kv_base']:x} {POOL * 192 * 128} 40000")
+        case.cmd("WAIT 300")
+        case.cmd(f"HOLD_WR {page:x} {size} {hold}")
+        cr.stream(case, first)
+        case.cmd(f"WAIT_AW {last_key:x} 64 40000")
+        case.cmd(f"WAIT {hold + delay - 4}")
+        sequence.hazard(case, 202)
+        cr.stream(case, second)
+        case.cmd("STREAM_IDLE 20000")
+        case.wait_records(queue)
+        case.cmd("WAIT 200")
+        case.cmd("HAZARD_DONE")
+        case.cmd("RELEASE_WR")
+    case.read(REG_APPEND_COUNT, 2 * len(sequences))
     cr.finalize(case, *sequences)
     gc.finish(case)
 
@@ -721,6 +886,304 @@ def case_fence_held_run(case):
     sequence.place(case, queue, later, fence=1)
     case.doorbell(queue)
     case.wait_records(queue)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+
+def case_malformed_held(case):
+    """A job's runs wait behind a packet for a token in its last sector,
+    and the packet turns out malformed: no tlast on its last beat with the
+    rest of the stream withheld, tlast on beat 4 of 9, and tlast on the
+    header. The dropped packet must release the runs at once, its token's
+    bytes stay as they were, and a good packet and a fenced job follow."""
+    gc.setup_faults(case, 16)
+    queue = case.add_queue(0, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    sequences = []
+    faults = []
+    for cut in (None, 4, 1):
+        sequence = cr.Sequence(case, 128, 4)
+        sequences.append(sequence)
+        job = sequence.job(case, 202)
+        sequence.place(case, queue, job)
+        header, beats = sequence.append(case, 203, write=False)
+        if cut is None:
+            beats[-1] = (beats[-1][0], False)
+        else:
+            beats = beats[:cut]
+            beats[-1] = (beats[-1][0], True)
+        case.doorbell(queue)
+        case.cmd(f"WAIT_AR {job.desc['kv_base']:x} {POOL * 192 * 128} 40000")
+        case.cmd("WAIT 300")
+        cr.stream(case, beats)
+        case.cmd("STREAM_IDLE 20000")
+        case.wait_records(queue, limit=40000)
+        if cut is None:
+            filler = bytes(case.rng.integers(0, 256, 64, dtype=np.uint8))
+            cr.stream(case, [(filler, False), (filler, True)])
+            case.cmd("STREAM_IDLE 20000")
+        cr.pace(case)
+        faults.append(header)
+        sequence.untouched.append(203)
+
+    last = sequences[-1]
+    last.untouched.clear()
+    _, beats = last.append(case, 203)
+    cr.stream(case, beats)
+    fenced = last.job(case, 204, bits=10)
+    last.place(case, queue, fenced, fence=4)
+    case.doorbell(queue)
+    case.wait_records(queue)
+    case.cmd("HEADERS 4")
+    case.read(REG_APPEND_COUNT, 4)
+    case.read(gc.REG_FAULT_TAIL, 3)
+    for index, header in enumerate(faults):
+        cr.expect_append_fault(case, index, header, ba.FC_APPEND_FORMAT, address=0)
+    cr.finalize(case, *sequences)
+    gc.finish(case)
+
+
+def case_reset_in_flight(case):
+    """A reset while a job's runs wait behind a packet whose body is
+    withheld, another job is parked on its fence, a commit is pending and an
+    invalidate has been started. Every register returns to its reset value,
+    and after the host moves a table entry during the reset, the next job
+    never reads the old page, so no translation survives the reset."""
+    gc.setup_faults(case, 8)
+    first = case.add_queue(0)
+    second = case.add_queue(1)
+    case.program_queue(first)
+    case.program_queue(second)
+    sequence = cr.Sequence(case, 64, 4)
+    held = sequence.job(case, 250)
+    sequence.place(case, first, held, status=bm.ST_ABORTED, partial=True, record=False,
+                   outputs=False)
+    parked = sequence.job(case, 100)
+    sequence.place(case, second, parked, fence=5, status=bm.ST_ABORTED, record=False,
+                   outputs=False)
+    _, beats = sequence.append(case, 251, write=False)
+
+    # everything in flight, then reset
+    case.doorbell(first)
+    case.doorbell(second)
+    case.cmd(f"WAIT_AR {held.desc['kv_base']:x} {POOL * 192 * 64} 40000")
+    case.cmd("WAIT 300")
+    cr.stream(case, beats[:1])
+    case.cmd("STREAM_IDLE 20000")
+    case.write(gc.REG_SET_FLAGS, 0)
+    case.write(gc.REG_SET_COMMIT, 1)
+    case.write(cr.REG_INV_CMD, cr.INV_ALL)
+    case.read(gc.REG_SET_COMMIT, 1, 1)
+    case.read(qreg(1, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT)
+    case.read(qreg(0, gc.Q_CQ_TAIL), 0)
+    case.cmd("RESET 2")
+
+    # reset values
+    for register, value in ((gc.REG_SET_COMMIT, 0), (cr.REG_INV_CMD, 0),
+                            (gc.REG_SET_FLAGS, 0x3), (gc.REG_ACT_FLAGS, 0x3),
+                            (REG_APPEND_COUNT, 0), (gc.REG_IRQ_CAUSE, 0),
+                            (gc.REG_FAULT_SIZE, 0), (gc.REG_FAULT_TAIL, 0),
+                            (gc.REG_ERROR, 0)):
+        case.read(register, value)
+    for q in (0, 1):
+        for offset in (gc.Q_CTRL, gc.Q_STATUS, gc.Q_SQ_SIZE, gc.Q_SQ_HEAD, gc.Q_CQ_TAIL):
+            case.read(qreg(q, offset), 0)
+    case.cmd("RELEASE_RD")
+    case.cmd("RELEASE_WR")
+
+    # entry 3 moved while in reset, then new rings and jobs
+    moved = cr.unused_ppn(case, sequence)
+    fresh = cr.remapped(case, sequence, 3, moved)
+    case.cmd(f"MEMW {sequence.bt_base + 12:x} {ba.entry_word(moved, sequence.tenant):08x}")
+    old_page, old_size = sequence.page(3)
+    case.cmd(f"FORBID_RD {old_page:x} {old_size}")
+    case.write(gc.REG_IRQ_ENABLE, 0x3FFFF)
+    case.fault_ring(8)
+    queue = case.add_queue(0)
+    case.program_queue(queue)
+    job = fresh.job(case, 250, bits=10)
+    fresh.place(case, queue, job)
+    _, beats = fresh.append(case, 251)
+    fenced = fresh.job(case, 252, bits=10)
+    fresh.place(case, queue, fenced, fence=1)
+    case.doorbell(queue)
+    cr.stream(case, beats)
+    case.wait_records(queue)
+    case.cmd("HEADERS 1")
+    case.read(REG_APPEND_COUNT, 1)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    case.cmd("ALLOW")
+    cr.finalize_remapped(case, sequence, fresh, 3)
+    gc.finish(case)
+
+
+def case_inv_quiesce_remap(case):
+    """The host moves entry 2 to a copy of its page while a job reads the
+    table, starts an invalidate of the entry and quiesces the queue in the
+    next write. Both complete within the drain target, and the job, run
+    again, never reads the old page. An abort and an invalidate of every
+    entry follow in the same way while another queue waits on the table."""
+    gc.start(case, latency=150)
+    case.fault_ring(8)
+    first = case.add_queue(0, sq_size=8, cq_size=8)
+    second = case.add_queue(1, sq_size=8, cq_size=8)
+    case.program_queue(first)
+    case.program_queue(second)
+    sequence = cr.Sequence(case, 128, 6)
+    pages = [sequence.ppns[2]]
+
+    for step, (request, done) in enumerate(((CTRL_QUIESCE, QS_QUIESCE_DONE),
+                                            (CTRL_ABORT, QS_ABORT_DONE))):
+        old_page, old_size = sequence.page(2)
+        moved = cr.unused_ppn(case, sequence)
+        pages.append(moved)
+        job = sequence.job(case, 6 * 64 - 9, bits=12)
+        if request == CTRL_QUIESCE:
+            sequence.place(case, first, job, restart=True)
+        else:
+            sequence.place(case, first, job, status=bm.ST_ABORTED, partial=True)
+            waiting = sequence.job(case, 300, bits=10)
+            sequence.place(case, second, waiting, cluster=None if case.large else 0)
+        case.doorbell(first)
+        case.cmd(f"WAIT_AR {old_page:x} {old_size} 40000")
+        if request == CTRL_ABORT:
+            case.doorbell(second)
+        case.cmd(f"MEMW {sequence.bt_base + 8:x} {ba.entry_word(moved, sequence.tenant):08x}")
+        cr.drained(case, cr.job_regions(job))
+        if request == CTRL_QUIESCE:
+            cr.invalidate(case, sequence.bt_base + 8, 1)
+        else:
+            case.write(cr.REG_INV_CMD, cr.INV_ALL)
+        case.write(qreg(0, gc.Q_CTRL), CTRL_ENABLE | request)
+        cr.wait_invalidate(case)
+        case.cmd(f"RDRAIN invalidate {DRAIN_LIMIT}")
+        case.cmd(f"FORBID_RD {old_page:x} {old_size}")
+        case.poll(qreg(0, gc.Q_STATUS), done, done, 5000)
+        case.poll(qreg(0, gc.Q_STATUS), QS_BUSY, 0, 5000)
+        resume_queue(case, first, done)
+        case.wait_records(first)
+        if request == CTRL_ABORT:
+            case.wait_records(second)
+        case.cmd("ALLOW")
+        sequence.ppns[2] = moved
+
+    # every copy of page 2 holds the same rows, the table the first entry
+    keys, values = sequence.initial
+    cr.finalize(case, sequence)
+    for ppn in pages[:-1]:
+        case.write_page(sequence.kv_base, ppn, 128, keys[128:192], values[128:192])
+    case.read(gc.REG_FAULT_TAIL, 0)
+    gc.finish(case)
+
+
+def case_fence_values(case):
+    """Append fences compared unsigned: fences of 2^31 and 2^32 - 1 stay
+    parked until aborted, a fence of 0 is met at once, a large fence with
+    the enable clear is ignored, and fences of 1 and 2 follow the packets."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(2, sq_size=16, cq_size=16)
+    case.program_queue(queue)
+    q = queue.index
+    sequence = cr.Sequence(case, 64, 3)
+
+    # parked until aborted
+    for fence in (1 << 31, (1 << 32) - 1):
+        job = sequence.job(case, 150, bits=10)
+        sequence.place(case, queue, job, fence=fence, status=bm.ST_ABORTED, partial=True)
+        cr.set_record_cluster(case, queue, 0xFF)
+        case.cmd(f"FORBID_RD {job.desc['q_base']:x} {2 * 64 * case.group}")
+        case.doorbell(queue)
+        case.poll(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 20000)
+        case.cmd("WAIT 3000")
+        case.read(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT | QS_BUSY, QS_FENCE_WAIT | QS_BUSY)
+        case.read(qreg(q, gc.Q_CQ_TAIL), queue.cq_index - 1)
+        case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE | CTRL_ABORT)
+        case.poll(qreg(q, gc.Q_STATUS), QS_ABORT_DONE, QS_ABORT_DONE, 2000)
+        case.poll(qreg(q, gc.Q_STATUS), QS_BUSY | QS_FENCE_WAIT, 0, 2000)
+        case.cmd("ALLOW")
+        resume_queue(case, queue, QS_ABORT_DONE)
+        case.read(qreg(q, gc.Q_CQ_TAIL), queue.cq_index)
+
+    # met at once or ignored
+    sequence.place(case, queue, sequence.job(case, 150, bits=10), fence=0)
+    job = sequence.job(case, 150, bits=10)
+    case.place(queue, job, desc_over=dict(bt_base=sequence.bt_base, kv_base=sequence.kv_base,
+                                          bt_length=sequence.bt_length,
+                                          append_fence=(1 << 32) - 1),
+               ppns=sequence.ppns)
+    case.doorbell(queue)
+    case.wait_records(queue)
+
+    # fences of 1 and 2 against the packets
+    _, beats = sequence.append(case, 160)
+    cr.stream(case, beats)
+    case.cmd("STREAM_IDLE 20000")
+    sequence.place(case, queue, sequence.job(case, 161, bits=10), fence=1)
+    _, beats = sequence.append(case, 170)
+    sequence.place(case, queue, sequence.job(case, 171, bits=10), fence=2)
+    case.doorbell(queue)
+    case.poll(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 40000)
+    case.read(qreg(q, gc.Q_CQ_TAIL), queue.cq_index - 1)
+    cr.stream(case, beats)
+    case.wait_records(queue)
+    case.read(REG_APPEND_COUNT, 2)
+    cr.finalize(case, sequence)
+    gc.finish(case)
+
+
+def case_queue_control(case):
+    """A parked job keeps its place when the queue's enable is cleared and
+    runs once its packet arrives, and queue_idle follows. A descriptor read
+    error on the first beat, then on both beats, of a later descriptor stops
+    the queue with SQ_HEAD on it, and after enable is cleared and set again
+    the same descriptor runs."""
+    gc.setup_faults(case, 8)
+    queue = case.add_queue(6, sq_size=8, cq_size=8)
+    case.program_queue(queue)
+    q = queue.index
+    sequence = cr.Sequence(case, 128, 3)
+
+    # parked, then disabled
+    _, beats = sequence.append(case, 150)
+    job = sequence.job(case, 151, bits=10)
+    sequence.place(case, queue, job, fence=1)
+    case.doorbell(queue)
+    case.poll(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT, QS_FENCE_WAIT, 20000)
+    case.write(qreg(q, gc.Q_CTRL), 0)
+    case.write(gc.REG_IRQ_CAUSE, 0x3FFFF)
+    case.cmd("WAIT 500")
+    case.read(qreg(q, gc.Q_STATUS), QS_FENCE_WAIT | QS_BUSY, 0x3F)
+    cr.stream(case, beats)
+    case.wait_records(queue)
+    case.read(qreg(q, gc.Q_STATUS), 0, 0x3F)
+    case.read(gc.REG_IRQ_CAUSE, IRQ_QUEUE_IDLE | (1 << q), IRQ_QUEUE_IDLE | (1 << q))
+    case.write(gc.REG_IRQ_CAUSE, 0x3FFFF)
+
+    # descriptor read errors on one beat, then on both
+    for first_beat_only in (True, False):
+        case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+        good = sequence.job(case, 140, bits=10)
+        sequence.place(case, queue, good)
+        failing = sequence.job(case, 120, bits=10)
+        sequence.place(case, queue, failing)
+        slot = queue.sq_base + 128 * failing.sq_index
+        size = 64 if first_beat_only else 128
+        case.cmd(f"ERR_RD {slot:x} {size} {gc.AXI_DECERR}")
+        case.doorbell(queue)
+        case.poll(qreg(q, gc.Q_STATUS), QS_STOPPED | QS_BUSY, QS_STOPPED, 200000)
+        case.read(qreg(q, gc.Q_SQ_HEAD), failing.sq_index)
+        case.read(qreg(q, gc.Q_CQ_TAIL), failing.sq_index)
+        case.read(gc.REG_ERROR, 1 << (8 + q), 1 << (8 + q))
+        index = 0 if first_beat_only else 1
+        case.expect_fault(index, 0, gc.FC_DESC_READ, q, gc.FS_CMD, address=slot, lpage=0,
+                          entry=0, cluster=0xFF)
+        case.cmd("ERR_CLEAR")
+        case.write(gc.REG_ERROR, 0xFFFF)
+        case.write(qreg(q, gc.Q_CTRL), 0)
+        case.write(qreg(q, gc.Q_CTRL), CTRL_ENABLE)
+        case.wait_records(queue)
+        case.read(qreg(q, gc.Q_STATUS), CTRL_ENABLE, 0x3F)
+    case.read(gc.REG_FAULT_TAIL, 2)
     cr.finalize(case, sequence)
     gc.finish(case)
 
@@ -946,7 +1409,7 @@ def case_fence_dispatch_sweep(case):
     gc.finish(case)
 
 # ============================================================================
-# Settings between back-to-back jobs
+# Settings, tables and rings
 # ============================================================================
 
 
@@ -1152,6 +1615,44 @@ def case_address_extremes(case):
     case.read(gc.REG_FAULT_TAIL, 1)
     gc.finish(case)
 
+def case_ring_sizes(case):
+    """Rings of the largest size, 65,536 entries, which must read back as
+    written and take jobs, and rings of two entries, which hold one
+    descriptor and one record at a time, on all eight queues at once with
+    weights of 0 (acting as 1) to 15."""
+    gc.start(case)
+    weights = 0
+    for q, weight in enumerate((0, 15, 1, 7, 0, 3, 15, 2)):
+        weights |= weight << (4 * q)
+    case.write(gc.REG_SET_WEIGHTS, weights)
+    case.commit()
+    case.read(gc.REG_ACT_WEIGHTS, weights)
+    wide = [case.add_queue(q, sq_size=65536, cq_size=65536) for q in (0, 2, 4, 6)]
+    narrow = [case.add_queue(q, sq_size=2, cq_size=2) for q in (1, 3, 5, 7)]
+    for queue in wide + narrow:
+        case.program_queue(queue)
+        case.read(qreg(queue.index, gc.Q_SQ_SIZE), queue.sq_size)
+        case.read(qreg(queue.index, gc.Q_CQ_SIZE), queue.cq_size)
+    for queue in wide:
+        for _ in range(3):
+            case.place(queue, gc.random_job(case, 64, int(case.rng.integers(1, 9)),
+                                            int(case.rng.integers(50, 300)), bits=10),
+                       cluster=None)
+        case.doorbell(queue)
+    for _ in range(3):
+        for queue in narrow:
+            job = gc.random_job(case, 128, 8, int(case.rng.integers(50, 200)), bits=10)
+            case.place(queue, job, cluster=None)
+            post(case, queue, job)
+            case.doorbell(queue)
+        for queue in narrow:
+            case.wait_records(queue)
+            case.write(qreg(queue.index, gc.Q_CQ_HEAD), queue.cq_index % queue.cq_size)
+    for queue in wide:
+        case.wait_records(queue)
+        case.read(qreg(queue.index, gc.Q_SQ_HEAD), 3)
+    gc.finish(case)
+
 # ============================================================================
 # Registration
 # ============================================================================
@@ -1159,9 +1660,13 @@ def case_address_extremes(case):
 
 for _name, _function, _title in (
     ("top_stress_offsets", case_offsets, "offsets 0 to 2^32 - 1 at full-scale scores"),
+    ("top_stress_row_mix", case_row_mix, "rows that prune differently in one job"),
+    ("top_stress_reserved_bits", case_reserved_bits, "reserved descriptor bits set"),
     ("top_stress_sizes", case_sizes, "one token, one row, full groups, tile ends"),
     ("top_stress_max_context", case_max_context, "one job of 131,072 tokens"),
     ("top_stress_latency_swing", case_latency_swing, "read latency from 1 to 700 mid-job"),
+    ("top_stress_xlate_thrash", case_xlate_thrash,
+     "translation cache thrashed by long jobs over shared tables"),
     ("top_stress_write_backpressure", case_write_backpressure,
      "write channel stalls with appends and rows"),
     ("top_stress_mid_tile_errors", case_mid_tile_errors,
@@ -1170,6 +1675,8 @@ for _name, _function, _title in (
      "errors on the first and last beats of full bursts"),
     ("top_stress_header_race", case_header_race,
      "append header accepted as a job issues its first runs"),
+    ("top_stress_header_at_clear", case_header_at_clear,
+     "append header accepted as a held entry clears"),
     ("top_stress_header_race_values", case_header_race_values,
      "append header accepted as a job issues value reads"),
     ("top_stress_header_race_planes", case_header_race_planes,
@@ -1180,6 +1687,16 @@ for _name, _function, _title in (
      "abort swept across a key read error"),
     ("top_stress_fence_held_run_large", case_fence_held_run,
      "cluster fence of a job held behind a packet"),
+    ("top_stress_malformed_held", case_malformed_held,
+     "malformed packets that hold a job's runs"),
+    ("top_stress_reset_in_flight", case_reset_in_flight,
+     "reset with a held run, a parked job, a commit and an invalidate"),
+    ("top_stress_inv_quiesce_remap", case_inv_quiesce_remap,
+     "invalidate of a moved entry with a quiesce or abort"),
+    ("top_stress_fence_values", case_fence_values,
+     "append fences compared unsigned at their extremes"),
+    ("top_stress_queue_control", case_queue_control,
+     "parked job of a disabled queue, descriptor errors and restart"),
     ("top_stress_quiesce_mid_packet", case_quiesce_mid_packet,
      "quiesce and abort between an append header and its body"),
     ("top_stress_parked_quiesce_wrap", case_parked_quiesce_wrap,
@@ -1198,6 +1715,8 @@ for _name, _function, _title in (
      "block-table read-ahead at the end of a table"),
     ("top_stress_address_extremes", case_address_extremes,
      "64-bit bases, carries and the top of the page pool"),
+    ("top_stress_ring_sizes", case_ring_sizes,
+     "rings of 65,536 and of two entries on eight queues"),
     ("top_stress_settings_steps", case_settings_steps,
      "settings changed between back-to-back jobs"),
 ):
