@@ -920,7 +920,9 @@ In the large build, setting FENCE bit c takes cluster c out of service. Its
 running job, unless already in writeback, is stopped as in a quiesce and
 returns to the head of its queue, and the queue dispatches it again to another
 cluster. Because no result depends on the cluster or on timing, the job's
-outcome is unchanged. FENCE_STATUS bit c is set once cluster c holds no state
+outcome is unchanged, unless a settings commit takes effect between the two
+dispatches. The job then runs entirely with the new set, as every job
+dispatched after a commit does. FENCE_STATUS bit c is set once cluster c holds no state
 of any job, and IRQ_CAUSE.fence_done is set with it. As for a quiesce, this
 happens within 1,000 cycles of the return of the stopped job's last read, or
 at once when the cluster holds no job. Clearing FENCE bit c
