@@ -212,40 +212,6 @@ The following tests fail and are kept outside ``make test``.
   section 2. ``top-top_perf_scattered`` passes with seed 1 but misses the
   target with seed 2, so it stays in this list.
 
-The following tests run in ``make test`` and fail on faults of the block
-that are not yet fixed.
-
-- ``top-top_stress_header_race`` and ``top-top_stress_header_race_large``
-  fail in the step where the append header is accepted two cycles after the
-  job's first key read address. One cycle after the header, the read port
-  accepts a three-beat plane-0 key read that covers the sector of the
-  packet's token, while the body of the packet has not yet arrived. Rules 1
-  and 2 of section "Append and Attention Reads" of the datasheet hold every
-  run that touches the sector from the cycle in which the header is accepted
-  until the sector's write response. The nine other steps pass.
-- ``top-top_stress_header_race_planes`` fails on the same fault at a later
-  plane. With lookahead on, the header is accepted 11 cycles after the first
-  plane-1 read of the job's last page, and one cycle later the port accepts
-  the plane-2 read of the packet's sector. The 29 other steps pass, and
-  the large-build run of the case passes because its runs are timed
-  differently.
-- ``top-top_stress_quiesce_mid_packet`` and
-  ``top-top_stress_quiesce_mid_packet_large`` fail on the same fault, in the
-  first step, where the header is accepted two cycles after the job's first
-  key read address. Every other check of the case passes on seed 1: the
-  quiesce and the abort with the body withheld, their drain times, the rerun
-  of the quiesced job and the job whose fence a bare header meets. Seed 2 is
-  not reached, because the target stops at the first failing seed.
-- ``top-top_fence_restart_large`` fails with seed 3 (``+bp=40
-  +latency=300``) on a race of the testbench, not of the block. The poll
-  of FENCE_STATUS returns the set bit in the cycle in which ``irq`` rises,
-  one cycle after FENCE_STATUS and IRQ_CAUSE.fence_done were set, as the
-  datasheet requires. ``FENCE_DRAIN`` runs in that cycle and judges the
-  interrupt before the testbench has sampled it, so it reports that no
-  fence_done interrupt was seen. Every other check of the run passes. The
-  command should wait one more cycle for the interrupt. Seeds 1 and 2 pass
-  when run alone, and they are masked by this entry while it stands.
-
 4. Weaknesses
 -------------
 
@@ -325,13 +291,11 @@ that are not yet fixed.
   reading the same pages after an invalidate has flipped the epoch, as in
   top_inv_all_traffic, reads that the invalidate does not wait for count too,
   so the figure can read low. ``make reconfig`` runs the small build only.
-- The datasheet does not say which settings a job uses when a cluster
-  fence stops it and a settings commit copies the shadow set before the
-  job is dispatched again. Section "Cluster Fence" says that the job's
-  outcome is unchanged, and section "Settings Commit and Dispatch" says that
-  a job dispatched after the commit runs with the new set. The two differ
-  when the commit changes the tenant check or the pool limit. No case
-  covers it, and the rule was found by reading the datasheet.
+- A job that a cluster fence returns to its queue runs with the settings
+  of its new dispatch, so a settings commit between its two dispatches
+  changes its set, as section "Cluster Fence" of the datasheet now says.
+  The rule was read from the RTL's requeue path, which rewinds SQ_HEAD so
+  that the descriptor is fetched and checked again. No case covers it.
 - Seven cover points of ``make coverage`` are not hit. They are cover
   statements of the formal harnesses in their simulation benches: six of the
   fetch completeness harness (a buffer wrap, a reused read ID, the progress

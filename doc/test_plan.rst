@@ -856,8 +856,9 @@ top_stress_burst_edge_errors           SLVERR and DECERR on beat 15 and beat 0 o
 top_stress_header_race                 Ten jobs, each with a packet whose header is accepted 0
                                        to 9 cycles after the job's first key address. The
                                        token shares a sector with the job's last visible
-                                       tokens, so no read of the sector may be accepted from
-                                       the header's cycle to its write response.
+                                       tokens, so no read of the sector may be issued (its
+                                       ARVALID first high) after the header's cycle and
+                                       before its write response.
 top_stress_header_race_values          The same for value reads. The header is accepted 0 to
                                        15 cycles after the first value read of the job's last
                                        page, whose value sectors are read in quick succession.
