@@ -233,6 +233,10 @@ pnr:
 pnr-results:
 	python3 pnr/results.py $(PNR_DIR) $(PNR_UNITS)
 
+# Macro abstracts are copied from the platform with their M4 supply straps
+# cut back to the wide-metal spacing from the pins
+PNR_KIT_LEF := $(FLOW_HOME)/platforms/asap7/lef
+
 # The unit's macros are those that its netlist places
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@echo "pnr $* synthesis"
@@ -240,6 +244,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@$(call unit_synth_run,$*,rtl/bsk_rtl.f,$(PNR_SDC),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(PNR_PARAMS_$*))
 	@echo "pnr $* layout"
 	@macros="$$(grep -o 'fakeregfile_[0-9x]*' $(PNR_DIR)/$*/synth/netlist.v | sort -u | tr '\n' ' ')"; \
+	python3 pnr/macro_lef.py $(PNR_DIR)/$*/lef $$(for macro in $$macros; do echo $(PNR_KIT_LEF)/$$macro.lef; done) && \
 	$(call pnr_run,$*,$(PNR_DIR)/$*/synth/netlist.v,$(PNR_SDC),$(PNR_DIR)/$*/flow,$$macros,$(PNR_CONFIG),pnr/signoff.tcl)
 
 $(addprefix equiv-,$(PNR_UNITS)): equiv-%:

@@ -48,9 +48,11 @@ export POST_CTS_TCL        = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # The macros carry their pins on M4 along one edge. Where a unit holds many,
 # a wider halo and a lower fill leave the router room to reach those pins.
+# The abstracts are the unit's copies, whose supply straps keep the
+# wide-metal spacing from the pins.
 ifneq ($(strip $(PNR_MACROS)),)
 export CORE_UTILIZATION    = 30
-export ADDITIONAL_LEFS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LEFS     = $(foreach macro,$(PNR_MACROS),$(WORK_HOME)/../lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO    = 4 4
 export GDS_ALLOW_EMPTY     = fake.*
