@@ -17,10 +17,6 @@ failing the suite. Such tests are listed in section 3.
   laid out. A path that crosses a unit border is timed in layout only
   against the port budget of ``syn/bsk_unit.sdc`` (40% of the period on each
   side), and across the whole block only by the estimate of ``make synth``.
-- The lane array, fetch scheduler and V unit, the three largest units, have
-  not been laid out. ``make pnr`` names them in ``PNR_UNITS`` and fails on
-  their missing figures. The layouts of the smaller units took the time of
-  this release.
 - The gate-level run (``make gls``) covers the small build's synthesized
   netlist only, without timing, with the reset check and one top-level case.
   The survivor monitor cannot be bound in the netlist, so survivors and scores
@@ -110,25 +106,21 @@ failing the suite. Such tests are listed in section 3.
 - Router DRC of the scoreboard and the fetch scheduler (``make pnr``,
   ``bsk_scoreboard`` with 32 ``fakeregfile_128x64`` macros,
   ``bsk_fetch_sched`` with 36). Detailed routing did not converge in two
-  attempts on either unit. The scoreboard's first attempt, with a 2 um macro
-  halo and 45% core utilization, had 3,334 violations after its fifth pass.
-  The second, with a 4 um halo and 30%, had 2,986 after its sixth pass, the
-  best figure, of which 2,565 were spacing faults on M4 beside the pin edge
-  of a macro. Both were stopped there by hand. The fetch scheduler's first
-  attempt, with the shared settings (4 um halo, 30%), ended with 3,809
-  violations, the best figure, when the router gave up after five rounds.
-  Its second attempt, with a 10 um halo across the pin edge, ended with
-  4,233. In both runs 96% to 98% of the violations lay within 1 um of a
-  macro, nearly all on M4. In the second run 93% of those on M4 lay inside
-  the macro outline, spread over every pin group (write mask, write data,
-  read data, addresses). The router
-  reaches many of the 24 nm pins with a V4 via whose 46 nm M4 pad runs past
-  the pin into the spacing of the macro's own M4 obstruction and supply
-  straps, which begin 100 nm and 48 nm inside the edge. The wider halo did
-  not change this, so more room around the macros is not the cure. Neither
-  unit has timing, open net or equivalence figures. The writeback (8 of the
-  same macros) and the command processor (12 ``fakeregfile_32x46``) routed
-  without a violation.
+  attempts on either unit, both with the platform's own macro abstracts.
+  The scoreboard's first attempt, with a 2 um macro halo and 45% core
+  utilization, had 3,334 violations after its fifth pass. The second, with a
+  4 um halo and 30%, had 2,986 after its sixth pass, the best figure, of
+  which 2,565 were spacing faults on M4 beside the pin edge of a macro. Both
+  were stopped there by hand. The fetch scheduler's first attempt, with the
+  shared settings (4 um halo, 30%), ended with 3,809 violations, the best
+  figure, when the router gave up after five rounds. Its second attempt,
+  with a 10 um halo across the pin edge, ended with 4,233. In both runs 96%
+  to 98% of the violations lay within 1 um of a macro, nearly all on M4 and
+  inside the macro outline, so more room around the macros is not the cure.
+  The cause was found in the V unit's first layout, which failed the same
+  way (see the weakness on macro abstracts in section 4). Neither unit has
+  been laid out with the corrected abstracts, because each had its two
+  attempts, so neither has timing, open net or equivalence figures.
 
 - Setup of the fetch scheduler at the WC corner, seen after global routing
   in both layouts (``make pnr``, ``bsk_fetch_sched``). The worst path, at
@@ -140,6 +132,17 @@ failing the suite. Such tests are listed in section 3.
   ``query_rd[0].req_ready``) 292 ps short. Registering the key request
   ahead of the arbiter, or taking the job fields from a register in the
   unit, would take the job port off the ready outputs.
+
+- Hold of the V unit at the BC corner (``make pnr``, ``bsk_v_unit``),
+  missed by 1.8 ps in its second layout, which routed without a violation,
+  met setup at both corners and passed the equivalence check. Two ends miss,
+  the write address bit 0 (−1.8 ps) and read address bit 2 (−1.4 ps) of one
+  ``fakeregfile_128x64`` of the weight buffer
+  (``u_wbuf.g_slice[1]...g_column[1]``). The next worst end meets by 2.7 ps.
+  The hold repair after global routing aims at a 20 ps margin, and where
+  these ends lost it has not been analysed. The first layout stopped in
+  detailed routing (see the weakness on macro abstracts in section 4), so
+  no third was run.
 
 - Hold of the writeback at the BC corner (``make pnr``,
   ``bsk_writeback``), missed by 51.2 ps in its only layout, which ran before
@@ -230,8 +233,24 @@ The following tests fail and are kept outside ``make test``.
   virtual clock of the ports has one latency that spans the clock trees of
   both corners, and with it the writeback read such paths as hold misses of
   up to 51 ps at the BC corner in a run before the exception.
-- The equivalence job of the softmax uses ``golden_x: dont_care``, because
-  its reference holds an x constant. The netlist may give any value there.
+- ``make pnr`` lays out units with ``fakeregfile_128x64`` against a copy of
+  the platform's abstract whose M4 supply straps are cut back to start
+  96 nm inside the pin edge instead of 48 nm (``pnr/macro_lef.py``), as the
+  platform's ``fakeregfile_32x46`` already has them. In the kit's abstract
+  78 of the 210 signal pins share a height band with a strap only 24 nm
+  away, where M4 needs 72 nm from metal 25 nm or wider, so any wire on such
+  a pin is a violation. The V unit's first layout used the kit's abstract
+  and had 5,450 violations after its fifth pass, when it was stopped by
+  hand to leave time for the second. Of these, 3,755 lay at pins of its 40
+  ``fakeregfile_128x64`` that are 24 nm or less in height from a strap,
+  and 41 at its 164 ``fakeregfile_32x46``. Its second layout, with the copies, routed without
+  a violation. A real register file's abstract must keep this spacing, and
+  the layouts are only valid for a macro that does.
+
+- The equivalence jobs of the softmax and the V unit use ``golden_x:
+  dont_care``, because their references hold an x constant. The netlist may
+  give any value there. The source of the V unit's x constant in the RTL has
+  not been traced.
 
 - In the large build each read port carried data on only 17.6% and 21.0% of
   the cycles of its key windows (``make perf``, ``top_perf_ports_large``,

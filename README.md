@@ -160,8 +160,12 @@ same constraints, `syn/bsk_unit.sdc`. The constraints keep the block's clock
 and give every port separate minimum and maximum delays on a virtual clock
 that follows the unit's clock tree (maximum 40% of the period on each side of
 a border, minimum 50 ps). Units that hold register-file macros get the
-platform's fakeregfile views. Finally the equivalence checker proves the
-routed netlist equal to the unit's RTL.
+platform's fakeregfile views, and after macro placement each macro is moved
+by under half a pitch so that an M5 track lies on the outer edge of its pin
+column (`pnr/macro_align.tcl`). A via on a track through the middle of a
+pin reaches past the pin into the spacing of the macro's own M4 shapes.
+Finally the equivalence checker proves the routed netlist equal to the
+unit's RTL.
 
 `pnr/results.py` collects the figures below into `build/pnr/results.txt`.
 The target fails on a missing figure, an open net, a router DRC violation,
@@ -182,12 +186,15 @@ The following table gives the figures of the last run of each unit.
 | Threshold (`bsk_threshold`) | 118,250 | 0 | 169,234 | 0 | 0 | 667.1 | 20.2 | 996.1 | 15.6 | pass | 9.5 | 2.0 |
 | Writeback (`bsk_writeback`), earlier settings | 165,662 | 8 | 241,849 | 0 | 0 | 21.9 | 33.7 | 162.5 | −51.2 | pass | 15.3 | 2.6 |
 | Lane array (`bsk_lane_array`) | 249,337 | 0 | 369,851 | 0 | 0 | 74.6 | 40.0 | 198.7 | 15.2 | pass | 15.4 | 4.1 |
-| Fetch scheduler (`bsk_fetch_sched`) | not laid out | | | | | | | | | | | |
-| V unit (`bsk_v_unit`) | not laid out | | | | | | | | | | | |
+| Fetch scheduler (`bsk_fetch_sched`) | 83,600 | 36 | routing did not converge | | 3,809 | | | | | not run | 11.3 | 2.3 |
+| V unit (`bsk_v_unit`) | 338,403 | 204 | 519,753 | 0 | 0 | 70.5 | 24.0 | 138.7 | −1.8 | pass | 20.4 | 5.7 |
 
 The writeback was laid out once, before the hold margin of 20 ps and the
 hold exception of port-to-port paths joined the settings, and has not been
-run again. Paths that cross a unit border and the glue of the block's top
+run again. The fetch scheduler's row is the better of its two layouts, and
+its DRC figure is the count that the router left. The command processor,
+scoreboard and fetch scheduler were laid out with the platform's own macro
+abstracts and without the macro alignment, the V unit with both. Paths that cross a unit border and the glue of the block's top
 are not timed by this table. `doc/known_issues.rst` lists these and the
 other gaps of `make pnr`.
 
