@@ -144,14 +144,6 @@ failing the suite. Such tests are listed in section 3.
   detailed routing (see the weakness on macro abstracts in section 4), so
   no third was run.
 
-- Hold of the writeback at the BC corner (``make pnr``,
-  ``bsk_writeback``), missed by 51.2 ps in its only layout, which ran before
-  the final settings. The worst ends were the reset terms of valid and ready
-  outputs (``wb_done.valid`` and eight more, from −51.2 to −11.4 ps), which
-  the unit constraints now leave to the block, and three write-data pins of
-  the beat buffer's macros (−10.8 ps at worst). The unit has not been laid
-  out again with the 20 ps hold margin.
-
 - Layout of the query loader (``make pnr``, ``bsk_query_loader``, 81,974
   cells and 20,282 ports). The first run stopped at pin placement, because
   ports on every second track of M4 and M5 gave 6,280 places. Pins now take
@@ -249,10 +241,10 @@ The following tests fail and are kept outside ``make test``.
   a violation. A real register file's abstract must keep this spacing, and
   the layouts are only valid for a macro that does.
 
-- The equivalence jobs of the softmax and the V unit use ``golden_x:
-  dont_care``, because their references hold an x constant. The netlist may
-  give any value there. The source of the V unit's x constant in the RTL has
-  not been traced.
+- The equivalence jobs of the softmax, the V unit and the writeback use
+  ``golden_x: dont_care``, because their references hold an x constant. The
+  netlist may give any value there. The source of the x constants of the V
+  unit and the writeback in the RTL has not been traced.
 
 - In the large build each read port carried data on only 17.6% and 21.0% of
   the cycles of its key windows (``make perf``, ``top_perf_ports_large``,

@@ -184,19 +184,18 @@ The following table gives the figures of the last run of each unit.
 | Scoreboard (`bsk_scoreboard`) | 26,463 | 32 | routing did not converge | | | | | | | not run | | |
 | Query loader (`bsk_query_loader`) | 81,974 | 0 | global route congested | | | | | | | not run | | |
 | Threshold (`bsk_threshold`) | 118,250 | 0 | 169,234 | 0 | 0 | 667.1 | 20.2 | 996.1 | 15.6 | pass | 9.5 | 2.0 |
-| Writeback (`bsk_writeback`), earlier settings | 165,662 | 8 | 241,849 | 0 | 0 | 21.9 | 33.7 | 162.5 | −51.2 | pass | 15.3 | 2.6 |
+| Writeback (`bsk_writeback`) | 112,746 | 8 | 175,709 | 0 | 0 | 77.7 | 45.4 | 187.0 | 6.7 | pass | 5.3 | 2.0 |
 | Lane array (`bsk_lane_array`) | 249,337 | 0 | 369,851 | 0 | 0 | 74.6 | 40.0 | 198.7 | 15.2 | pass | 15.4 | 4.1 |
 | Fetch scheduler (`bsk_fetch_sched`) | 83,600 | 36 | routing did not converge | | 3,809 | | | | | not run | 11.3 | 2.3 |
 | V unit (`bsk_v_unit`) | 338,403 | 204 | 519,753 | 0 | 0 | 70.5 | 24.0 | 138.7 | −1.8 | pass | 20.4 | 5.7 |
 
-The writeback was laid out once, before the hold margin of 20 ps and the
-hold exception of port-to-port paths joined the settings, and has not been
-run again. The fetch scheduler's row is the better of its two layouts, and
-its DRC figure is the count that the router left. The command processor,
-scoreboard and fetch scheduler were laid out with the platform's own macro
-abstracts and without the macro alignment, the V unit with both. Paths that cross a unit border and the glue of the block's top
-are not timed by this table. `doc/known_issues.rst` lists these and the
-other gaps of `make pnr`.
+The fetch scheduler's row is the better of its two layouts, and its DRC
+figure is the count that the router left. The V unit and the writeback were
+laid out with the macro alignment and the abstract copies of
+`pnr/macro_lef.py`, and the command processor, scoreboard and fetch
+scheduler before either. Paths that cross a unit border and the glue of the
+block's top are not timed by this table. `doc/known_issues.rst` lists these
+and the other gaps of `make pnr`.
 
 The RTL is about 18,000 lines of SystemVerilog and the testbenches, checkers,
 harnesses and models about 31,800 lines.
