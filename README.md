@@ -163,9 +163,11 @@ a border, minimum 50 ps). Units that hold register-file macros get the
 platform's fakeregfile views, and after macro placement each macro is moved
 by under half a pitch so that an M5 track lies on the outer edge of its pin
 column (`pnr/macro_align.tcl`). A via on a track through the middle of a
-pin reaches past the pin into the spacing of the macro's own M4 shapes.
-Finally the equivalence checker proves the routed netlist equal to the
-unit's RTL.
+pin reaches past the pin into the spacing of the macro's own M4 shapes. The
+`fakeregfile_128x64` abstract is used as a copy whose M4 supply straps keep
+72 nm from the pins (`pnr/macro_lef.py`, see the known issues). The effect
+of the alignment alone has not been measured. Finally the equivalence
+checker proves the routed netlist equal to the unit's RTL.
 
 `pnr/results.py` collects the figures below into `build/pnr/results.txt`.
 The target fails on a missing figure, an open net, a router DRC violation,
