@@ -124,9 +124,9 @@ failing the suite. Such tests are listed in section 3.
 
 - Setup of the fetch scheduler at the WC corner, seen after global routing
   in both layouts (``make pnr``, ``bsk_fetch_sched``). The worst path, at
-  −382 ps and −381 ps, runs from the job descriptor input (``job[0].job[945]``) through
-  the run engine, the key request and the read arbiter to the value run's
-  ready output (``vrun[0].req_ready``). A path from input to output has 20%
+  −382 ps and −381 ps, runs from the job descriptor input
+  (``job[0].job[945]``) through the run engine, the key request and the read
+  arbiter to the value run's ready output (``vrun[0].req_ready``). A path from input to output has 20%
   of the period under ``syn/bsk_unit.sdc``. Synthesis of the unit alone
   reports the same kind of path (``job[0].job[914]`` to
   ``query_rd[0].req_ready``) 292 ps short. Registering the key request
@@ -237,9 +237,11 @@ The following tests fail and are kept outside ``make test``.
   and had 5,450 violations after its fifth pass, when it was stopped by
   hand to leave time for the second. Of these, 3,755 lay at pins of its 40
   ``fakeregfile_128x64`` that are 24 nm or less in height from a strap,
-  and 41 at its 164 ``fakeregfile_32x46``. Its second layout, with the copies, routed without
-  a violation. A real register file's abstract must keep this spacing, and
-  the layouts are only valid for a macro that does.
+  and 41 at its 164 ``fakeregfile_32x46``. Its second layout, with the
+  copies, routed without a violation. The writeback's earlier layout had 8
+  of these macros with the kit's abstract and no violation, and the reason
+  has not been found. A real register file's abstract must keep this
+  spacing, and the layouts are only valid for a macro that does.
 
 - The equivalence jobs of the softmax, the V unit and the writeback use
   ``golden_x: dont_care``, because their references hold an x constant. The
