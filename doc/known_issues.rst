@@ -216,8 +216,8 @@ The following tests fail and are kept outside ``make test``.
   ``syn/bsk_unit.sdc`` keeps it. At the BC corner nearly every path of one
   gate between registers misses that, so the router pads them with buffers.
   In ``make pnr`` the timing repair buffers, 84% to 89% of them for hold,
-  made up 28% (threshold, 47,021 of 169,234) to 46% (command processor,
-  34,152 of 74,989) of the routed cells. In the lane array and the V unit
+  made up 28% (threshold, 47,021 of 169,234) to 46% (command processor
+  in its earlier layout, 34,152 of 74,989) of the routed cells. In the lane array and the V unit
   the hold repairs reported 80,469 and 99,074 buffers inserted, 22% and 19%
   of their routed cells. A smaller hold uncertainty for the routed clock
   tree has not been set.

@@ -182,7 +182,7 @@ The following table gives the figures of the last run of each unit.
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|
 | Translator (`bsk_bt_xlate`) | 20,668 | 0 | 33,186 | 0 | 0 | 73.6 | 19.3 | 241.8 | 16.3 | pass | 3.5 | 0.6 |
 | Softmax (`bsk_softmax`) | 27,054 | 0 | 39,090 | 0 | 0 | 243.6 | 28.7 | 322.8 | 17.2 | pass | 3.9 | 0.6 |
-| Command processor (`bsk_cmd_proc`) | 36,793 | 12 | 74,989 | 0 | 0 | 94.1 | 26.5 | 216.4 | 15.4 | pass | 6.6 | 1.0 |
+| Command processor (`bsk_cmd_proc`) | 35,591 | 12 | 71,738 | 0 | 0 | 61.0 | 40.6 | 207.1 | 16.9 | pass | 2.7 | 0.9 |
 | Scoreboard (`bsk_scoreboard`) | 26,463 | 32 | routing did not converge | | | | | | | not run | | |
 | Query loader (`bsk_query_loader`) | 81,974 | 0 | global route congested | | | | | | | not run | | |
 | Threshold (`bsk_threshold`) | 118,250 | 0 | 169,234 | 0 | 0 | 667.1 | 20.2 | 996.1 | 15.6 | pass | 9.5 | 2.0 |
@@ -192,10 +192,10 @@ The following table gives the figures of the last run of each unit.
 | V unit (`bsk_v_unit`) | 338,403 | 204 | 519,753 | 0 | 0 | 70.5 | 24.0 | 138.7 | −1.8 | pass | 20.4 | 5.7 |
 
 The fetch scheduler's row is the better of its two layouts, and its DRC
-figure is the count that the router left. The V unit and the writeback were
-laid out with the macro alignment and the abstract copies of
-`pnr/macro_lef.py`, and the command processor, scoreboard and fetch
-scheduler before either. Paths that cross a unit border and the glue of the
+figure is the count that the router left. The V unit, the writeback and the
+command processor were laid out with the macro alignment and the abstract
+copies of `pnr/macro_lef.py`, and the scoreboard and fetch scheduler before
+either. Paths that cross a unit border and the glue of the
 block's top are not timed by this table. `doc/known_issues.rst` lists these
 and the other gaps of `make pnr`.
 
