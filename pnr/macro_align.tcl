@@ -3,11 +3,11 @@
 # ============================================================================
 
 # The register-file macros carry 24 nm pins on M4 along one edge, with their
-# own M4 obstruction and supply straps 100 nm and 48 nm inside it. A V4 via
-# on an M5 track that crosses the middle of a pin puts its 46 nm M4 pad past
-# the pin towards those shapes, which the router cannot clear. Each macro is
-# therefore moved by under half an M5 pitch along x, so that a track lies on
-# the outer edge of its pin column and the pad stays on the pin side.
+# own M4 obstruction and supply straps inside it. A V4 via on an M5 track
+# that crosses the middle of a pin puts its 46 nm M4 pad past the pin towards
+# those shapes. Each macro is therefore moved by under half an M5 pitch along
+# x, so that a track lies on the outer edge of its pin column and the pad
+# ends within the pin.
 
 set block      [ord::get_db_block]
 set m5_layer   [[ord::get_db_tech] findLayer M5]
