@@ -308,7 +308,7 @@ FORMAL_TASKS ?= fetch_complete:small fetch_complete:large \
                 soundness:lanes_max soundness:threshold soundness:loader \
                 soundness:lanes_cover soundness:threshold_cover soundness:loader_cover \
                 settings:commit settings:commit_full settings:commit_cover \
-                append:prove append:deep append:pdr append:cover \
+                append:prove append:deep append:pdr append:pdr_header append:cover \
                 invalidate:bmc invalidate:pdr invalidate:cover \
                 quiesce:bound_pdr quiesce:bound_pdr_full quiesce:bound quiesce:bound_cover
 

@@ -50,9 +50,10 @@ failing the suite. Such tests are listed in section 3.
   or a read error.
 - The append proof (``append:prove``, ``append:deep``) and the invalidate
   proof (``invalidate:bmc``) pass bounded at depths 24, 40 and 14. The
-  unbounded tasks ``append:pdr`` and ``invalidate:pdr`` were ended undecided
-  after 59 and 42 minutes, in frames 28 and 10, and each fails
-  ``make formal`` when it reaches its one-hour limit.
+  unbounded tasks ``append:pdr``, ``append:pdr_header`` and
+  ``invalidate:pdr`` were ended undecided after 59, 32 and 42 minutes, in
+  frames 28, 29 and 10, and each fails ``make formal`` when it reaches its
+  one-hour limit.
 - ``make formal`` is not in CI. Its tasks took about 116 minutes one after
   another on a loaded machine. The proofs were run on their own branch before
   the final merge of the other units, and ``make formal`` has not been run as

@@ -6,6 +6,7 @@
 prove
 deep
 pdr
+pdr_header pdr header
 cover
 
 [options]
@@ -23,7 +24,8 @@ pdr: mode prove
 pdr: abc pdr
 
 [script]
-read_slang --top bsk_kv_append_fv -G ENTRIES=2 bsk_pkg.sv bsk_xlate_if.sv bsk_append_table_if.sv bsk_fault_if.sv bsk_ram_1r1w.sv bsk_append_intake.sv bsk_append_writer.sv bsk_append_resp.sv bsk_kv_append.sv bsk_kv_append_fv.sv
+~header: read_slang --top bsk_kv_append_fv -G ENTRIES=2 bsk_pkg.sv bsk_xlate_if.sv bsk_append_table_if.sv bsk_fault_if.sv bsk_ram_1r1w.sv bsk_append_intake.sv bsk_append_writer.sv bsk_append_resp.sv bsk_kv_append.sv bsk_kv_append_fv.sv
+header: read_slang --top bsk_kv_append_fv -G ENTRIES=2 -G RESPONSES=0 bsk_pkg.sv bsk_xlate_if.sv bsk_append_table_if.sv bsk_fault_if.sv bsk_ram_1r1w.sv bsk_append_intake.sv bsk_append_writer.sv bsk_append_resp.sv bsk_kv_append.sv bsk_kv_append_fv.sv
 prep -top bsk_kv_append_fv
 
 [files]

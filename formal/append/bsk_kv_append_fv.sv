@@ -5,7 +5,8 @@
 module bsk_kv_append_fv
   import bsk_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 2
+    parameter int unsigned ENTRIES   = 2,
+    parameter bit          RESPONSES = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -220,7 +221,7 @@ module bsk_kv_append_fv
       end
 
       // No append write is unanswered without a translated entry
-      if (outstanding != 0) begin
+      if (RESPONSES && outstanding != 0) begin
         assert ((table_out.valid & table_out.translated) != '0);
       end
 
