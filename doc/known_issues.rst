@@ -32,16 +32,17 @@ failing the suite. Such tests are listed in section 3.
   queue control and dispatch only, with the descriptor fetch, arbiter and
   record writer replaced by assumptions. It does not cover a queue that is
   also aborted, nor the fence and invalidate drains.
-- Fetch completeness (``make formal``, tasks of ``fetch_complete.sby``) runs
-  at 4 read IDs and 16 reorder beats per stream, with the invariants that
-  1-induction needs, but the induction tasks ``small`` and ``large`` were
-  stopped undecided (17 minutes in the last round, 30 minutes in the
-  longest run), so the property is not proved. The bounded tasks
-  (``small_bmc``, ``large_bmc``, depth 14) were stopped with no failure in
-  the first 13 and 12 steps, and ``large_cover`` before its last cover. Even
-  depth 14 does not reach a head wrap of the reorder buffer, a delivered
-  beat on a reused read ID or a firing of the progress bound, so the bounded
-  result does not cover every behaviour.
+- Fetch completeness (``make formal``, tasks of ``fetch_complete.sby``) is
+  not proved. The induction is split into one task per invariant group, at 1
+  stream, 2 read IDs, 16 reorder beats and 2 data bits (``small_*``) and at 2
+  streams and 32 beats (``large_*``). Five of the six ``small`` tasks pass,
+  and ``small_entries`` stayed undecided: Yices was stopped by its 50-minute
+  timeout, and earlier runs with Yices (31 minutes), Bitwuzla (22 minutes)
+  and the group split in two were stopped by hand. Four ``large`` tasks pass,
+  and ``large_entries`` and ``large_watch`` were not run. ABC's pdr without
+  the invariants was stopped undecided after 27 minutes. The bounded tasks
+  do not cover every behaviour at these sizes, as section "Fetch
+  completeness" of "Bisoke-ATTN key path proofs" explains.
 - The settings proof (``settings.sby``) runs with 4 clusters and 8 queues,
   and the quiesce proof (``quiesce.sby``) with 8 queues, which are product
   counts, so neither runs at reduced sizes. The other harnesses do. This was

@@ -105,7 +105,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.3% branch, 70 of 77 cover points (the 7 missed belong to formal harnesses run in simulation, see known issues) |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 85, abort 167, invalidate 452 cycles |
 | Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs of 3 cases |
-| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | not proved: the 1-induction at 4 read IDs and 16 reorder beats a stream was stopped undecided, and the bounded tasks found no failure in 13 steps of 14, a depth that would still not reach a head wrap of the reorder buffer or the progress bound (see known issues) |
+| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | not proved: at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits, five of the six induction groups pass (tasks `small_ids`, `small_windows`, `small_stages`, `small_watch`, `small_progress`), and `small_entries` stayed undecided after 50 minutes; with two streams four groups pass and two were not run (see known issues) |
 | Pruning soundness proof, same sizes | proved | `make formal` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum and threshold bound by 1-induction, margin by pdr; the loader lemma passes bounded at depth 20 (see known issues) |
 | No job sees a mix of old and new settings | proved | `make formal` | proved by 1-induction |
 | A quiesce finishes within a bound | proved | `make formal` | proved by pdr on queue control and dispatch with 2 clusters: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop); a record waiting on the write channel is no longer a wait. An abort on the same queue is not covered (see known issues) |
