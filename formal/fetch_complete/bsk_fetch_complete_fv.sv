@@ -855,6 +855,8 @@ module bsk_fetch_complete_fv
   localparam int unsigned OUT_DEPTH   = 5;
   localparam int unsigned OUT_PTR_W   = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  // Entry banks as the reorder buffer splits them
   localparam int unsigned ENTRY_BANKS = (REORDER_BEATS >= 64) ? 4 : 1;
   localparam int unsigned BANK_BEATS  = REORDER_BEATS / ENTRY_BANKS;
 
