@@ -32,17 +32,19 @@ failing the suite. Such tests are listed in section 3.
   queue control and dispatch only, with the descriptor fetch, arbiter and
   record writer replaced by assumptions. It does not cover a queue that is
   also aborted, nor the fence and invalidate drains.
-- Fetch completeness (``make formal``, tasks of ``fetch_complete.sby``) is
-  not proved. The induction is split into one task per invariant group, at 1
+- Fetch completeness (``make formal``, tasks of ``fetch_complete.sby``) is not
+  proved. The induction is split into one task per invariant group, at 1
   stream, 2 read IDs, 16 reorder beats and 2 data bits (``small_*``) and at 2
   streams and 32 beats (``large_*``). Five of the six ``small`` tasks pass,
-  and ``small_entries`` stayed undecided: Yices was stopped by its 50-minute
-  timeout, and earlier runs with Yices (31 minutes), Bitwuzla (22 minutes)
-  and the group split in two were stopped by hand. Four ``large`` tasks pass,
-  and ``large_entries`` and ``large_watch`` were not run. ABC's pdr without
-  the invariants was stopped undecided after 27 minutes. The bounded tasks
-  do not cover every behaviour at these sizes, as section "Fetch
-  completeness" of "Bisoke-ATTN key path proofs" explains.
+  and ``small_entries`` stayed undecided. Yices was stopped by its 50-minute
+  timeout, and runs with Bitwuzla, with the group split in two and with a
+  seventh group that places every entry by its burst's base were stopped by
+  hand after 17 to 50 minutes. Four ``large`` tasks pass, and
+  ``large_entries`` and ``large_watch`` were not run. ABC's pdr without the
+  invariants was stopped undecided after 27 minutes. ``small_bmc`` found no
+  failure in steps 0 to 14 before its timeout and ``large_bmc`` was not run,
+  and no depth reached covers every behaviour at these sizes, as section
+  "Fetch completeness" of "Bisoke-ATTN key path proofs" explains.
 - The settings proof (``settings.sby``) runs with 4 clusters and 8 queues,
   and the quiesce proof (``quiesce.sby``) with 8 queues, which are product
   counts, so neither runs at reduced sizes. The other harnesses do. This was
