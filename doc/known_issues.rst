@@ -30,16 +30,19 @@ failing the suite. Such tests are listed in section 3.
   invalidate drain has no bound in any proof. The simulation checker of the
   command processor holds the quiesce bound, but not the abort or fence
   bound.
-- Fetch completeness (``make formal``, tasks of ``fetch_complete.sby``) runs
-  at 4 read IDs and 16 reorder beats per stream, with the invariants that
-  1-induction needs, but the induction tasks ``small`` and ``large`` were
-  stopped undecided (17 minutes in the last round, 30 minutes in the
-  longest run), so the property is not proved. The bounded tasks
-  (``small_bmc``, ``large_bmc``, depth 14) were stopped with no failure in
-  the first 13 and 12 steps, and ``large_cover`` before its last cover. Even
-  depth 14 does not reach a head wrap of the reorder buffer, a delivered
-  beat on a reused read ID or a firing of the progress bound, so the bounded
-  result does not cover every behaviour.
+- Fetch completeness (``make formal``, tasks of ``fetch_complete.sby``) is not
+  proved. The induction is split into one task per invariant group, at 1
+  stream, 2 read IDs, 16 reorder beats and 2 data bits (``small_*``) and at 2
+  streams and 32 beats (``large_*``). Five of the six ``small`` tasks pass,
+  and ``small_entries`` stayed undecided. Yices was stopped by its 50-minute
+  timeout, and runs with Bitwuzla, with the group split in two and with a
+  seventh group that places every entry by its burst's base were stopped by
+  hand after 17 to 50 minutes. Four ``large`` tasks pass, and
+  ``large_entries`` and ``large_watch`` were not run. ABC's pdr without the
+  invariants was stopped undecided after 27 minutes. ``small_bmc`` found no
+  failure in steps 0 to 14 before its timeout and ``large_bmc`` was not run,
+  and no depth reached covers every behaviour at these sizes, as section
+  "Fetch completeness" of "Bisoke-ATTN key path proofs" explains.
 - Pruning soundness is proved by lemmas. The scoreboard's final filter and
   the report of a slot that holds a protected pair as live are not proved.
   The query loader's lemma covers one job with one row beat, without a stop
