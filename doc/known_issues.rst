@@ -21,9 +21,9 @@ failing the suite. Such tests are listed in section 3.
   netlist only, without timing, with the reset check and one top-level case.
   The survivor monitor cannot be bound in the netlist, so survivors and scores
   are not compared there. The large build's netlist has not been run. The
-  last run took the netlist of this release's RTL from before the append
-  unit's loaded slot copy lost its enable, and that change has not been
-  synthesized or run at gate level.
+  last run took the netlist of ``make synth`` on this release's RTL before
+  the command processor's queue-count parameter and the reorder buffer's
+  data-width parameter were added, both with the old values as defaults.
 - The quiesce, abort and fence bounds (``make formal``, tasks of
   ``quiesce.sby``) hold for queue control and dispatch only, with the
   descriptor fetch, arbiter and record writer replaced by assumptions. The
@@ -65,43 +65,49 @@ failing the suite. Such tests are listed in section 3.
 -----------------
 
 - Small build timing before placement (``make synth``). The layout estimate
-  meets the 2,604 ps clock with a period of 2,222 ps, but the static report
+  meets the 2,604 ps clock with a period of 2,305 ps, but the static report
   before placement, which times wires by fan-out without buffers, still
-  shows negative slack in three units and in the append unit at the top
-  level. Their worst endpoints are given in the following table.
+  shows negative slack in seven units and in the append unit at the top
+  level. Their worst endpoints in the last run are given in the following
+  table.
 
   ================== ============ ==============================================
   Unit               Worst slack  Path
   ================== ============ ==============================================
-  Fetch scheduler    −767 ps      Burst record RAM read of the reorder buffer
-                                  into its load register
-  Top level          −591 ps      ``s_axis_tvalid`` into the append unit's
-                                  copy of the loaded slot, into its loaded
-                                  flag (−432 ps) and into the intake's discard
-                                  flag (−410 ps)
-  Command processor  −512 ps      Descriptor fetch's queue register into the
-                                  SQ_HEAD registers of queue control
-  Scoreboard         −391 ps      Score RAM read address from the stall
+  Command processor  −655 ps      Output queue read pointer of the reorder
+                                  buffer into the descriptor fetch's error
+                                  address
+  Scoreboard         −500 ps      Score RAM read address from the stall
                                   register
-  Threshold unit     −13 ps       Lane array's stage register into the
-                                  oldest-tile index
+  Fetch scheduler    −416 ps      Slot gate's read pointer into its in-flight
+                                  flags
+  V unit             −288 ps      Rescale mantissa register into a partial
+                                  product of the rescale lanes
+  Top level          −212 ps      Intake's packet slot into the append unit's
+                                  owed release flags
+  Writeback          −141 ps      Normalizer mantissa into its midpoint
+                                  product
+  Translator         −93 ps       Translated burst register of the read port
+                                  into the epoch counts
+  Lane array         −82 ps       Lane group's beat index copy into the first
+                                  sums of the lane tree
   ================== ============ ==============================================
 
-  The other units meet the clock in that report: V unit +125 ps, lane array
-  +60 ps, writeback +161 ps, translator +184 ps, query loader +320 ps and
-  softmax +430 ps. The same target before this release's register copies
-  gave −5,605 ps for the V unit, −3,249 ps for the fetch scheduler,
-  −2,201 ps for the scoreboard, −2,173 ps for the lane array, −749 ps for the
-  command processor, −353 ps for the writeback and −224 ps for the
-  translator. Each unit's designer made two attempts. The append unit's
-  loaded slot copy has since been loaded without an enable, which takes the
-  handshake off its worst path, and it has not been synthesized since. The
-  input delays of ``syn/bsk_attn.sdc`` take 60% of the period, and
-  ``s_axis_tvalid`` also drives the write enables of the packet buffer, so
-  the loaded flag and the discard flag keep the input on their paths. A
-  register slice on the stream would take it off, but it would accept a
-  header a cycle before the append unit registers its in-flight entry, which
-  the ordering rule of the datasheet does not allow. The scoreboard's read
+  The query loader (+31 ps), softmax (+114 ps) and threshold unit (+167 ps)
+  meet the clock in that report. The run took the RTL before the
+  queue-count and data-width parameters, which were added with the old
+  values as defaults. The figures move by hundreds of ps between runs whose
+  RTL differs in a few lines. A run on the RTL before the header hold of the
+  append unit gave a period of 2,248 ps, with the fetch scheduler at
+  −846 ps, the command processor at −604 ps, the writeback at −465 ps, the
+  scoreboard at −464 ps, the top level at −307 ps, the threshold unit at
+  −86 ps and the V unit at −62 ps, while the lane array (+149 ps) and the
+  translator (+143 ps) met the clock. The release before gave 2,222 ps, and
+  before its register copies the same target gave −5,605 ps for the V
+  unit, −3,249 ps for the fetch scheduler, −2,201 ps for the scoreboard,
+  −2,173 ps for the lane array, −749 ps for the command processor, −353 ps
+  for the writeback and −224 ps for the translator. Each unit's designer
+  made two attempts, and no further attempt was made. The scoreboard's read
   address select still follows the stall through the lane array's read
   valid, and a read request from the lanes without the stall term would take
   it off that path.

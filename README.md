@@ -112,10 +112,10 @@ targets are listed unchanged; misses and unbuilt features are in
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes (see known issues) |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 54 rows: 53 killed, 1 waived with its reason (30 drawn first, 24 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test and a draw over the split writeback) |
-| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 382 ps to spare (2,222 ps). The static report before placement still shows negative slack in the fetch scheduler, command processor, scoreboard, threshold unit and append unit (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
-| Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 9 s, 1.6 GiB |
-| Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,940 cycles in 1 min 33 s, 2.2 GiB. Survivors are not compared on the netlist |
-| Small build size | | `make synth` | 1,065,270 cells, 170,941 registers, 311 register-file macros, 183,380 um2 |
+| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 299 ps to spare (2,305 ps). The static report before placement still shows negative slack in seven units and in the append unit at the top level (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
+| Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 7 s, 1.7 GiB |
+| Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,940 cycles in 1 min 31 s, 2.4 GiB. Survivors are not compared on the netlist |
+| Small build size | | `make synth` | 1,122,129 cells, 170,942 registers, 311 register-file macros, 187,793 um2 |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 329 ps (2,933 ps), latest path from `m_axi_arready` into the fetch scheduler. Missed |
 | Large build size | | `make synth-large` | 3.99 million cells, 654,606 registers, 1,116 register-file macros, 684,857 um2 |
 | Peak memory of synthesis | | `make synth`, `make synth-large` | 4.2 GiB (small, six threads), 4.5 GiB (large, four threads) |
@@ -124,25 +124,26 @@ targets are listed unchanged; misses and unbuilt features are in
 
 The following table gives registers, area and the worst slack of the static
 report before placement per unit, with the unit borders kept in synthesis.
-The small-build columns are from the last run of `make synth` on this
-release's RTL. The large-build columns are from a run of `make synth-large`
+The small-build columns are from the last run of `make synth`, on this
+release's RTL before the queue-count and data-width parameters, which were
+added with the old values as defaults. The large-build columns are from a run of `make synth-large`
 before this release's storage and fan-out changes and before the exact
 rounding of the writeback. At the start of those changes `make synth` gave
 the small build 1,186,480 cells, 177,034 registers and 192,836 um2.
 
 | Unit | Small registers | Small area um2 | Small worst slack ps | Large registers | Large area um2 |
 |---|---:|---:|---:|---:|---:|
-| V unit | 55,886 | 68,022 | 125 | 172,608 | 269,744 |
-| Lane array | 23,293 | 32,393 | 60 | 97,012 | 116,886 |
-| Fetch scheduler | 20,106 | 20,953 | −767 | 73,296 | 65,225 |
-| Writeback | 17,088 | 15,283 | 161 | 13,178 | 13,354 |
-| Scoreboard | 5,177 | 11,653 | −391 | 23,768 | 48,107 |
-| Threshold | 10,082 | 9,328 | −13 | 111,868 | 80,021 |
-| Query loader | 16,884 | 9,047 | 320 | 132,000 | 69,067 |
-| Top level, append unit and glue | 7,354 | 5,861 | −591 | | |
-| Command processor | 7,592 | 5,300 | −512 | 10,918 | 6,904 |
-| Softmax | 3,688 | 3,099 | 430 | 15,772 | 12,979 |
-| Translator | 3,791 | 2,442 | 184 | 4,171 | 2,528 |
+| V unit | 55,886 | 69,358 | −288 | 172,608 | 269,744 |
+| Lane array | 23,293 | 34,788 | −82 | 97,012 | 116,886 |
+| Fetch scheduler | 20,106 | 20,628 | −416 | 73,296 | 65,225 |
+| Writeback | 17,088 | 15,635 | −141 | 13,178 | 13,354 |
+| Scoreboard | 5,177 | 11,670 | −500 | 23,768 | 48,107 |
+| Threshold | 10,082 | 9,527 | 167 | 111,868 | 80,021 |
+| Query loader | 16,884 | 9,179 | 31 | 132,000 | 69,067 |
+| Top level, append unit and glue | 7,355 | 5,938 | −212 | | |
+| Command processor | 7,592 | 5,302 | −655 | 10,918 | 6,904 |
+| Softmax | 3,688 | 3,131 | 114 | 15,772 | 12,979 |
+| Translator | 3,791 | 2,638 | −93 | 4,171 | 2,528 |
 
 Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
