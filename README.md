@@ -100,7 +100,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 17.6% and 21.0% |
 | Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 9 to 17 cycles |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
-| Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 608,896 elements over every top-level case of both builds, all bit-exact |
+| Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 1,632,512 elements over the 348 seeded runs of every top-level case of both builds, all bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.3% branch, 70 of 77 cover points (the 7 missed belong to formal harnesses run in simulation, see known issues) |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 85, abort 167, invalidate 452 cycles |
@@ -201,4 +201,4 @@ block's top are not timed by this table. `doc/known_issues.rst` lists these
 and the other gaps of `make pnr`.
 
 The RTL is about 18,000 lines of SystemVerilog and the testbenches, checkers,
-harnesses and models about 31,800 lines.
+harnesses and models about 33,800 lines.
