@@ -582,7 +582,12 @@ register per cause to the fault merge.
 
 The fetch scheduler compares every translated key and value run with the
 table in the cycle that AR issue takes it, so a packet registered while the
-run waits for a read ID still holds it. A run is held while any registered
+run waits for a read ID still holds it. A run taken by AR issue raises
+ARVALID in the next cycle, so the table alone would let a run compared in a
+header's own cycle reach the bus after the header. The intake therefore
+registers a flag in the cycle before it can take a header, and the flag
+holds every run. A header waits one cycle for the flag, except straight
+after reset or the last beat of a packet, where the flag is already set. A run is held while any registered
 packet is untranslated, or while its physical sector (kv_base, ppn, sector)
 matches a translated packet. Comparing physical sectors catches a run that
 reaches the same page through another block table, as after a fork or a table
