@@ -57,9 +57,6 @@ failing the suite. Such tests are listed in section 3.
   another on a loaded machine. The proofs were run on their own branch before
   the final merge of the other units, and ``make formal`` has not been run as
   a whole on this release since.
-- ``make synth-large`` has not been run since the writeback was changed to
-  round exactly, so the large-build writeback figures of the README predate
-  that change.
 
 2. Missed Targets
 -----------------
@@ -198,16 +195,18 @@ failing the suite. Such tests are listed in section 3.
   offset-maximum figure is 73.4%. ``top-top_perf_gqa`` fails on this miss.
 
 - Large build timing (``make synth-large``): the layout estimate misses the
-  2,604 ps clock. Of two runs the first gave 2,839 ps, the best figure, with
-  its latest path inside the fetch scheduler's run engine. The second gave
-  2,933 ps with its latest path from ``m_axi_arready`` into the fetch
-  scheduler. Since then ``m_axi_arready`` passes through a register slice
-  and the run engine reads its completed runs a cycle ahead, but ``make
-  synth-large`` has not been run again. The ready of the read clients still
-  comes from AR issue in the same cycle. A register slice at the read
-  arbiter's output cut that path but lowered ``top-top_perf_gqa`` from
-  75.5% to 73.2% (seed 1) and from 76.4% to 74.6% over seeds 1 to 3, so it
-  was taken out.
+  2,604 ps clock. The last run, on this release's RTL, gave 2,834 ps, the
+  best figure, with its latest path from the dispatch's stop register of a
+  cluster into that cluster's lane array, across the large build's die. The
+  static report before placement shows negative slack in every unit, worst
+  in the fetch scheduler (−1,293 ps). Two earlier runs gave 2,839 ps, with
+  the latest path inside the fetch scheduler's run engine, and 2,933 ps,
+  with it from ``m_axi_arready`` into the fetch scheduler. A register for
+  the job signals at each cluster's border has not been tried. The ready of
+  the read clients still comes from AR issue in the same cycle. A register
+  slice at the read arbiter's output cut that path but lowered
+  ``top-top_perf_gqa`` from 75.5% to 73.2% (seed 1) and from 76.4% to 74.6%
+  over seeds 1 to 3, so it was taken out.
 
 3. Failing Tests
 ----------------

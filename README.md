@@ -111,14 +111,14 @@ targets are listed unchanged; misses and unbuilt features are in
 | A quiesce finishes within a bound | proved | `make formal` | proved by pdr on queue control and dispatch with 2 clusters and 2 queues, and with 2 clusters and 8 queues: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop); a record waiting on the write channel is no longer a wait. An abort of the same queue (which may also wait on the record slot) and a cluster fence are proved to the same bound; the invalidate drain is not bounded (see known issues) |
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes (see known issues) |
-| Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 54 rows: 53 killed, 1 waived with its reason (30 drawn first, 24 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test and a draw over the split writeback) |
+| Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 56 rows: 55 killed, 1 waived with its reason (30 drawn first, 26 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test, a draw over the split writeback and the header hold) |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 299 ps to spare (2,305 ps). The static report before placement still shows negative slack in seven units and in the append unit at the top level (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 7 s, 1.7 GiB |
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,940 cycles in 1 min 31 s, 2.4 GiB. Survivors are not compared on the netlist |
 | Small build size | | `make synth` | 1,122,129 cells, 170,942 registers, 311 register-file macros, 187,793 um2 |
-| Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 329 ps (2,933 ps), latest path from `m_axi_arready` into the fetch scheduler. Missed |
-| Large build size | | `make synth-large` | 3.99 million cells, 654,606 registers, 1,116 register-file macros, 684,857 um2 |
-| Peak memory of synthesis | | `make synth`, `make synth-large` | 4.2 GiB (small, six threads), 4.5 GiB (large, four threads) |
+| Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 230 ps (2,834 ps), latest path from the dispatch's stop register of a cluster into that cluster's lane array. Missed |
+| Large build size | | `make synth-large` | 4,046,691 cells, 678,350 registers, 1,224 register-file macros, 704,269 um2 |
+| Peak memory of synthesis | | `make synth`, `make synth-large` | 3.8 GiB (small, two threads, 34 min on a loaded machine), 3.6 GiB (large, two threads, 31 min) |
 
 ### Size per unit
 
@@ -126,24 +126,24 @@ The following table gives registers, area and the worst slack of the static
 report before placement per unit, with the unit borders kept in synthesis.
 The small-build columns are from the last run of `make synth`, on this
 release's RTL before the queue-count and data-width parameters, which were
-added with the old values as defaults. The large-build columns are from a run of `make synth-large`
-before this release's storage and fan-out changes and before the exact
-rounding of the writeback. At the start of those changes `make synth` gave
-the small build 1,186,480 cells, 177,034 registers and 192,836 um2.
+added with the old values as defaults. The large-build columns are from
+the last run of `make synth-large`, on this release's RTL. At the start of
+this release's storage and fan-out changes `make synth` gave the small
+build 1,186,480 cells, 177,034 registers and 192,836 um2.
 
 | Unit | Small registers | Small area um2 | Small worst slack ps | Large registers | Large area um2 |
 |---|---:|---:|---:|---:|---:|
-| V unit | 55,886 | 69,358 | −288 | 172,608 | 269,744 |
-| Lane array | 23,293 | 34,788 | −82 | 97,012 | 116,886 |
-| Fetch scheduler | 20,106 | 20,628 | −416 | 73,296 | 65,225 |
-| Writeback | 17,088 | 15,635 | −141 | 13,178 | 13,354 |
-| Scoreboard | 5,177 | 11,670 | −500 | 23,768 | 48,107 |
-| Threshold | 10,082 | 9,527 | 167 | 111,868 | 80,021 |
-| Query loader | 16,884 | 9,179 | 31 | 132,000 | 69,067 |
-| Top level, append unit and glue | 7,355 | 5,938 | −212 | | |
-| Command processor | 7,592 | 5,302 | −655 | 10,918 | 6,904 |
-| Softmax | 3,688 | 3,131 | 114 | 15,772 | 12,979 |
-| Translator | 3,791 | 2,638 | −93 | 4,171 | 2,528 |
+| V unit | 55,886 | 69,358 | −288 | 226,144 | 286,994 |
+| Lane array | 23,293 | 34,788 | −82 | 97,300 | 117,998 |
+| Fetch scheduler | 20,106 | 20,628 | −416 | 62,906 | 66,342 |
+| Writeback | 17,088 | 15,635 | −141 | 17,137 | 15,601 |
+| Scoreboard | 5,177 | 11,670 | −500 | 23,864 | 48,251 |
+| Threshold | 10,082 | 9,527 | 167 | 80,360 | 71,349 |
+| Query loader | 16,884 | 9,179 | 31 | 132,000 | 69,220 |
+| Top level, append unit and glue | 7,355 | 5,938 | −212 | 7,364 | 5,764 |
+| Command processor | 7,592 | 5,302 | −655 | 10,869 | 6,723 |
+| Softmax | 3,688 | 3,131 | 114 | 15,772 | 12,925 |
+| Translator | 3,791 | 2,638 | −93 | 4,634 | 3,103 |
 
 Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
