@@ -35,7 +35,8 @@ failing the suite. Such tests are listed in section 3.
   stream, 2 read IDs, 16 reorder beats and 2 data bits (``small_*``) and at 2
   streams and 32 beats (``large_*``). Five of the six ``small`` tasks pass,
   and ``small_entries`` stayed undecided. Yices was stopped by its 50-minute
-  timeout, and runs with Bitwuzla, with the group split in two and with a
+  timeout on the harness's branch and by the task's one-hour timeout on the
+  merged release, with the base case passed, and runs with Bitwuzla, with the group split in two and with a
   seventh group that places every entry by its burst's base were stopped by
   hand after 17 to 50 minutes. Four ``large`` tasks pass, and
   ``large_entries`` and ``large_watch`` were not run. ABC's pdr without the
