@@ -837,86 +837,153 @@ threshold pruning, and the figure at the maximum offset is reported beside it.
 Schedule Model
 ==============
 
-The schedule model (``dv/model/sched_model.py``, ``make sched-model``) is a
-closed-loop cycle model of one small-build port during a bandwidth job. Each
-key beat is judged by the bit-exact pruning of the reference model with the
-threshold as it stands when the beat is scored, so the plane at which a sector
-dies follows the issue order. It models 64 read IDs, the 256-beat reorder
-buffer, a 200-cycle memory that interleaves the beats of ready bursts at
-random, 14 cycles from run selection to the AR handshake, 12 cycles from a
-beat to its result at the run engine, tile opening by page as slots free up,
-the ready-run pool, completion splits, dead-sector releases, retirement, the
-translation cache with its next-tile read-ahead, and the V unit's value reads,
-20 staging sectors and MAC pace of one kept pair a cycle. Each figure below is
-the mean over three memory seeds.
+The schedule model (``dv/model/sched_model.py``) is a closed-loop cycle model
+of one small-build port during a bandwidth job. Each key beat is judged by the
+bit-exact pruning of the reference model with the threshold as it stands when
+the beat is scored, so the plane at which a sector dies follows the issue
+order. It models the read IDs, the reorder buffer, a 200-cycle memory that
+interleaves the beats of ready bursts at random, 14 cycles from run selection
+to the AR handshake, 4 cycles from a beat to its release, 12 cycles from a
+release to the run's result, tile opening by page as slots free up, the ready
+pool, completion splits, dead-sector releases, retirement, the translation
+cache with its next-tile read-ahead, block-table fills as one-beat reads on
+the port, and the V unit's value reads, 20 staging sectors and MAC pace of one
+kept pair a cycle. The profiles are the gqa and scattered jobs of the test
+plan, and each figure is the mean over memory seeds 1 to 3 unless a table
+says otherwise. ``make sched-model`` prints every figure of this section.
 
-The model was calibrated against the first build before it was used. The
-comparison is given in the following table.
+The key window runs from the AR handshake of the job's first key read to the
+last key beat, and its ratio counts every beat the port carries in it. The
+model charges the window's empty port cycles by the rule the read port's
+counters use. An issue backlog is raised by the beat count of every read
+issued on AR and lowered by one every cycle, never below zero. In a cycle of
+the key window where the backlog is zero, one idle slot is charged to the
+first of these causes that holds AR issue in that cycle: AR stall, every read
+ID in use, reorder space, translation wait, no ready run, other. In the model
+a request still on its way from the run engine to AR issue counts as no ready
+run, the memory never stalls AR, and a cycle that issues a read with an empty
+backlog counts as other.
 
-=============== ====================== ===========================
-Profile         First build, make perf Model, same rules
-=============== ====================== ===========================
-gqa             73.5%                  73.1%
-scattered       84.2%                  82.0%
-=============== ====================== ===========================
+Lookahead Depth
+===============
 
-The rules weighed with the model and their figures are given in the following
-table, as port use with discarded lookahead beats and, after the slash,
-without them. Each rule is added to oldest tile first with 256 slots and 16
-open tiles unless the row says otherwise.
+The lookahead depth of plane k is the number of planes that a request for
+plane k may run ahead of its sector's last scored plane, so a depth of 0
+means that plane k is requested only after plane k − 1 is scored. In the
+model a lookahead request is made only when no ready run is waiting and a
+read ID is free. The depth table was chosen with
+``sched_model.py --search 64/256`` among 45 tables, as the one with the
+highest ratio on the worse of the two profiles whose discarded beats stay
+under 5% of the job's key beats on every seed. It is given in the following
+table.
 
-======================================================== ============== ============== ========
-Rule                                                     gqa            scattered      Adopted
-======================================================== ============== ============== ========
-First build                                              73.1 / 69.5%   82.0 / 76.1%
-Tail lookahead once every tile is open                   79.5 / 71.9%   89.3 / 79.9%   yes
-Tail lookahead, 384 slots                                72.0%          80.0%          no
-Tail lookahead, 192 slots                                78.0%          81.2%          no
-Tail lookahead, 8 open tiles                             76.8%          87.9%          no
-Tail lookahead, long runs and values held to 190 beats   67.1%          71.8%          no
-Tail lookahead, late runs of all tiles by age            78.3%          89.9%          no
-Tail lookahead, tiles open without the settle            76.7%          91.1%          no
-Tail lookahead in tile age order                         76.9%          85.4%          no
-Tail lookahead from two tiles before the last            79.4 / 71.3%   91.0 / 79.3%   no
-Tail lookahead, ready pool of 8 runs                     81.5 / 71.3%   89.6 / 79.0%   no
-Tail lookahead, oldest tile ahead from plane 4           79.9 / 71.8%   90.6 / 76.7%   no
-One lookahead at a time, renewed in the tail             82.4 / 67.8%   86.5 / 74.6%   no
-Deep lookahead for the whole job                         84.0 / 69.1%   92.2 / 72.4%   no
-======================================================== ============== ============== ========
+======== === === === === === === === === === === === ===
+Plane    0   1   2   3   4   5   6   7   8   9   10  11
+======== === === === === === === === === === === === ===
+Depth    0   0   0   0   0   1   1   1   2   2   2   2
+======== === === === === === === === === === === === ===
 
-More slots open more tiles early, so their late planes all fall into the tail,
-and the first tile retires later. The reorder-beat cap holds back plane-0 and
-plane-1 runs while no short run is ready, which costs more than it gives,
-because read IDs are rarely the limit in these profiles. Deep lookahead for the
-whole job raises the bus figure only by discarded beats and makes the
-scattered job longer. An earlier tail and a smaller ready pool do the same on
-a smaller scale, because the key phase does not get shorter. Renewing a single
-lookahead in the tail would keep two beats per slot without a gate, but it
-adds discarded beats and lengthens both jobs. Without translation misses the tail lookahead would give
-79.6% and 92.3%, so the misses cost the scattered job about three points and
-the gqa job almost none.
-The remaining idle cycles of the gqa job are mostly cycles with no ready run,
-about 700 of 7,000, while the last tiles' chains run, then about 350 with a
-full reorder buffer and 250 waiting for a translation.
+Lookahead from plane 4, or a depth of 2 or more from plane 5, discards 6 to
+25% of the scattered job's key beats. Lookahead of depth 1 from plane 2
+discards 7% (gqa) and 9% (scattered).
 
-Measured Figures
-================
+Beat Classes
+============
 
-The figures measured with the adopted rule are given in the following table.
-The ratio counts every read beat in the key window, as KEY_BEATS_P0 does. The
-figure without discarded beats takes away the discarded lookahead beats that
-the scheduler checker counts over the job. The column for the scheduler's
-branch was measured before the testbench changes of the append, invalidate
-and large-build work were merged. The release column is the merged design
-and testbench, seed 1, and the known issues give the spread over seeds.
+The beats of the model's key window with the depth table above are given by
+class in the following table, as means over the seeds. Query rows (32 beats)
+and the descriptor (2 beats) are read before the first key read in the model,
+so none fall in its window.
 
-=============== ========== ================== ========== ========== ============== ================
-Profile         make perf  Without discarded  Branch     Target     Model          First build
-=============== ========== ================== ========== ========== ============== ================
-gqa             77.2%      71.6% (394 beats)  78.9%      90%        79.5%          73.5%
-scattered       87.6%      83.4% (300 beats)  91.9%      90%        89.3%          84.2%
-offset_max      73.4%      73.4% (0 beats)    73.7%      reported   not modelled   72.8%
-=============== ========== ================== ========== ========== ============== ================
+=========== ======== ======== ========= ======= ====== ====== ============ ======
+Profile     Window   Scored   Discarded Value   Fill   Query  Descriptor   Cycles
+=========== ======== ======== ========= ======= ====== ====== ============ ======
+gqa         64/256   4,331    64        804     3      0      0            7,354
+gqa         96/384   4,337    88        804     3      0      0            7,923
+gqa         128/512  4,334    91        804     3      0      0            8,050
+scattered   64/256   5,113    230       883     3      0      0            8,122
+scattered   96/384   5,110    240       864     3      0      0            8,555
+scattered   128/512  5,110    240       864     3      0      0            8,597
+=========== ======== ======== ========= ======= ====== ====== ============ ======
+
+Upper Bound
+===========
+
+The bound holds for any scheduler under the block's fixed limits that sees
+the same death planes as one run of the model and keeps the depth table
+above. The window can carry at most B beats, the scored key beats of that
+run, the discarded beats allowed by the 5% rule (or the run's own, if more),
+every value beat of the job, its fills, query rows and descriptor. Each limit
+below is a length that no such window can be shorter than, and the ratio is
+at most B over the largest of them. Because every limit grows more slowly
+than B, counting beats that a real window would not carry keeps the bound
+valid.
+
+- Port. The first beat arrives no earlier than 200 cycles after the first key
+  AR, and the port carries one beat a cycle, so the window lasts at least
+  B + 200 cycles.
+- Read IDs. A read holds its ID for at least the 200-cycle latency plus its
+  beats. The fewest reads are one per run of adjacent live sectors of a page
+  plane, one per 16 beats of each 4 KiB piece of a run of adjacent kept value
+  sectors, and one per fill, so the window lasts at least
+  (200 × reads + B) / IDs.
+- Reorder space. Each beat holds a reorder entry from AR issue for at least
+  200 cycles, so the window lasts at least 200 × B / reorder beats.
+- Chain. A sector's plane k can go to AR once plane k − d − 1 is scored,
+  where d is the plane's depth, which takes 200 cycles of memory, 4 cycles to
+  release, 12 cycles to the run result and 14 cycles back to AR. A tile opens
+  once the older tiles' sectors beyond the free slots have released theirs.
+  Those sectors held a slot for at least their own chain, and their beats
+  used the port, so the opening is no earlier than the larger of their
+  shortest chain times summed over the slots and their fewest beats plus
+  200 cycles. The window then lasts at least the latest opening plus its
+  tile's deepest chain.
+- Tail. After a tile opens, all key beats of it and of the younger tiles
+  still cross the port, which sets a second limit from the same openings.
+
+The limits and the bound are given in the following table, in cycles, for
+the seed with the highest bound.
+
+=========== ======== ====== ====== ====== ====== ======== ====== ====== ======
+Profile     Window   B      Reads  Port   IDs    Reorder  Chain  Tail   Bound
+=========== ======== ====== ====== ====== ====== ======== ====== ====== ======
+gqa         64/256   5,472  1,095  5,672  3,507  4,275    4,326  4,545  96.5%
+gqa         96/384   5,480  1,093  5,680  2,334  2,854    4,332  4,552  96.5%
+gqa         128/512  5,476  1,095  5,676  1,754  2,139    4,327  4,548  96.5%
+scattered   64/256   6,440  1,029  6,640  3,316  5,031    5,032  5,327  97.0%
+scattered   96/384   6,436  1,026  6,636  2,205  3,352    5,032  5,324  97.0%
+scattered   128/512  6,436  1,026  6,636  1,653  2,514    5,032  5,324  97.0%
+=========== ======== ====== ====== ====== ====== ======== ====== ====== ======
+
+The port limit binds in every case, so the fixed limits leave room for 90% at
+64 IDs and 256 reorder beats. The bound takes its death planes from the
+model, and a scheduler with stronger thresholds in flight would fetch fewer
+key beats, which the bound does not cover.
+
+Read Window
+===========
+
+The model's own figures with the depth table are given in the following
+table, as the ratio with and without discarded beats, the discarded beats
+over the job's key beats, and the idle slots by cause.
+
+=========== ======== ======== ========= ========== ===========================
+Profile     Window   Ratio    Without   Discarded  Idle slots, ar/ids/rob/
+                              discarded            xlate/norun/other
+=========== ======== ======== ========= ========== ===========================
+gqa         64/256   70.7%    69.9%     1.4%       0/75/179/78/1818/397
+gqa         96/384   66.0%    64.9%     2.0%       0/0/144/0/2522/336
+gqa         128/512  65.0%    63.9%     2.0%       0/0/0/0/2815/329
+scattered   64/256   76.7%    73.9%     4.3%       0/17/236/0/1575/316
+scattered   96/384   72.7%    69.9%     4.5%       0/0/161/0/2092/258
+scattered   128/512  72.3%    69.5%     4.5%       0/0/0/0/2354/246
+=========== ======== ======== ========= ========== ===========================
+
+No window up to 128 IDs and 512 reorder beats reaches 92% in the model on
+either profile, and the larger windows give lower figures, so the read master
+keeps 64 IDs and 256 reorder beats. Most idle slots have no ready run, so the
+miss lies in the scheduler's run supply and not in the window. The cause of
+the lower figures at the larger windows has not been traced.
 
 =========
 Timing

@@ -25,6 +25,10 @@ PLANES = 12
 TILE_SECTORS = 64
 PAGE_SECTORS = 16
 TPS = 4
+VALUE_OFFSET = 12288     # 96 x H bytes into the page at H = 128
+QUERY_BEATS = 32        # 8 rows of 128 16-bit elements
+DESCRIPTOR_BEATS = 2
+IDLE_CAUSES = ("ar", "ids", "rob", "xlate", "norun", "other")
 
 
 # ============================================================================
@@ -62,6 +66,7 @@ class Config:
     ahead_by_age: bool = False    # lookahead for the oldest tile first
     ahead_always: bool = False    # the tail lookahead depth for the whole job
     oldest_ahead: int = 0         # lookahead of the oldest tile from this plane on, before younger runs
+    depth_by_plane: tuple = None  # planes a request may run ahead of its sector's last scored plane
     seed: int = 1
 
 
@@ -229,6 +234,14 @@ class PortModel:
         self.xlate_misses = 0
         self.opened_at = []
         self.retired_at = []
+        self.reads = []
+        self.backlog = 0
+        self.backlog_add = 0
+        self.backlog_zero = []
+        self.kept_sectors = {}
+        self.idle_slots = {}
+        self.last_plane = np.full(self.prune.sectors, -1)
+        self.dead_at = np.full(self.prune.sectors, -1)
 
     # ------------------------------------------------------------------------
     # Tiles
@@ -291,6 +304,7 @@ class PortModel:
             self.open.popleft()
             self.retired_at.append(self.cycle)
             kept = self.prune.retire(tile)
+            self.kept_sectors.update(kept)
             finished = sum(1 for s in self.tile_sectors(tile) if self.prune.alive[s].any())
             self.retired_slots = finished
             self.retiring = [tile, finished * self.cfg.retire_cycles_per_sector]
@@ -387,6 +401,8 @@ class PortModel:
         for run in self.run_slots:
             if run is None or not run.issued or run.child is not None or run.plane >= PLANES - 1:
                 continue
+            if self.cfg.depth_by_plane is not None:
+                limit = self.cfg.depth_by_plane[run.plane + 1]
             if oldest and (self.age(run.tile) != 0 or run.plane < self.cfg.oldest_ahead):
                 continue
             depth = run.depth
@@ -453,13 +469,25 @@ class PortModel:
         if ready is None:
             self.xlate_misses += 1
             ready = self.cycle + self.cfg.fill_latency
+            self.fill(line)
         self.xlate_lines[line] = ready
         ahead = ((page | 3) + 1) // 16
         if ahead != line and ahead not in self.xlate_lines and ahead * 16 < self.prune.sectors // 16:
             self.xlate_lines[ahead] = self.cycle + self.cfg.fill_latency
+            self.fill(ahead)
         while len(self.xlate_lines) > self.cfg.xlate_lines:
             del self.xlate_lines[next(iter(self.xlate_lines))]
         return max(0, ready - self.cycle)
+
+    def fill(self, line):
+        """One beat of 16 block-table entries, with reorder space of its own."""
+        burst = Burst("fill", 1, sectors=[line * PAGE_SECTORS])
+        burst.issued = self.cycle
+        burst.due = self.cycle + self.cfg.latency + 2
+        self.ids_used += 1
+        self.outstanding.append(burst)
+        self.reads.append(burst)
+        self.backlog_add += 1
 
     def value_issue(self):
         cfg = self.cfg
@@ -522,6 +550,8 @@ class PortModel:
         burst.due = self.cycle + cfg.latency + 2
         self.outstanding.append(burst)
         self.issue_order.append(burst)
+        self.reads.append(burst)
+        self.backlog_add += burst.beats
         if burst.kind == "key":
             burst.run.issued = True
             if self.first_key_ar is None:
@@ -545,6 +575,8 @@ class PortModel:
         self.bus.append(burst.kind)
         if burst.returned == burst.beats:
             self.outstanding.remove(burst)
+            if burst.kind == "fill":
+                self.ids_used -= 1
         if burst.kind == "key":
             self.last_key_beat = self.cycle
 
@@ -570,6 +602,10 @@ class PortModel:
             live, wasted = self.prune.score(sector, run.plane)
             if wasted:
                 self.discarded += 1
+            else:
+                self.last_plane[sector] = max(self.last_plane[sector], run.plane)
+                if not live:
+                    self.dead_at[sector] = run.plane
             finished = live and run.plane == PLANES - 1
             self.results.append((self.cycle + self.cfg.score_latency, run, sector, live, finished))
         else:
@@ -594,6 +630,12 @@ class PortModel:
     # Run
     # ------------------------------------------------------------------------
 
+    def account(self):
+        """Issue backlog of the port and the cause held at AR in this cycle."""
+        self.backlog_zero.append(self.backlog == 0)
+        self.backlog = max(0, self.backlog + self.backlog_add - 1)
+        self.backlog_add = 0
+
     def done(self):
         return (self.next_tile >= self.prune.tiles and not self.open and self.retiring is None
                 and not self.value_tiles and not self.value_requests and not self.pipe
@@ -612,6 +654,7 @@ class PortModel:
             self.value_issue()
             self.engine_issue()
             self.ar_issue()
+            self.account()
             self.cycle += 1
         if self.cycle >= limit:
             raise RuntimeError(f"schedule model stopped at its {limit}-cycle limit")
@@ -620,29 +663,203 @@ class PortModel:
     def report(self):
         lo, hi = self.first_key_ar, self.last_key_beat
         window = self.bus[lo:hi + 1]
-        beats = sum(1 for b in window if b is not None)
         cycles = len(window)
-        idle = {}
-        lag = self.cfg.latency + 2
-        for t, kind in enumerate(window):
-            if kind is not None:
-                continue
-            at = lo + t - lag
-            state = self.issue_state[at] if 0 <= at < len(self.issue_state) else "start"
-            cause = {"empty": "no runs", "pipeline": "no runs", "issue": "round trip"}.get(state, state)
-            idle[cause] = idle.get(cause, 0) + 1
+        beats = {kind: sum(1 for b in window if b == kind) for kind in ("key", "value", "fill")}
+        discarded = self.discarded
+        classes = {
+            "scored": beats["key"] - discarded,
+            "discarded": discarded,
+            "value": beats["value"],
+            "fill": beats["fill"],
+            "query": 0,
+            "descriptor": 0,
+        }
+        total = sum(classes.values())
+
+        # Idle slots, charged where the issue backlog is empty
+        names = {"stall": "ar", "ids": "ids", "rob": "rob", "xlate": "xlate", "empty": "norun",
+                 "pipeline": "norun"}
+        idle = {cause: 0 for cause in IDLE_CAUSES}
+        for t in range(lo, hi + 1):
+            if self.backlog_zero[t]:
+                idle[names.get(self.issue_state[t], "other")] += 1
+
         return {
             "cycles": cycles,
-            "beats": beats,
-            "ratio": beats / cycles,
-            "ratio_useful": (beats - self.discarded) / cycles,
+            "beats": total,
+            "ratio": total / cycles,
+            "ratio_useful": (total - discarded) / cycles,
+            "discarded_fraction": discarded / max(1, self.key_beats),
             "key_beats": self.key_beats,
             "value_beats": self.value_beats,
-            "discarded": self.discarded,
+            "discarded": discarded,
+            "classes": classes,
+            "job_classes": {"value": self.value_beats, "query": QUERY_BEATS,
+                            "descriptor": DESCRIPTOR_BEATS,
+                            "fill": sum(1 for r in self.reads if r.kind == "fill")},
             "idle": idle,
             "lookups": self.xlate_lookups,
             "misses": self.xlate_misses,
+            "last_plane": self.last_plane.copy(),
+            "dead_at": self.dead_at.copy(),
+            "kept": self.kept_sectors,
         }
+
+
+# ============================================================================
+# Upper bound
+# ============================================================================
+
+def chain_times(cfg, table):
+    """Cycles from a sector's plane-0 AR to the arrival and the result of each plane.
+
+    Plane k may be issued once plane k - table[k] - 1 is scored, and planes of a
+    sector go to AR in order."""
+    ar = []
+    scored = []
+    for k in range(PLANES):
+        parent = k - table[k] - 1
+        at = 0 if k == 0 else ar[-1] + 1
+        if parent >= 0:
+            at = max(at, scored[parent] + cfg.issue_latency)
+        ar.append(at)
+        scored.append(at + cfg.latency + cfg.release_latency + cfg.score_latency)
+    arrival = [at + cfg.latency for at in ar]
+    return arrival, scored
+
+
+def value_reads(sectors):
+    """Fewest reads for the values of the kept sectors of one page."""
+    reads = 0
+    runs = []
+    for s in sorted(sectors):
+        if runs and runs[-1][1] == s - 1:
+            runs[-1][1] = s
+        else:
+            runs.append([s, s])
+    for first, last in runs:
+        lo = VALUE_OFFSET + 768 * first
+        hi = VALUE_OFFSET + 768 * (last + 1)
+        while lo < hi:
+            piece = min(hi, (lo // 4096 + 1) * 4096) - lo
+            reads += -(-piece // 1024)
+            lo += piece
+    return reads
+
+
+def upper_bound(report, cfg, table):
+    """Upper bound of the key-window ratio for the death planes of one model run."""
+    last = report["last_plane"]
+    sectors = len(last)
+    fetched = last >= 0
+
+    # Beats that any schedule with these death planes may carry in the window
+    scored = int((last[fetched] + 1).sum())
+    discard = max(report["discarded"], int(DISCARD_LIMIT * scored / (1 - DISCARD_LIMIT)))
+    values = PLANES * len(report["kept"])
+    fills = report["job_classes"]["fill"]
+    beats = scored + discard + values + fills + QUERY_BEATS + DESCRIPTOR_BEATS
+
+    # Fewest reads: one per run of adjacent live sectors of a page plane
+    reads = fills
+    pages = (sectors + PAGE_SECTORS - 1) // PAGE_SECTORS
+    for page in range(pages):
+        span = last[page * PAGE_SECTORS:(page + 1) * PAGE_SECTORS]
+        for k in range(PLANES):
+            live = np.concatenate(([False], span >= k, [False]))
+            reads += int(np.count_nonzero(live[1:] & ~live[:-1]))
+        kept = [s - page * PAGE_SECTORS for s in report["kept"]
+                if page * PAGE_SECTORS <= s < (page + 1) * PAGE_SECTORS]
+        reads += value_reads(kept)
+
+    # Window limits
+    port = beats + cfg.latency
+    ids = (reads * cfg.latency + beats) / cfg.read_ids
+    rob = beats * cfg.latency / cfg.rob_beats
+
+    # A tile opens once enough older sectors have released their slots. Those
+    # sectors held a slot for at least their own chain, and their beats came
+    # over the port, so either sum sets the earliest opening.
+    arrival, done = chain_times(cfg, table)
+    planes = last[fetched]
+    hold = np.array([done[k] for k in planes])
+    tile_of = np.nonzero(fetched)[0] // TILE_SECTORS
+    chain = 0.0
+    tail = 0.0
+    for tile in range(int(tile_of.max()) + 1):
+        older = tile_of < tile
+        own = int(np.count_nonzero(tile_of == tile))
+        released = int(np.count_nonzero(older)) - (cfg.slots - own)
+        opened = 0.0
+        if released > 0:
+            by_slots = np.sort(hold[older])[:released].sum() / cfg.slots
+            by_port = cfg.latency + np.sort(planes[older] + 1)[:released].sum()
+            opened = max(by_slots, by_port)
+        start = opened + cfg.issue_latency
+        deepest = int(planes[tile_of == tile].max())
+        chain = max(chain, start + arrival[deepest] + 1)
+        younger = int((planes[tile_of >= tile] + 1).sum())
+        tail = max(tail, start + cfg.latency + younger)
+
+    limits = {"port": port, "ids": ids, "rob": rob, "chain": chain, "tail": tail}
+    length = max(limits.values())
+    return {"beats": beats, "reads": reads, "scored": scored, "discard": discard,
+            "values": values, "fills": fills, "limits": limits,
+            "binding": max(limits, key=limits.get), "ratio": beats / length}
+
+
+# ============================================================================
+# Lookahead depth and window
+# ============================================================================
+
+WINDOWS = ((64, 256), (96, 384), (128, 512))
+DISCARD_LIMIT = 0.05
+DEPTH_BY_PLANE = (0, 0, 0, 0, 0, 1, 1, 1, 2, 2, 2, 2)
+
+
+def depth_table(first, depth, deep=PLANES, deeper=0):
+    """No lookahead below plane first, then depth planes ahead, and deeper
+    planes ahead from plane deep."""
+    return tuple(0 if k < first else (depth if k < deep else deeper) for k in range(PLANES))
+
+
+def depth_candidates():
+    tables = [depth_table(PLANES, 0)]
+    for first in range(2, 10):
+        for depth in (1, 2, 3, 4):
+            tables.append(depth_table(first, depth))
+    for deep in (6, 7, 8):
+        for deeper in (2, 3, 4, 6):
+            tables.append(depth_table(5, 1, deep, deeper))
+    return tables
+
+
+def run_seeds(job, seeds, **settings):
+    reports = [PortModel(job, Config(seed=seed, **settings)).run() for seed in seeds]
+    mean = {k: float(np.mean([r[k] for r in reports]))
+            for k in ("ratio", "ratio_useful", "cycles", "beats", "discarded_fraction")}
+    mean["worst"] = min(r["ratio"] for r in reports)
+    mean["worst_discarded"] = max(r["discarded_fraction"] for r in reports)
+    return mean, reports
+
+
+def search(profiles, seeds, window):
+    """Best depth table whose discarded beats stay under the limit on every run."""
+    ids, rob = window
+    jobs = {p: perf_job(p) for p in profiles}
+    best = None
+    for table in depth_candidates():
+        figures = {p: run_seeds(jobs[p], seeds, read_ids=ids, rob_beats=rob,
+                                depth_by_plane=table)[0] for p in profiles}
+        allowed = all(f["worst_discarded"] < DISCARD_LIMIT for f in figures.values())
+        score = min(f["ratio"] for f in figures.values())
+        print(f"{ids:3d}/{rob:3d} {' '.join(map(str, table))}  "
+              + "  ".join(f"{p} {100 * f['ratio']:5.1f}% worst {100 * f['worst']:5.1f}% "
+                          f"disc {100 * f['worst_discarded']:4.1f}%" for p, f in figures.items())
+              + ("" if allowed else "  over limit"), flush=True)
+        if allowed and (best is None or score > best[0]):
+            best = (score, table)
+    return best
 
 
 # ============================================================================
@@ -665,6 +882,50 @@ RULES = {
 }
 
 
+def window_table(profiles, seeds, table):
+    """Beat classes, bound and model figure of each profile and window."""
+    print(f"lookahead depth by plane: {' '.join(map(str, table))}")
+    print()
+    print(f"{'profile':10} {'window':>7} {'scored':>6} {'disc':>5} {'value':>5} {'fill':>4} "
+          f"{'query':>5} {'desc':>4} {'cycles':>6} {'model':>6} {'useful':>6} {'disc%':>5} "
+          f"{'bound':>6} {'limit':>5}  idle slots ar/ids/rob/xlate/norun/other")
+    rows = []
+    for profile in profiles:
+        job = perf_job(profile)
+        for ids, rob in WINDOWS:
+            mean, reports = run_seeds(job, seeds, read_ids=ids, rob_beats=rob,
+                                      depth_by_plane=table)
+            cfg = Config(read_ids=ids, rob_beats=rob, depth_by_plane=table)
+            bounds = [upper_bound(r, cfg, table) for r in reports]
+            bound = max(bounds, key=lambda b: b["ratio"])
+            classes = {k: np.mean([r["classes"][k] for r in reports]) for k in reports[0]["classes"]}
+            idle = [np.mean([r["idle"][c] for r in reports]) for c in IDLE_CAUSES]
+            print(f"{profile:10} {ids:3d}/{rob:3d} {classes['scored']:6.0f} "
+                  f"{classes['discarded']:5.0f} {classes['value']:5.0f} {classes['fill']:4.0f} "
+                  f"{classes['query']:5.0f} {classes['descriptor']:4.0f} {mean['cycles']:6.0f} "
+                  f"{100 * mean['ratio']:5.1f}% {100 * mean['ratio_useful']:5.1f}% "
+                  f"{100 * mean['discarded_fraction']:4.1f}% {100 * bound['ratio']:5.1f}% "
+                  f"{bound['binding']:>5}  " + "/".join(f"{v:.0f}" for v in idle))
+            rows.append((profile, ids, rob, mean, bound))
+    print()
+    print("bound limits (cycles) and the counts they use, largest over the seeds")
+    for profile, ids, rob, mean, bound in rows:
+        limits = " ".join(f"{k} {v:.0f}" for k, v in bound["limits"].items())
+        print(f"{profile:10} {ids:3d}/{rob:3d} beats {bound['beats']} reads {bound['reads']} "
+              f"(scored {bound['scored']}, discard {bound['discard']}, value {bound['values']}, "
+              f"fill {bound['fills']})  {limits}")
+    return rows
+
+
+def decision(rows, target=0.90, margin=0.02):
+    for ids, rob in WINDOWS:
+        figures = [mean["worst"] for _, i, r, mean, _ in rows if (i, r) == (ids, rob)]
+        if figures and min(figures) >= target + margin:
+            return f"{ids}/{rob}: every profile and seed at {100 * min(figures):.1f}% or more"
+    return (f"window stays at {WINDOWS[0][0]}/{WINDOWS[0][1]}: no window up to "
+            f"{WINDOWS[-1][0]}/{WINDOWS[-1][1]} reaches {100 * (target + margin):.0f}% in the model")
+
+
 def main():
     parser = argparse.ArgumentParser(description="closed-loop key-phase schedule model")
     parser.add_argument("--profile", action="append", choices=["gqa", "scattered", "offset_max"])
@@ -672,12 +933,28 @@ def main():
     parser.add_argument("--slots", type=int, action="append")
     parser.add_argument("--open-tiles", type=int, default=16)
     parser.add_argument("--seeds", type=int, default=3)
+    parser.add_argument("--search", metavar="IDS/ROB",
+                        help="try lookahead depth tables at one window")
     args = parser.parse_args()
     profiles = args.profile or ["gqa", "scattered"]
-    rules = args.rules or ["build", "tail"]
+    seeds = range(1, args.seeds + 1)
+    if args.search:
+        window = tuple(int(v) for v in args.search.split("/"))
+        print("chosen", search(profiles, seeds, window))
+        return
+    if not args.rules:
+        rows = window_table(profiles, seeds, DEPTH_BY_PLANE)
+        print()
+        print("decision:", decision(rows))
+        return
+    rules_table(args, profiles)
+
+
+def rules_table(args, profiles):
+    rules = args.rules
     slots = args.slots or [256]
     print(f"{'profile':10} {'rules':15} {'slots':>5} {'ratio':>6} {'useful':>6} {'cycles':>6} "
-          f"{'key':>5} {'value':>5} {'disc':>4}  idle cycles by cause")
+          f"{'key':>5} {'value':>5} {'disc':>4}  idle slots by cause")
     for profile in profiles:
         job = perf_job(profile)
         for rule in rules:
@@ -690,12 +967,8 @@ def main():
                 mean = {k: float(np.mean([r[k] for r in reports]))
                         for k in ("ratio", "ratio_useful", "cycles", "key_beats", "value_beats",
                                   "discarded")}
-                causes = {}
-                for r in reports:
-                    for k, v in r["idle"].items():
-                        causes[k] = causes.get(k, 0) + v / len(reports)
-                idle = ", ".join(f"{k} {v:.0f}" for k, v in sorted(causes.items(),
-                                                                    key=lambda kv: -kv[1]))
+                idle = ", ".join(f"{c} {np.mean([r['idle'][c] for r in reports]):.0f}"
+                                 for c in IDLE_CAUSES)
                 print(f"{profile:10} {rule:15} {slot_count:5d} {100 * mean['ratio']:5.1f}% "
                       f"{100 * mean['ratio_useful']:5.1f}% {mean['cycles']:6.0f} "
                       f"{mean['key_beats']:5.0f} {mean['value_beats']:5.0f} "
