@@ -59,9 +59,27 @@ model-check:
 	python3 dv/model/bsk_model.py
 	python3 dv/model/bsk_append.py
 
-# Closed-loop schedule model of the bandwidth job (outside CI)
+# ----------------------------------------------------------------------------
+# Bandwidth: schedule model and bound, perf runs beside the model (outside CI)
+# ----------------------------------------------------------------------------
+
 sched-model:
 	python3 dv/model/sched_model.py
+
+# Every seed runs even when an earlier one misses its target, and the report
+# judges them together
+perf: $(patsubst %,$(CASE_DIR)/%/summary.txt,$(PERF_TESTS))
+	@awk '!/^#/ && NF && $$3 == "perf"' dv/tests/tests.txt | \
+	while read -r name seeds outcome args; do \
+	  build=small; case $$name in *_large) build=large ;; esac; \
+	  mkdir -p $(BUILD_DIR)/top/$$name; \
+	  for seed in $$(echo $$seeds | tr , ' '); do \
+	    echo "perf $$name seed $$seed $$args"; \
+	    $(call sim_run,rtl/bsk_$$build.f -f dv/chk/chk.f -f dv/tb/tb_top.f,tb_top,$$seed,$(call sim_random_state,$$seed,$(TOP)) +case=$(CASE_DIR)/$$name $$args) \
+	      > $(BUILD_DIR)/top/$$name/seed$$seed.log 2>&1 || true; \
+	  done; \
+	done
+	python3 dv/bin/perf_report.py --logs $(BUILD_DIR)/top
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -100,7 +118,6 @@ $(addprefix top-,$(TOP_TESTS) $(PERF_TESTS)): top-%: $(CASE_DIR)/%/summary.txt
 	  done; \
 	done
 
-perf: $(addprefix top-,$(PERF_TESTS))
 
 # ----------------------------------------------------------------------------
 # Reconfiguration: drain times, and the other queues against a calm rerun
