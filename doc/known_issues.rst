@@ -166,34 +166,24 @@ failing the suite. Such tests are listed in section 3.
   the weaknesses below.
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
-  4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
-  decode profile with 73.9% (``top-top_perf_gqa``) on the merged release.
-  The scattered-survivor profile meets it with 90.6%
-  (``top-top_perf_scattered``), and the offset-maximum case gives 73.6%. On
-  the fetch scheduler's branch, before the lane array, scoreboard, threshold
-  and V unit register copies were merged, the grouped case gave 75.5% and the
-  same cases run by the simulator with seeds 2 and 3 gave 76.1% and 77.6%
-  (grouped) and 88.8% and 90.2% (scattered), so the figure moves by a few
-  points with the memory's return order, and the scattered profile misses
-  the target with seed 2. The seeds were not rerun on the merged release.
-  Before the reorder buffer's burst records moved into a RAM and the fetch
-  timing changes, the two make targets gave 77.2% and 87.6%, and seeds 2 and
-  3 gave 74.1% and 77.2% (grouped) and 86.8% and 88.9% (scattered). The
-  cause of the drop from 75.5% to 73.9% in the merge has not been analysed.
-  On the scheduler's own branch, before the testbench changes of the append,
-  invalidate and large-build work were merged, the same target gave 78.9%
-  and 91.9%. The read memory model's latency and return rules did not
-  change in that merge, and the cause of the difference has not been found.
-  Earlier figures were 71.9% and 76.9% (first build) and 73.5% and 84.2%
-  (second attempt, slot reservation). The revised window added the tail
-  lookahead. Its other rules (a reorder-beat cap for long runs, late runs of
-  every open tile by age, earlier tile opening, 192 to 512 slots, 8 open
-  tiles) lost in the closed-loop schedule model (``make sched-model``), so
-  they were not built. In the model's grouped job the idle cycles of the key
-  phase are about 700 with no ready run while the last tiles' chains run, 350
-  with a full reorder buffer, 250 waiting for a translation fill and 140 with
-  every read ID in use, in a window of about 7,000 cycles. The
-  offset-maximum figure is 73.4%. ``top-top_perf_gqa`` fails on this miss.
+  4,096 tokens, group 8, H = 128, 200-cycle memory), missed on this release
+  by both profiles. The grouped decode profile gave 73.9%, 77.1% and 77.6%
+  with seeds 1 to 3 (``top_perf_gqa``) and the scattered-survivor profile
+  gave 90.6%, 88.8% and 90.2% (``top_perf_scattered``). Without discarded
+  lookahead beats the figures are 67.0 to 71.2% and 78.8 to 80.6%, and the
+  discarded beats are 8.3 to 9.3% and 11.1 to 11.7% of the window's beats,
+  above the 5% of key beats that lookahead is allowed. The offset-maximum
+  case gave 73.5%. The schedule model (``make sched-model``) bounds the
+  ratio at 96.5% (grouped) and 97.0% (scattered) with 64 read IDs and 256
+  reorder beats, and the port limit sets the bound at every window up to 128
+  and 512. Its own scheduler, with the lookahead depth by plane held to the
+  5% rule, gives 70.7% and 76.7% at 64 and 256 and less at the larger
+  windows, so no window reaches 92% in the model and the read window stays
+  at 64 and 256. Most of the model's idle slots have no ready run, so the
+  miss lies in the run supply. The read port does not yet print its idle
+  slots by cause, so the top level's loss has not been split by cause.
+  Earlier releases gave 71.9% to 78.9% (grouped) and 76.9% to 91.9%
+  (scattered) on single seeds.
 
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. The last run, on this release's RTL, gave 2,834 ps, the
@@ -214,9 +204,10 @@ failing the suite. Such tests are listed in section 3.
 
 The following tests fail and are kept outside ``make test``.
 
-- ``top-top_perf_gqa`` (``make perf``) fails on the bandwidth miss of
-  section 2. ``top-top_perf_scattered`` passes with seed 1 but misses the
-  target with seed 2, so it stays in this list.
+- ``perf`` fails on the bandwidth miss of section 2 and on the idle-slot
+  lines that the read port does not print yet. Its cases
+  ``top-top_perf_gqa`` (every seed) and ``top-top_perf_scattered`` (seed 2)
+  miss the target, and ``top-top_perf_scattered`` passes with seeds 1 and 3.
 
 4. Weaknesses
 -------------
@@ -285,12 +276,12 @@ The following tests fail and are kept outside ``make test``.
   lane hold round of ``make unit-fetch_sched``, which scores 400 cycles
   late, and they are why that round holds beats on one cluster only. Their
   effect on bandwidth has not been measured.
-- On a 131,072-token job of the grouped decode profile (``make
-  top-top_perf_long``, 200-cycle memory) read port 0 carried data on 54.8% of
-  the key-phase cycles, against 77.2% for the 4,096-token job of
-  ``top-top_perf_gqa`` in the same build. The translation cache answered
-  19,997 lookups with 348 misses (98.3% hits), while the job's block table
-  spans 128 lines of 16 entries, so about 220 lines were read more than once.
+- On a 131,072-token job of the grouped decode profile (``make perf``,
+  ``top_perf_long``, 200-cycle memory) read port 0 carried data on 55.4% of
+  the key-phase cycles, against 73.9% to 77.6% for the 4,096-token job of
+  ``top_perf_gqa`` in the same build. The translation cache answered
+  20,079 lookups with 327 misses (98.4% hits), while the job's block table
+  spans 128 lines of 16 entries, so about 200 line fills were repeats.
   No target is set for long jobs, and the cause of the lower ratio has not
   been analysed.
 - The value-path stall cycles of the bandwidth job are counted by
