@@ -89,11 +89,11 @@ targets are listed unchanged; misses and unbuilt features are in
 
 | Figure | Target | Measured by | Result |
 |---|---|---|---|
-| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 73.9%, missed |
-| The same, scattered-survivor profile | at least 90% | `make perf` | 90.6% with seed 1; 88.8% with seed 2 on the fetch scheduler's branch, so listed as missed (see known issues) |
-| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.6% |
-| The two profiles without discarded lookahead beats | reported beside | `make perf` | 67.0% (grouped), 80.6% (scattered) |
-| The same two profiles in the schedule model, with and without discarded lookahead beats | reported beside | `make sched-model` | 79.5% and 71.9% (grouped), 89.3% and 79.9% (scattered) |
+| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 73.9%, 77.1% and 77.6% with seeds 1 to 3, missed |
+| The same, scattered-survivor profile | at least 90% | `make perf` | 90.6%, 88.8% and 90.2% with seeds 1 to 3, missed with seed 2 |
+| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.5% |
+| The two profiles without discarded lookahead beats | reported beside | `make perf` | 67.0% to 71.2% (grouped), 78.8% to 80.6% (scattered) |
+| The same two profiles in the schedule model with the lookahead depth by plane, with and without discarded lookahead beats, and the upper bound | reported beside | `make sched-model` | 70.7% and 69.9% (grouped), 76.7% and 73.9% (scattered), bound 96.5% and 97.0% |
 | Block counters KEY_CYCLES and KEY_BEATS against the bus | equal | `make perf` | equal on all three cases |
 | Large build, KEY_CYCLES and KEY_BEATS of both ports against the bus, two clusters on each port | equal | `make test`, `make perf` | equal |
 | Large build, KEY_DATA_BEATS and VALUE_BEATS against the bus | every beat | `make test` | equal (`top_bus_counters_large`) |
