@@ -441,7 +441,38 @@ top_die_plane1                a query of ones, one key at 2047 in token 0 and
                               at planes 0 and 1 only (H = 64 and 128)
 top_one_tile                  jobs of exactly 256 and of 257 tokens at
                               H = 64 and 128
+top_append_long               an 8,192-token job at 10 bits of offset whose
+                              table spans eight cache lines, while 40 packets
+                              for another sequence arrive throughout and
+                              fenced jobs on a second queue read that
+                              sequence as it grows; 200-cycle latency. Also
+                              run on the large build
+top_merged_death              12 tiles, query of ones, offset 16: in every
+                              page two adjacent sectors outlive the rest, one
+                              holds the top key and survives and the other
+                              dies at plane 5, 6 or 7, so a merged run of the
+                              two carries a lookahead beat of a dead sector;
+                              seeds 1 to 3
+top_slverr_deep               SLVERR on plane 11 of a surviving sector in the
+                              last tile of a 6-tile job whose other sectors
+                              die at planes 1, 2, 8, 9 or 10, then a good
+                              job; KEY_READ fault with address and lpage
+top_reuse_deep                three jobs (20 tiles, 2,500 tokens at H = 64,
+                              1,800 tokens) whose sectors die at planes 7 to
+                              10, so slots are freed with late lookahead
+                              planes in flight and reused by younger tiles
+                              and the next job; 20% backpressure
+top_fixed_latency             the memory's latency fixed at 200 (24 with
+                              seed 3) and no backpressure, a few sectors of
+                              the last two tiles live to plane 11 while the
+                              rest die at plane 1, so lookahead planes of one
+                              slot return on consecutive cycles
 ============================  ===============================================
+
+``top_slverr_deep``, ``top_reuse_deep`` and ``top_fixed_latency`` lean on
+lookahead past one plane, which the scheduler gives only once every tile of
+the job is open, so before the lookahead depth by plane is built they test
+that tail alone.
 
 Unit bench stimulus
 -------------------
@@ -534,6 +565,12 @@ top_fence_three_large         clusters 0 to 2 fenced under load: all eight
                               jobs finish on cluster 3; with all four fenced
                               a rung job reads nothing until the fence is
                               cleared, then runs on cluster 0
+top_fence_commit_large        a 3,000-token job with one entry of another
+                              tenant runs with the tenant check off until all
+                              four clusters are fenced; the check is
+                              committed on while the job waits in its ring,
+                              so its second dispatch gives a TENANT fault on
+                              that entry, then a good job runs
 ============================  ===============================================
 
 Append, invalidate and quiesce cases
@@ -1050,6 +1087,16 @@ minutes.
 16 on the large build, two clusters on each read port, and compares the key
 windows and beat counters of both ports with the bus as ``BUS_COUNTERS``
 does. It reports the data ratio of each port and has no target.
+
+``make perf`` runs every seed of every line with outcome ``perf`` and then
+``dv/bin/perf_report.py``, which prints for each run the ratio, the ratio
+without the discarded lookahead beats that the scheduler checker counts, the
+discarded beats over the window's beats and the idle slots by cause from the
+``PERF idle port=...`` lines, with the schedule model's figures for the same
+profile and memory seed beside them. The report fails when a line is
+missing, a run has an error other than the target miss, or a gqa or
+scattered run is under 90%. The gqa and scattered cases run with seeds 1 to
+3.
 
 All values are U[-2048, 2048). The model reports the following key sector
 fetch fractions per plane for an ideal threshold (tiles in order, every plane
