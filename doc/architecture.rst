@@ -982,8 +982,13 @@ scattered   128/512  72.3%    69.5%     4.5%       0/0/0/0/2354/246
 No window up to 128 IDs and 512 reorder beats reaches 92% in the model on
 either profile, and the larger windows give lower figures, so the read master
 keeps 64 IDs and 256 reorder beats. Most idle slots have no ready run, so the
-miss lies in the scheduler's run supply and not in the window. The cause of
-the lower figures at the larger windows has not been traced.
+miss lies in the scheduler's run supply and not in the window. Of the gqa
+job's 1,818 such slots at 64/256, 703 fall while the next tile waits for
+scoreboard slots and the rest after the last tile has opened. At 128/512
+the first part grows to 1,660, because the wider window fills the slots
+sooner. With 384 or 512 slots (``sched_model.py --slots 384 --slots 512``)
+the best figures are 69.3% (gqa) and 83.2% (scattered, with 5.8% of its key
+beats discarded), still short of 92%.
 
 Measured Figures
 ================

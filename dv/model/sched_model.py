@@ -238,6 +238,7 @@ class PortModel:
         self.backlog = 0
         self.backlog_add = 0
         self.backlog_zero = []
+        self.tiles_waiting = []
         self.kept_sectors = {}
         self.idle_slots = {}
         self.last_plane = np.full(self.prune.sectors, -1)
@@ -633,6 +634,7 @@ class PortModel:
     def account(self):
         """Issue backlog of the port and the cause held at AR in this cycle."""
         self.backlog_zero.append(self.backlog == 0)
+        self.tiles_waiting.append(self.next_tile < self.prune.tiles)
         self.backlog = max(0, self.backlog + self.backlog_add - 1)
         self.backlog_add = 0
 
@@ -680,9 +682,12 @@ class PortModel:
         names = {"stall": "ar", "ids": "ids", "rob": "rob", "xlate": "xlate", "empty": "norun",
                  "pipeline": "norun"}
         idle = {cause: 0 for cause in IDLE_CAUSES}
+        norun_opening = 0
         for t in range(lo, hi + 1):
             if self.backlog_zero[t]:
-                idle[names.get(self.issue_state[t], "other")] += 1
+                cause = names.get(self.issue_state[t], "other")
+                idle[cause] += 1
+                norun_opening += cause == "norun" and self.tiles_waiting[t]
 
         return {
             "cycles": cycles,
@@ -698,6 +703,7 @@ class PortModel:
                             "descriptor": DESCRIPTOR_BEATS,
                             "fill": sum(1 for r in self.reads if r.kind == "fill")},
             "idle": idle,
+            "norun_opening": norun_opening,
             "lookups": self.xlate_lookups,
             "misses": self.xlate_misses,
             "last_plane": self.last_plane.copy(),
@@ -882,9 +888,9 @@ RULES = {
 }
 
 
-def window_table(profiles, seeds, table):
+def window_table(profiles, seeds, table, slots=256):
     """Beat classes, bound and model figure of each profile and window."""
-    print(f"lookahead depth by plane: {' '.join(map(str, table))}")
+    print(f"lookahead depth by plane: {' '.join(map(str, table))}, {slots} slots")
     print()
     print(f"{'profile':10} {'window':>7} {'scored':>6} {'disc':>5} {'value':>5} {'fill':>4} "
           f"{'query':>5} {'desc':>4} {'cycles':>6} {'model':>6} {'useful':>6} {'disc%':>5} "
@@ -893,9 +899,9 @@ def window_table(profiles, seeds, table):
     for profile in profiles:
         job = perf_job(profile)
         for ids, rob in WINDOWS:
-            mean, reports = run_seeds(job, seeds, read_ids=ids, rob_beats=rob,
+            mean, reports = run_seeds(job, seeds, read_ids=ids, rob_beats=rob, slots=slots,
                                       depth_by_plane=table)
-            cfg = Config(read_ids=ids, rob_beats=rob, depth_by_plane=table)
+            cfg = Config(read_ids=ids, rob_beats=rob, slots=slots, depth_by_plane=table)
             bounds = [upper_bound(r, cfg, table) for r in reports]
             bound = max(bounds, key=lambda b: b["ratio"])
             classes = {k: np.mean([r["classes"][k] for r in reports]) for k in reports[0]["classes"]}
@@ -906,7 +912,12 @@ def window_table(profiles, seeds, table):
                   f"{100 * mean['ratio']:5.1f}% {100 * mean['ratio_useful']:5.1f}% "
                   f"{100 * mean['discarded_fraction']:4.1f}% {100 * bound['ratio']:5.1f}% "
                   f"{bound['binding']:>5}  " + "/".join(f"{v:.0f}" for v in idle))
+            mean["norun_opening"] = np.mean([r["norun_opening"] for r in reports])
             rows.append((profile, ids, rob, mean, bound))
+    print()
+    print("no-ready-run slots while tiles wait to open (the rest come after the last opens)")
+    for profile, ids, rob, mean, bound in rows:
+        print(f"{profile:10} {ids:3d}/{rob:3d} {mean['norun_opening']:6.0f}")
     print()
     print("bound limits (cycles) and the counts they use, largest over the seeds")
     for profile, ids, rob, mean, bound in rows:
@@ -943,9 +954,11 @@ def main():
         print("chosen", search(profiles, seeds, window))
         return
     if not args.rules:
-        rows = window_table(profiles, seeds, DEPTH_BY_PLANE)
-        print()
-        print("decision:", decision(rows))
+        for slot_count in args.slots or [256]:
+            rows = window_table(profiles, seeds, DEPTH_BY_PLANE, slot_count)
+            print()
+            print("decision:", decision(rows))
+            print()
         return
     rules_table(args, profiles)
 
