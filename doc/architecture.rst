@@ -915,8 +915,8 @@ above. The window can carry at most B beats, the scored key beats of that
 run, the discarded beats allowed by the 5% rule (or the run's own, if more),
 every value beat of the job, its fills, query rows and descriptor. Each limit
 below is a length that no such window can be shorter than, and the ratio is
-at most B over the largest of them. Because every limit grows more slowly
-than B, counting beats that a real window would not carry keeps the bound
+at most B over the largest of them. B over each limit never falls as B
+grows, so counting beats that a real window would not carry keeps the bound
 valid.
 
 - Port. The first beat arrives no earlier than 200 cycles after the first key
@@ -930,8 +930,9 @@ valid.
 - Reorder space. Each beat holds a reorder entry from AR issue for at least
   200 cycles, so the window lasts at least 200 × B / reorder beats.
 - Chain. A sector's plane k can go to AR once plane k − d − 1 is scored,
-  where d is the plane's depth, which takes 200 cycles of memory, 4 cycles to
-  release, 12 cycles to the run result and 14 cycles back to AR. A tile opens
+  where d is the plane's depth. A round trip takes 200 cycles of memory and
+  the block's own 4 cycles to release, 12 cycles to the run result and 14
+  cycles back to AR, as the model has them. A tile opens
   once the older tiles' sectors beyond the free slots have released theirs.
   Those sectors held a slot for at least their own chain, and their beats
   used the port, so the opening is no earlier than the larger of their
