@@ -64,7 +64,8 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit and top-level testbenches in the simulator on both builds, judged against the known issues |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make perf` | the bandwidth cases of the test plan (outside CI) |
+| `make perf` | the bandwidth cases of the test plan over their seeds, reported beside the schedule model (outside CI) |
+| `make sched-model` | the schedule model's beat counts, upper bound and figures at three read windows (outside CI) |
 | `make top-NAME` | one top-level case; a name ending in `_large` runs on the large build |
 | `make reconfig` | drain times of quiesce, abort and invalidate, and the other queues against a calm rerun (outside CI) |
 | `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns, with cells, registers and area per unit (outside CI) |
