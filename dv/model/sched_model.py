@@ -240,9 +240,7 @@ class PortModel:
         self.backlog_zero = []
         self.tiles_waiting = []
         self.kept_sectors = {}
-        self.idle_slots = {}
         self.last_plane = np.full(self.prune.sectors, -1)
-        self.dead_at = np.full(self.prune.sectors, -1)
 
     # ------------------------------------------------------------------------
     # Tiles
@@ -473,7 +471,9 @@ class PortModel:
             self.fill(line)
         self.xlate_lines[line] = ready
         ahead = ((page | 3) + 1) // 16
-        if ahead != line and ahead not in self.xlate_lines and ahead * 16 < self.prune.sectors // 16:
+        # The read-ahead fill needs an ID besides the one of the read that asked
+        if ahead != line and ahead not in self.xlate_lines and ahead * 16 < self.prune.sectors // 16 \
+                and self.ids_used + 1 < self.cfg.read_ids:
             self.xlate_lines[ahead] = self.cycle + self.cfg.fill_latency
             self.fill(ahead)
         while len(self.xlate_lines) > self.cfg.xlate_lines:
@@ -605,8 +605,6 @@ class PortModel:
                 self.discarded += 1
             else:
                 self.last_plane[sector] = max(self.last_plane[sector], run.plane)
-                if not live:
-                    self.dead_at[sector] = run.plane
             finished = live and run.plane == PLANES - 1
             self.results.append((self.cycle + self.cfg.score_latency, run, sector, live, finished))
         else:
@@ -707,7 +705,6 @@ class PortModel:
             "lookups": self.xlate_lookups,
             "misses": self.xlate_misses,
             "last_plane": self.last_plane.copy(),
-            "dead_at": self.dead_at.copy(),
             "kept": self.kept_sectors,
         }
 
