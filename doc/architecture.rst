@@ -998,29 +998,30 @@ The figures of ``make perf`` on this release are given in the following
 table. The RTL has the tail lookahead of the previous section and not yet
 the depth table, and the read port does not yet count idle slots by cause.
 The discarded share is taken over the window's beats, as the scheduler
-checker counts discarded beats over the job. The model column is the schedule
-model with the depth table at the same memory seed.
+checker counts discarded beats over the job. The model columns give the
+schedule model at the same memory seed, with the tail lookahead the RTL has
+(``perf_report.py --model-rules tail``) and with the depth table (the
+default of ``make perf``).
 
-==================== ===== ======== ========= ========== ======
-Case                 Seed  Ratio    Without   Discarded  Model
-                                    discarded
-==================== ===== ======== ========= ========== ======
-top_perf_gqa         1     73.9%    67.0%     9.3%       72.1%
-top_perf_gqa         2     77.1%    70.6%     8.4%       70.3%
-top_perf_gqa         3     77.6%    71.2%     8.3%       69.8%
-top_perf_scattered   1     90.6%    80.6%     11.1%      76.0%
-top_perf_scattered   2     88.8%    78.8%     11.3%      76.9%
-top_perf_scattered   3     90.2%    79.6%     11.7%      77.2%
+==================== ===== ======== ========= ========== ======== ========
+Case                 Seed  Ratio    Without   Discarded  Model,   Model,
+                                    discarded            tail     depth
+==================== ===== ======== ========= ========== ======== ========
+top_perf_gqa         1     73.9%    67.0%     9.3%       77.5%    72.1%
+top_perf_gqa         2     77.1%    70.6%     8.4%       79.1%    70.3%
+top_perf_gqa         3     77.6%    71.2%     8.3%       80.0%    69.8%
+top_perf_scattered   1     90.6%    80.6%     11.1%      90.6%    76.0%
+top_perf_scattered   2     88.8%    78.8%     11.3%      90.0%    76.9%
+top_perf_scattered   3     90.2%    79.6%     11.7%      91.4%    77.2%
 top_perf_offset_max  1     73.5%    73.5%     0.0%
 top_perf_ports_large 1     19.4%    18.1%     6.4%
 top_perf_long        1     55.4%    51.4%     7.2%
-==================== ===== ======== ========= ========== ======
+==================== ===== ======== ========= ========== ======== ========
 
-The large build's figure joins both ports' key windows. The top level
-carries more beats than the model because its lookahead is not held to 5%.
-Without the discarded beats it is within four points of the model on gqa and
-about six points above it on scattered, so the model's own scheduler is not
-a limit for the RTL.
+The large build's figure joins both ports' key windows. With the RTL's own
+rule the model matches the scattered job within 1.2 points and is 2.0 to 3.6
+points above the gqa job. Both carry more beats than the depth table allows,
+because the tail lookahead discards 6 to 15% of the window's beats.
 
 =========
 Timing

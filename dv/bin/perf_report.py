@@ -101,13 +101,14 @@ def parse(path):
 # Model
 # ============================================================================
 
-def model_runs(profiles, seeds):
+def model_runs(profiles, seeds, rules):
     import sched_model as sm
+    settings = {"depth_by_plane": sm.DEPTH_BY_PLANE} if rules == "depth" else sm.RULES[rules]
     figures = {}
     for profile in profiles:
         job = sm.perf_job(profile)
         for seed in seeds:
-            report = sm.PortModel(job, sm.Config(seed=seed, depth_by_plane=sm.DEPTH_BY_PLANE)).run()
+            report = sm.PortModel(job, sm.Config(seed=seed, **settings)).run()
             total = report["beats"]
             figures[profile, seed] = {
                 "ratio": report["ratio"], "useful": report["ratio_useful"],
@@ -132,12 +133,15 @@ def main():
     parser.add_argument("--logs", default="build/top", help="folder of the top-level logs")
     parser.add_argument("--tests", default="dv/tests/tests.txt")
     parser.add_argument("--no-model", action="store_true")
+    parser.add_argument("--model-rules", default="depth",
+                        help="depth for the lookahead depth by plane, or a rule of the model")
     args = parser.parse_args()
 
     rows = perf_rows(args.tests)
     judged = sorted({(JUDGED[name], seed) for name, seed in rows if name in JUDGED})
     model = {} if args.no_model else model_runs(sorted({p for p, _ in judged}),
-                                                sorted({s for _, s in judged}))
+                                                sorted({s for _, s in judged}),
+                                                args.model_rules)
 
     failures = []
     print(f"{'case':24} {'seed':>4} {'cycles':>6} {'beats':>5} {'ratio':>6} {'useful':>6} "

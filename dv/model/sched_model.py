@@ -900,6 +900,10 @@ def window_table(profiles, seeds, table, slots=256):
                                       depth_by_plane=table)
             cfg = Config(read_ids=ids, rob_beats=rob, slots=slots, depth_by_plane=table)
             bounds = [upper_bound(r, cfg, table) for r in reports]
+            for report, limit in zip(reports, bounds):
+                if report["ratio"] > limit["ratio"]:
+                    raise RuntimeError(f"{profile} {ids}/{rob}: model {report['ratio']:.4f} "
+                                       f"above its bound {limit['ratio']:.4f}")
             bound = max(bounds, key=lambda b: b["ratio"])
             classes = {k: np.mean([r["classes"][k] for r in reports]) for k in reports[0]["classes"]}
             idle = [np.mean([r["idle"][c] for r in reports]) for c in IDLE_CAUSES]
