@@ -26,6 +26,7 @@ module bsk_lane_array_chk
 
     input logic                 sb_stall,
     input logic                 sb_rd_valid,
+    input logic                 sb_rd_request,
     input logic                 sb_wr_valid,
     input logic [SB_SLOT_W-1:0] sb_wr_slot,
     input logic                 sb_wr_copies_agree,
@@ -100,6 +101,10 @@ module bsk_lane_array_chk
 
   a_no_read_in_stall :
   assert property (sb_stall |-> !sb_rd_valid);
+
+  a_read_request :
+  assert property (sb_rd_valid == (sb_rd_request && !sb_stall && !job_stop))
+  else $error("the scoreboard read valid is not the request outside a stall");
 
   a_no_write_in_stall :
   assert property (sb_stall |-> !sb_wr_valid);
@@ -243,6 +248,7 @@ bind bsk_lane_array bsk_lane_array_chk #(
     .key_run(key_beat.run),
     .sb_stall(sb.stall),
     .sb_rd_valid(sb.rd_valid),
+    .sb_rd_request(sb.rd_request),
     .sb_wr_valid(sb.wr_valid),
     .sb_wr_slot(sb.wr_slot),
     .sb_wr_copies_agree(sb.wr_slot_copy == {SB_WRITE_COPIES{sb.wr_slot}}),

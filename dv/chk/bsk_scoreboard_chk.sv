@@ -22,6 +22,8 @@ module bsk_scoreboard_chk
     input logic sb_stall_copies_agree,
     input logic pool_head_agrees,
     input logic sb_rd_valid,
+    input logic sb_rd_request,
+    input logic stall_bank_agrees,
     input logic sb_wr_valid,
 
     input logic [  SB_SLOT_W:0] free_count,
@@ -202,6 +204,14 @@ module bsk_scoreboard_chk
   assert property (sb_stall |-> !sb_rd_valid && !sb_wr_valid)
   else $error("lane access during a stall cycle");
 
+  a_read_requested :
+  assert property (sb_rd_valid |-> sb_rd_request)
+  else $error("lane read without a read request");
+
+  a_stall_bank :
+  assert property (stall_bank_agrees)
+  else $error("a registered stall bank differs from the stall and the retirement head's bank");
+
   a_stall_copies :
   assert property (sb_stall_copies_agree)
   else $error("a lane copy of the stall differs from the stall");
@@ -371,6 +381,9 @@ bind bsk_scoreboard bsk_scoreboard_chk #(
     .pool_head_agrees (u_pool.list_count_q == '0
                        || u_pool.list_head_q == u_pool.list_q[u_pool.head_q]),
     .sb_rd_valid      (sb.rd_valid),
+    .sb_rd_request    (sb.rd_request),
+    .stall_bank_agrees(stall_bank_q[0] == {SB_WRITE_COPIES{stall_q && !retire_slot[0]}}
+                       && stall_bank_q[1] == {SB_WRITE_COPIES{stall_q && retire_slot[0]}}),
     .sb_wr_valid      (sb.wr_valid),
     .free_count       (slot.free_count),
     .reserve_valid    (slot.reserve_valid),

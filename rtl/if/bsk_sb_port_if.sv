@@ -8,8 +8,10 @@ interface bsk_sb_port_if
   parameter int unsigned NLANES = LANES
 ) ();
 
-  // Read data returns SB_RD_LATENCY cycles after rd_valid
+  // Read data returns SB_RD_LATENCY cycles after rd_valid. rd_request is
+  // the lanes' registered request without the stall, for the address select.
   logic                                     rd_valid;
+  logic                                     rd_request;
   logic [SB_SLOT_W-1:0]                     rd_slot;
   logic signed [NLANES-1:0][SCORE_W-1:0]    rd_scores;
   logic [NLANES-1:0]                        rd_live;
@@ -29,13 +31,13 @@ interface bsk_sb_port_if
   logic                                     stall_shared;
 
   modport lanes(
-    output rd_valid, output rd_slot, input rd_scores, input rd_live,
+    output rd_valid, output rd_request, output rd_slot, input rd_scores, input rd_live,
     output wr_valid, output wr_slot, output wr_slot_copy, output wr_scores, output wr_live,
     input stall, input stall_lanes, input stall_shared
   );
 
   modport sb(
-    input rd_valid, input rd_slot, output rd_scores, output rd_live,
+    input rd_valid, input rd_request, input rd_slot, output rd_scores, output rd_live,
     input wr_valid, input wr_slot, input wr_slot_copy, input wr_scores, input wr_live,
     output stall, output stall_lanes, output stall_shared
   );

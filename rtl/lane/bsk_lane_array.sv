@@ -278,8 +278,22 @@ module bsk_lane_array
   logic signed [SCORE_W-1:0] old_score_3 [LANES];
   logic        [  LANES-1:0] old_live_3;
 
-  assign sb.rd_valid = stage_valid[1] && (stage_item[1].plane != '0) && advance && !job.stop;
-  assign sb.rd_slot  = read_slot;
+  // The request is a register of its own, equal to a valid stage 1 above
+  // plane 0, and leaves the stall to the read valid. The scoreboard selects
+  // the RAM address from the request alone.
+  logic read_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.stop) begin
+      read_request <= 1'b0;
+    end else if (advance) begin
+      read_request <= beat_valid && (beat_plane != '0);
+    end
+  end
+
+  assign sb.rd_request = read_request;
+  assign sb.rd_valid   = read_request && advance && !job.stop;
+  assign sb.rd_slot    = read_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job.stop) begin

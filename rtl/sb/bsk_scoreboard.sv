@@ -80,10 +80,7 @@ module bsk_scoreboard
   // Score banks
   // ==========================================================================
 
-  logic  [ SB_BANKS-1:0]                  bank_rd_en;
-  logic  [ SB_BANKS-1:0][BANK_ADDR_W-1:0] bank_rd_addr;
   logic  [ SB_BANKS-1:0][     WORD_W-1:0] bank_rd_data;
-  logic  [ SB_BANKS-1:0]                  bank_wr_en;
   logic                                   lane_rd_bank_q;
   word_t                                  lane_rd_word;
   word_t                                  lane_wr_word;
@@ -96,36 +93,52 @@ module bsk_scoreboard
   assign lane_wr_word.scores = sb.wr_scores;
 
   // Each bank is split into column groups, each written at its own copy of
-  // the write slot, so that no register drives the address pins of every
-  // tile. A bank reads at the lane slot whenever the lanes read it, because
-  // retirement only takes a bank the lanes leave free. The address select
-  // therefore waits on neither the stall nor the retirement arbitration.
+  // the write slot, bank bit included, so that no net drives the address or
+  // enable pins of every tile.
+  //
+  // A bank reads at the lane slot whenever the lanes ask for it, because
+  // retirement only takes a bank the lanes leave free, or any bank in a stall
+  // cycle. The lanes' request has no stall term, and the bank that a stall
+  // hands to retirement is registered a cycle ahead, once per column group,
+  // so no stall logic reaches the address pins.
+  //
+  // The banks read in every cycle out of reset. Read data is used only in the
+  // cycle after its read, so a read that nobody asked for is harmless, and
+  // the enable pins are driven by register copies alone.
   localparam int unsigned GROUP_W = WORD_W / SB_WRITE_COPIES;
 
   if (WORD_W % SB_WRITE_COPIES != 0) begin : g_bad_copies
     $error("SB_WRITE_COPIES must divide the scoreboard word");
   end
 
-  for (genvar b = 0; b < SB_BANKS; b++) begin : g_bank
-    logic lane_here;
+  (* dont_touch = "true" *) logic [SB_BANKS-1:0][SB_WRITE_COPIES-1:0] stall_bank_q;
+  (* dont_touch = "true" *) logic [SB_BANKS-1:0][SB_WRITE_COPIES-1:0] read_on_q;
+  logic                                                             stall_next;
 
-    assign lane_here = sb.rd_valid && sb.rd_slot[0] == 1'(b);
-    assign bank_rd_en[b] = lane_here || (read_ready && retire_slot[0] == 1'(b));
-    assign bank_rd_addr[b] = lane_here ? BANK_ADDR_W'(sb.rd_slot[SLOT_W-1:1])
-                                       : BANK_ADDR_W'(retire_slot[SLOT_W-1:1]);
-    assign bank_wr_en[b] = sb.wr_valid && sb.wr_slot[0] == 1'(b);
+  for (genvar b = 0; b < SB_BANKS; b++) begin : g_bank
+    logic lane_wants;
+
+    assign lane_wants = sb.rd_request && sb.rd_slot[0] == 1'(b);
 
     for (genvar g = 0; g < SB_WRITE_COPIES; g++) begin : g_columns
+      logic                   write_here;
+      logic [BANK_ADDR_W-1:0] read_addr;
+
+      assign write_here = sb.wr_valid && sb.wr_slot_copy[g][0] == 1'(b);
+
+      assign read_addr = (lane_wants && !stall_bank_q[b][g]) ? BANK_ADDR_W'(sb.rd_slot[SLOT_W-1:1])
+                                                             : BANK_ADDR_W'(retire_slot[SLOT_W-1:1]);
+
       bsk_ram_1r1w #(
           .WIDTH(GROUP_W),
           .DEPTH(BANK_DEPTH)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (bank_wr_en[b]),
+          .wr_en  (write_here),
           .wr_addr(BANK_ADDR_W'(sb.wr_slot_copy[g][SLOT_W-1:1])),
           .wr_data(lane_wr_word[g*GROUP_W+:GROUP_W]),
-          .rd_en  (bank_rd_en[b]),
-          .rd_addr(bank_rd_addr[b]),
+          .rd_en  (read_on_q[b][g]),
+          .rd_addr(read_addr),
           .rd_data(bank_rd_data[b][g*GROUP_W+:GROUP_W])
       );
     end
@@ -250,7 +263,7 @@ module bsk_scoreboard
   assign stage_busy = pipe_valid_q || out_count_q != '0;
 
   assign read_ready = phase_q == PH_SLOTS && head_valid && head.slot_valid && credit;
-  assign bank_busy = sb.rd_valid && sb.rd_slot[0] == head.slot[0];
+  assign bank_busy = sb.rd_request && sb.rd_slot[0] == head.slot[0];
   assign issue_start = phase_q == PH_START && credit;
   assign issue_end = phase_q == PH_END && credit;
   assign in_pop = phase_q == PH_SLOTS && head_valid && (retire_issue || !head.slot_valid);
@@ -319,6 +332,7 @@ module bsk_scoreboard
   // The lanes keep their bank unless retirement has waited RETIRE_WAIT
   // cycles. The stall then frees both banks for one cycle.
   assign retire_issue = read_ready && (stall_q || !bank_busy);
+  assign stall_next   = read_ready && !retire_issue && wait_q == WAIT_W'(RETIRE_WAIT - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || job.stop) begin
@@ -331,7 +345,27 @@ module bsk_scoreboard
       if (wait_q != WAIT_W'(RETIRE_WAIT)) begin
         wait_q <= wait_q + 1'b1;
       end
-      stall_q <= wait_q == WAIT_W'(RETIRE_WAIT - 1);
+      stall_q <= stall_next;
+    end
+  end
+
+  // A head that is about to stall the lanes cannot pop in that cycle, so its
+  // bank is already known
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < SB_BANKS; b++) begin
+      if (!rst_n || job.stop) begin
+        stall_bank_q[b] <= '0;
+      end else begin
+        stall_bank_q[b] <= {SB_WRITE_COPIES{stall_next && retire_slot[0] == 1'(b)}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_on_q <= '0;
+    end else begin
+      read_on_q <= '1;
     end
   end
 

@@ -236,6 +236,7 @@ module tb_scoreboard_bench
     job.start             <= 1'b0;
     job.stop              <= 1'b0;
     sb.rd_valid           <= 1'b0;
+    sb.rd_request         <= 1'b0;
     sb.wr_valid           <= 1'b0;
     slot.reserve_valid    <= 1'b0;
     slot.alloc_valid      <= 1'b0;
@@ -251,14 +252,6 @@ module tb_scoreboard_bench
 
   task automatic check_outputs();
     int free_now;
-
-    // Lane read data of the previous cycle
-    if (read_pending) begin
-      if (sb.rd_scores !== read_scores || sb.rd_live !== read_live) begin
-        fail("lane read data differs from the written word");
-      end
-      read_pending = 1'b0;
-    end
 
     // Pool count within what retirement may have freed already
     free_now = int'(slot.free_count);
@@ -635,9 +628,16 @@ module tb_scoreboard_bench
   // ==========================================================================
 
   task automatic lanes();
-    sb.rd_valid <= 1'b0;
-    sb.wr_valid <= 1'b0;
+    sb.rd_valid   <= 1'b0;
+    sb.rd_request <= 1'b0;
+    sb.wr_valid   <= 1'b0;
+
+    // A stalled lane pipeline may still hold its read request, at any bank
     if (sb.stall === 1'b1) begin
+      if (chance(50)) begin
+        sb.rd_request <= 1'b1;
+        sb.rd_slot    <= SB_SLOT_W'(pick(0, SLOTS - 1));
+      end
       return;
     end
 
@@ -660,8 +660,9 @@ module tb_scoreboard_bench
         s = pick(0, SLOTS - 1);
         s = (s & ~1) | want_parity;
         if (written[s]) begin
-          sb.rd_valid <= 1'b1;
-          sb.rd_slot  <= SB_SLOT_W'(s);
+          sb.rd_valid   <= 1'b1;
+          sb.rd_request <= 1'b1;
+          sb.rd_slot    <= SB_SLOT_W'(s);
           read_pending = 1'b1;
           read_scores  = mem_scores[s];
           read_live    = mem_live[s];
@@ -712,9 +713,17 @@ module tb_scoreboard_bench
   // Job sequence
   // ==========================================================================
 
+  // Lane read data is valid only in the cycle after the read, because the
+  // banks read in every cycle
   task automatic wait_cycle();
     @(negedge clk);
     cycle++;
+    if (read_pending) begin
+      if (sb.rd_scores !== read_scores || sb.rd_live !== read_live) begin
+        fail("lane read data differs from the written word");
+      end
+      read_pending = 1'b0;
+    end
     if (cycle - progress_cycle > STALL_LIMIT) begin
       fail("no progress");
       $finish;
