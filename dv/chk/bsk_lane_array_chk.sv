@@ -44,7 +44,7 @@ module bsk_lane_array_chk
     input logic [PLANE_W-1:0]                write_plane,
     input logic [  LANES-1:0]                write_live_in,
 
-    input logic                                   index_copies_agree,
+    input logic                                   select_copies_agree,
     input logic                                   advance,
     input logic signed [BOUND_W-1:0]              lower_6   [LANES],
     input logic        [  GROUP-1:0]              lb_present,
@@ -173,9 +173,9 @@ module bsk_lane_array_chk
   assert property (sb_rd_valid |-> sb_rd_slot_agrees)
   else $error("the scoreboard read slot differs from the stage 1 slot");
 
-  a_beat_index_copies :
-  assert property (index_copies_agree)
-  else $error("a lane-group copy of the beat index differs from the beat index");
+  a_select_copies :
+  assert property (select_copies_agree)
+  else $error("a lane-group key select differs from the beat index and head size");
 
   a_dead_stays_dead :
   assert property (
@@ -272,7 +272,9 @@ bind bsk_lane_array bsk_lane_array_chk #(
     }),
     .write_plane(stage_item[6].plane),
     .write_live_in(live_in_6),
-    .index_copies_agree(beat_index_lanes == {LANE_GROUPS{beat_index}}),
+    .select_copies_agree(!beat_valid
+                         || (select_h128_lanes == {LANE_GROUPS{query.h128 ? SLOTS_PER_BEAT_MAX'(1) << beat_index : SLOTS_PER_BEAT_MAX'(0)}}
+                             && select_h64_lanes == {LANE_GROUPS{query.h128 ? SLOTS_PER_BEAT_MAX'(0) : SLOTS_PER_BEAT_MAX'(1) << beat_index}})),
     .advance(advance),
     .lower_6(lower_6),
     .lb_present(lb.lb_present),

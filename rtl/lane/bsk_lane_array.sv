@@ -105,24 +105,33 @@ module bsk_lane_array
 
   assign key_beat.ready = query.valid && !job.stop && (!beat_valid || (advance && beat_last));
 
-  // Each group of lanes selects its key bits with its own copy of the beat
-  // index, so that the index register does not load every lane's mux.
-  (* dont_touch = "true" *) logic [LANE_GROUPS-1:0][INDEX_W-1:0] beat_index_lanes;
+  // Each group of lanes selects its key bits with its own one-hot copy of
+  // the beat index, split by head size, so that the select reaches the first
+  // sums of the lane tree through one AND-OR level and no decoder.
+  (* dont_touch = "true" *) logic [LANE_GROUPS-1:0][SLOTS_MAX-1:0] select_h128_lanes;
+  (* dont_touch = "true" *) logic [LANE_GROUPS-1:0][SLOTS_MAX-1:0] select_h64_lanes;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job.stop) begin
-      beat_valid       <= 1'b0;
-      beat_index       <= '0;
-      beat_index_lanes <= '0;
+      beat_valid <= 1'b0;
+      beat_index <= '0;
     end else if (beat_take) begin
-      beat_valid       <= 1'b1;
-      beat_index       <= '0;
-      beat_index_lanes <= '0;
+      beat_valid <= 1'b1;
+      beat_index <= '0;
     end else if (beat_valid && advance) begin
       beat_valid <= !beat_last;
       beat_index <= beat_index + 1'b1;
-      for (int group = 0; group < LANE_GROUPS; group++) begin
-        beat_index_lanes[group] <= beat_index_lanes[group] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < LANE_GROUPS; group++) begin
+      if (!rst_n || job.stop || beat_take) begin
+        select_h128_lanes[group] <= SLOTS_MAX'(query.h128);
+        select_h64_lanes[group]  <= SLOTS_MAX'(!query.h128);
+      end else if (beat_valid && advance) begin
+        select_h128_lanes[group] <= {select_h128_lanes[group][SLOTS_MAX-2:0], 1'b0};
+        select_h64_lanes[group]  <= {select_h64_lanes[group][SLOTS_MAX-2:0], 1'b0};
       end
     end
   end
@@ -141,17 +150,9 @@ module bsk_lane_array
     end
   end
 
-  // Key bits of each lane's token. The head size is registered again per
-  // group of lanes to spread its load. The copies lag the query loader by a
-  // cycle, long before the first beat of a job.
-  (* dont_touch = "true" *) logic [LANE_GROUPS-1:0] h128_lanes;
-
+  // Key bits of each lane's token
   logic [PAD_W-1:0]            padded_data;
   logic [LANES-1:0][H_MAX-1:0] key_bits;
-
-  always_ff @(posedge clk) begin
-    h128_lanes <= {LANE_GROUPS{query.h128}};
-  end
 
   assign padded_data = PAD_W'(beat_data);
 
@@ -159,13 +160,14 @@ module bsk_lane_array
     for (int lane = 0; lane < LANES; lane++) begin
       key_bits[lane] = '0;
       for (int index = 0; index < SLOTS_MAX; index++) begin
-        if (beat_index_lanes[lane/SB_STALL_LANES] == INDEX_W'(index)) begin
-          for (int h = 0; h < H_MAX; h++) begin
-            if (h128_lanes[lane/SB_STALL_LANES]) begin
-              key_bits[lane][h] = padded_data[(index*TPS+lane/GROUP)*H_MAX+h];
-            end else if (h < H_MAX / 2) begin
-              key_bits[lane][h] = padded_data[(index*TPS+lane/GROUP)*(H_MAX/2)+h];
-            end
+        for (int h = 0; h < H_MAX; h++) begin
+          key_bits[lane][h] = key_bits[lane][h]
+              | (select_h128_lanes[lane/SB_STALL_LANES][index]
+                 & padded_data[(index*TPS+lane/GROUP)*H_MAX+h]);
+          if (h < H_MAX / 2) begin
+            key_bits[lane][h] = key_bits[lane][h]
+                | (select_h64_lanes[lane/SB_STALL_LANES][index]
+                   & padded_data[(index*TPS+lane/GROUP)*(H_MAX/2)+h]);
           end
         end
       end
