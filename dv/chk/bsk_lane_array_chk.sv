@@ -137,19 +137,36 @@ module bsk_lane_array_chk
   // Slot occupancy
   // ==========================================================================
 
-  // At most two beats of one slot may be in flight (plane k and its lookahead)
-  for (genvar stage = 1; stage <= 8; stage++) begin : g_occupancy
-    logic [3:0] same_count;
-    always_comb begin
-      same_count = '0;
-      for (int other = 1; other <= 8; other++) begin
-        if (stage_valid[other] && stage_slot[other] == stage_slot[stage]) begin
-          same_count = same_count + 1'b1;
+  // A beat's plane is its slot's next plane, and plane 0 starts a slot. No
+  // beat reaches the lanes marked as not to be scored, so every beat is
+  // checked.
+  logic [SB_SLOTS-1:0][PLANE_W-1:0] plane_last;
+  logic [SB_SLOTS-1:0]              plane_known;
+  logic                             key_take;
+
+  assign key_take = key_valid && key_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_stop) begin
+      plane_known <= '0;
+    end else if (key_take) begin
+      for (int n = 0; n < SLOTS_PER_BEAT_MAX; n++) begin
+        if (n < int'(key_slot_count)) begin
+          plane_last[key_slots[n]]  <= key_plane;
+          plane_known[key_slots[n]] <= 1'b1;
         end
       end
     end
-    a_two_beats_per_slot :
-    assert property (stage_valid[stage] |-> same_count <= 4'd2);
+  end
+
+  for (genvar n = 0; n < SLOTS_PER_BEAT_MAX; n++) begin : g_plane_order
+    a_plane_order :
+    assert property (key_take && n < int'(key_slot_count) && key_plane != '0
+                     |-> plane_known[key_slots[n]]
+                         && key_plane == plane_last[key_slots[n]] + 1'b1)
+    else $error("slot %0d takes plane %0d after plane %0d (known %0b)", $sampled(key_slots[n]),
+                $sampled(key_plane), $sampled(plane_last[key_slots[n]]),
+                $sampled(plane_known[key_slots[n]]));
   end
 
   // Live bits of every slot written since the last plane-0 write

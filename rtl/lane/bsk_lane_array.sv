@@ -340,7 +340,11 @@ module bsk_lane_array
   fix_e                      fix_4;
   fix_e                      fix_5;
 
-  // Own writes still in the pipeline win over the RAM
+  // Own writes still in the pipeline win over the RAM. Stages 4 to 8 hold
+  // every write that the stage 1 read missed, so any number of beats of one
+  // slot may follow each other. The nearest one ahead is the newest, and a
+  // live mask it has not yet pruned is completed at stage 5 by the recorded
+  // distance, which carries the prunes of all older beats with it.
   logic signed [SCORE_W-1:0] prior_score  [LANES];
   logic        [  LANES-1:0] prior_live;
   fix_e                      prior_fix;

@@ -33,6 +33,7 @@ module tb_lane_array_env
     CASE_TIGHT,
     CASE_TREE_MAX,
     CASE_TREE_SUM,
+    CASE_BACK_TO_BACK,
     CASE_KINDS
   } case_e;
 
@@ -91,6 +92,13 @@ module tb_lane_array_env
 
   int                         errors;
   int                         checked_writes;
+  int                         cycle_number;
+  int                         last_take_cycle;
+  int                         last_take_sector;
+  int                         take_streak;
+  int                         longest_streak;
+  int                         streaks_of_three;
+  int                         cycles_of_three;
   int                         checked_pairs;
   int                         pruned_pairs;
 
@@ -104,6 +112,7 @@ module tb_lane_array_env
   int                         first_token;
   int                         context_length;
   bit                         lookahead_on;
+  int                         lookahead_depth;
   int                         stall_percent;
   int                         gap_percent;
   int                         eta_percent;
@@ -256,10 +265,33 @@ module tb_lane_array_env
     group_size    = random_range(1, GROUP);
     if (job_case inside {CASE_TREE_MAX, CASE_TREE_SUM}) group_size = GROUP;
     lookahead_on  = (sectors <= 2) || ($urandom % 2);
+    unique case ($urandom % 4)
+      0:       lookahead_depth = 2;
+      1:       lookahead_depth = 3;
+      2:       lookahead_depth = 4;
+      default: lookahead_depth = KEY_BITS;
+    endcase
+    if (!lookahead_on) lookahead_depth = 1;
     stall_percent = (number % 3 == 0) ? 0 : random_range(5, 40);
     gap_percent   = random_range(0, 50);
     eta_percent   = random_range(10, 100);
     offset_max    = (job_case inside {CASE_NO_PRUNE, CASE_TREE_MAX});
+
+    // One or two sectors with every plane requested at once, so a slot's
+    // beats follow each other on consecutive cycles
+    if (job_case == CASE_BACK_TO_BACK) begin
+      h128            = (number % 4 != 3);
+      head_dim        = h128 ? 128 : 64;
+      sector_tokens   = 512 / head_dim;
+      slot_count      = sector_tokens / TPS;
+      sectors         = random_range(1, 2);
+      first_token     = random_range(0, 80) * sector_tokens;
+      lookahead_on    = 1'b1;
+      lookahead_depth = KEY_BITS;
+      gap_percent     = 0;
+      stall_percent   = (number % 2) ? 0 : 10;
+      offset_max      = (number % 3 == 0);
+    end
     unique case (job_case)
       CASE_TIGHT:        offset = 0;
       CASE_EQUAL_SCORES: offset = 0;
@@ -394,10 +426,8 @@ module tb_lane_array_env
   // ==========================================================================
 
   function automatic bit sector_ready(int sector);
-    int limit;
-    limit = lookahead_on ? 2 : 1;
     return !sector_dead[sector] && !sector_finished[sector] && sector_sent[sector] < KEY_BITS
-           && (sector_sent[sector] - sector_done[sector]) < limit;
+           && (sector_sent[sector] - sector_done[sector]) < lookahead_depth;
   endfunction
 
   task automatic present_beat(int sector);
@@ -433,6 +463,16 @@ module tb_lane_array_env
   task automatic accept_beat();
     int sector;
     sector = beat_sector;
+    if (cycle_number == last_take_cycle + slot_count && sector == last_take_sector) begin
+      take_streak++;
+    end else begin
+      take_streak = 1;
+    end
+    if (take_streak == 3) streaks_of_three++;
+    if (take_streak == 3 && slot_count == 1) cycles_of_three++;
+    if (take_streak > longest_streak) longest_streak = take_streak;
+    last_take_cycle  = cycle_number;
+    last_take_sector = sector;
     for (int index = 0; index < slot_count; index++) begin
       item_t item;
       item.sector     = sector;
@@ -620,6 +660,7 @@ module tb_lane_array_env
     logic [LANES*SCORE_W-1:0] old_scores;
     logic [        LANES-1:0] old_live;
 
+    cycle_number++;
     if (rst_n && !job.stop) begin
       // Scoreboard RAM, read before write
       if (sb.stall && (sb.rd_valid || sb.wr_valid)) fail("scoreboard access during stall");
@@ -693,6 +734,13 @@ module tb_lane_array_env
     done              = 1'b0;
     errors            = 0;
     checked_writes    = 0;
+    cycle_number      = 0;
+    last_take_cycle   = -2;
+    last_take_sector  = -1;
+    take_streak       = 0;
+    longest_streak    = 0;
+    streaks_of_three  = 0;
+    cycles_of_three   = 0;
     checked_pairs     = 0;
     pruned_pairs      = 0;
     rst_n             = 1'b0;
@@ -764,7 +812,11 @@ module tb_lane_array_env
 
     $display("tb_lane_array GROUP %0d: %0d writes, %0d pairs checked, %0d pruned, %0d errors",
              GROUP, checked_writes, checked_pairs, pruned_pairs, errors);
+    $display("tb_lane_array GROUP %0d: %0d runs of three beats of one sector taken back to back (%0d on consecutive cycles), longest %0d",
+             GROUP, streaks_of_three, cycles_of_three, longest_streak);
     if (checked_writes == 0 || pruned_pairs == 0) fail("no traffic or no pruning exercised");
+    if (streaks_of_three == 0) fail("no three beats of one sector taken back to back");
+    if (TPS == 4 && cycles_of_three == 0) fail("no three beats of one slot on consecutive cycles");
     done = 1'b1;
   end
 
