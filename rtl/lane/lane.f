@@ -5,3 +5,4 @@ rtl/lane/bsk_lane_tree.sv
 rtl/lane/bsk_lane_array.sv
 rtl/lane/bsk_threshold.sv
 rtl/lane/bsk_query_loader.sv
+rtl/lane/bsk_lane_core.sv

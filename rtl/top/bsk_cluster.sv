@@ -52,34 +52,34 @@ module bsk_cluster
   // Key path
   // ==========================================================================
 
-  bsk_query_loader #(
+  bsk_lane_core #(
     .GROUP(GROUP),
     .H_MAX(H_MAX_P),
     .KBITS(KBITS)
-  ) u_query_loader (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .job     (job),
-    .query_rd(query_rd),
-    .query   (query),
-    .idle    (loader_idle)
+  ) u_lane_core (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .job              (job),
+    .query_rd         (query_rd),
+    .key_beat         (key_beat),
+    .sb               (sb_port),
+    .lb               (bounds),
+    .beat_result      (beat_result),
+    .query_valid      (query.valid),
+    .query_h128       (query.h128),
+    .query_visible_max(query.visible_max),
+    .loader_idle      (loader_idle),
+    .lanes_idle       (lanes_idle)
   );
 
-  bsk_lane_array #(
-    .GROUP(GROUP),
-    .H_MAX(H_MAX_P),
-    .KBITS(KBITS)
-  ) u_lane_array (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .job        (job),
-    .query      (query),
-    .key_beat   (key_beat),
-    .sb         (sb_port),
-    .lb         (bounds),
-    .beat_result(beat_result),
-    .idle       (lanes_idle)
-  );
+  // The query rows stay inside the lane core. The fetch scheduler reads
+  // only the fields above.
+  for (genvar row = 0; row < GROUP; row++) begin : g_query_row
+    assign query.q[row]           = '0;
+    assign query.ub_margin[row]   = '0;
+    assign query.lb_margin[row]   = '0;
+    assign query.visible_end[row] = '0;
+  end
 
   bsk_threshold #(
     .GROUP(GROUP)
