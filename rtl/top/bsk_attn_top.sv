@@ -499,7 +499,8 @@ module bsk_attn_top
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
     bsk_cluster #(
       .CLUSTER(c),
-      .GROUP  (GROUP)
+      .GROUP  (GROUP),
+      .JOB_REG(CLUSTERS > 1)
     ) u_cluster (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -8,7 +8,8 @@ module bsk_cluster
   parameter int unsigned CLUSTER = 0,
   parameter int unsigned GROUP   = 8,
   parameter int unsigned H_MAX_P = H_MAX,
-  parameter int unsigned KBITS   = KEY_BITS
+  parameter int unsigned KBITS   = KEY_BITS,
+  parameter bit          JOB_REG = 1'b0
 ) (
   input  logic                 clk,
   input  logic                 rst_n,
@@ -31,6 +32,63 @@ module bsk_cluster
   output logic                 value_stall,
   output logic                 idle
 );
+
+  // ==========================================================================
+  // Job border
+  // ==========================================================================
+
+  // Each unit takes its own copy of the job link
+  localparam int unsigned LANE_CORE  = 0;
+  localparam int unsigned THRESHOLD  = 1;
+  localparam int unsigned SCOREBOARD = 2;
+  localparam int unsigned SOFTMAX    = 3;
+  localparam int unsigned V_UNIT     = 4;
+  localparam int unsigned UNITS      = 5;
+
+  bsk_job_if unit_job [UNITS] ();
+
+  if (JOB_REG) begin : g_job_reg
+
+    // The large build registers the job link here, because its clusters sit
+    // far from the dispatch. Every unit of the cluster then sees start and
+    // stop a cycle after the fetch scheduler. This is safe because the
+    // scheduler lets the query rows settle for three cycles after a start,
+    // and the dispatch waits a cycle after a stop before it reads the
+    // cluster's idle.
+    job_t job_q;
+
+    (* dont_touch = "true" *) logic [UNITS-1:0] start_q;
+    (* dont_touch = "true" *) logic [UNITS-1:0] stop_q;
+
+    always_ff @(posedge clk) begin
+      job_q <= job.job;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        start_q <= '0;
+        stop_q  <= '0;
+      end else begin
+        start_q <= {UNITS{job.start}};
+        stop_q  <= {UNITS{job.stop}};
+      end
+    end
+
+    for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+      assign unit_job[unit].start = start_q[unit];
+      assign unit_job[unit].job   = job_q;
+      assign unit_job[unit].stop  = stop_q[unit];
+    end
+
+  end else begin : g_job_direct
+
+    for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+      assign unit_job[unit].start = job.start;
+      assign unit_job[unit].job   = job.job;
+      assign unit_job[unit].stop  = job.stop;
+    end
+
+  end
 
   // ==========================================================================
   // Internal links
@@ -59,7 +117,7 @@ module bsk_cluster
   ) u_lane_core (
     .clk              (clk),
     .rst_n            (rst_n),
-    .job              (job),
+    .job              (unit_job[LANE_CORE]),
     .query_rd         (query_rd),
     .key_beat         (key_beat),
     .sb               (sb_port),
@@ -86,7 +144,7 @@ module bsk_cluster
   ) u_threshold (
     .clk      (clk),
     .rst_n    (rst_n),
-    .job      (job),
+    .job      (unit_job[THRESHOLD]),
     .lb       (bounds),
     .tile_ctrl(tile_ctrl),
     .idle     (threshold_idle)
@@ -97,7 +155,7 @@ module bsk_cluster
   ) u_scoreboard (
     .clk      (clk),
     .rst_n    (rst_n),
-    .job      (job),
+    .job      (unit_job[SCOREBOARD]),
     .sb       (sb_port),
     .slot     (slot),
     .retire   (retire),
@@ -116,7 +174,7 @@ module bsk_cluster
   ) u_softmax (
     .clk             (clk),
     .rst_n           (rst_n),
-    .job             (job),
+    .job             (unit_job[SOFTMAX]),
     .surv            (surv),
     .weight          (weight),
     .weight_underflow(weight_underflow),
@@ -130,7 +188,7 @@ module bsk_cluster
   ) u_v_unit (
     .clk        (clk),
     .rst_n      (rst_n),
-    .job        (job),
+    .job        (unit_job[V_UNIT]),
     .weight     (weight),
     .vrun       (vrun),
     .acc        (acc),
