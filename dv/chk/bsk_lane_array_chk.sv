@@ -68,12 +68,14 @@ module bsk_lane_array_chk
   // Key beat handshake
   // ==========================================================================
 
-  // A stop drops the offered beat in its own cycle
+  // A stop drops the offered beat in its own cycle. In the large build the
+  // lanes see the stop a cycle after the fetch scheduler, so a dropped beat
+  // must be followed by the stop within a cycle.
   a_key_hold :
-  assert property (key_valid && !key_ready && !job_stop |=> key_valid || job_stop);
+  assert property (key_valid && !key_ready && !job_stop ##1 !key_valid && !job_stop |=> job_stop);
 
   a_key_stable :
-  assert property (key_valid && !key_ready && !job_stop |=> $stable(
+  assert property (key_valid && !key_ready && !job_stop ##1 key_valid |-> $stable(
       key_data
   ) && $stable(
       key_plane
