@@ -84,9 +84,12 @@ Write ports                         1               1
 Cluster c is bound to read port (c mod 2). The command processor, translator,
 append unit, fetch scheduler and writeback are instantiated once. The query
 loader, lane array, scoreboard, threshold unit, softmax and V unit are
-instantiated once per cluster inside ``bsk_cluster``. Every unit takes its sizes
-as parameters, so that the formal proofs can run at H = 4, 4-bit keys and 8
-tokens.
+instantiated once per cluster inside ``bsk_cluster``, where the query loader
+and the lane array form one layout unit, ``bsk_lane_core``. In the large build
+each cluster registers the job's start, context and stop at its border, with a
+copy of start and stop for each unit, so its units see them a cycle after the
+fetch scheduler. Every unit takes its sizes as parameters, so that the formal
+proofs can run at H = 4, 4-bit keys and 8 tokens.
 
 =======
 Units
@@ -200,15 +203,20 @@ has six stages:
 6. the strict prune compare against the threshold and the scoreboard write.
 
 Plane 0 takes no score from the scoreboard, and its live bits come from the
-visible ends. With lookahead a slot can have two beats in the pipeline, so the
-accumulate stage forwards the pipeline's own writes. After each slot the lane
-array reports whether any pair of the slot is still live, and the scheduler
-combines the slots of a sector. A sector with no live pair releases its slot
-once no beat for it is in flight.
+visible ends. The accumulate stage takes a slot's score and live bits from the
+nearest beat of the same slot ahead of it in stages 4 to 8, which hold every
+write that its scoreboard read missed, so any number of a slot's beats may
+follow each other on consecutive cycles. A live mask taken from a beat that
+has not yet been pruned is completed at the compare stage, and the lane array
+checker asserts that every beat's plane is its slot's next plane. After each
+slot the lane array reports whether any pair of the slot is still live, and
+the scheduler combines the slots of a sector. A sector with no live pair
+releases its slot once no beat for it is in flight.
 
 The beat index that picks a lane's token from the beat register is repeated
-once for every two lanes, like the head size and the stall, so that each copy
-selects the key bits of two lanes only.
+once for every two lanes as a one-hot select for each head size, like the
+stall, so that each copy selects the key bits of two lanes through one
+AND-OR level.
 
 After a read error the scheduler withholds every later key beat of the job
 from the lanes, so a lookahead plane never arrives without the plane below it.
@@ -265,14 +273,18 @@ each copy enables about 1,400 of the lane array's 23,000 registers.
 Each bank is built as SB_WRITE_COPIES column groups of 256 bits. The lane
 array registers the write slot once for each group, and each group takes its
 write address from its own copy, so that no register drives the address pins
-of more than eight macros. A bank reads at the lane slot whenever the lanes
-read it and at the retirement slot otherwise, so its read address does not
-wait on the retirement arbitration. The lane slot comes from a register copy
-of the stage 1 slot. The slot pool holds the head of its free list in a
-register, which keeps the list's read multiplexer off the path to the
-scheduler's slot tables. It also registers each reservation as it arrives
-and adds it to its counters a cycle later, while the free count and the
-allocation ready signal take the registered reservation into account at
+of more than eight macros. Each group's write enable takes the bank bit of its
+own copy. A bank reads at the lane slot whenever the lanes ask for it and at
+the retirement slot otherwise. The lanes' request is a register without the
+stall term, and the bank that a stall hands to retirement is registered a
+cycle ahead for each group, so the read address waits on neither the stall nor
+the retirement arbitration. The banks read in every cycle out of reset,
+because read data is used only in the cycle after its read. The lane slot
+comes from a register copy of the stage 1 slot. The slot pool holds the head
+of its free list in a register, which keeps the list's read multiplexer off
+the path to the scheduler's slot tables. It also registers each reservation as
+it arrives and adds it to its counters a cycle later, while the free count and
+the allocation ready signal take the registered reservation into account at
 once, so the scheduler sees the same counts in every cycle.
 
 Softmax
@@ -819,13 +831,13 @@ flight. The lane array discards that beat for pairs that plane k prunes.
 Once every tile of the job has been opened, only the plane chains of the last
 tiles remain, and a read ID that is not used then is lost to the key phase.
 From that point a lookahead run can have a lookahead run of its own, so a
-sector can be requested several planes ahead. The lanes forward a slot's score
-between two beats only, so a slot gate in front of each cluster's lanes holds
-a key beat while two beats of one of its slots are still being scored. A slot
-therefore never has more than two beats in the lane pipeline, whatever the
-lookahead depth. Slots and runs are released only when the last run of a chain
-completes, so a beat of a chain never reaches a slot that has been given to
-another sector.
+sector can be requested several planes ahead. A slot gate in front of each
+cluster's lanes holds a key beat while two beats of one of its slots are still
+being scored, so a slot never has more than two beats in the lane pipeline,
+whatever the lookahead depth. The lanes forward a slot's score and live bits
+across their whole pipeline, so the gate is no longer needed by the lanes.
+Slots and runs are released only when the last run of a chain completes, so a
+beat of a chain never reaches a slot that has been given to another sector.
 
 Values are stored sector-major, so one burst fetches all 12 planes of a run of
 surviving sectors rather than 12 single-beat reads per sector. With the offset

@@ -59,6 +59,21 @@ failing the suite. Such tests are listed in section 3.
   the final merge of the other units, and ``make formal`` has not been run as
   a whole on this release since.
 
+- The lane bound harness of the soundness proof
+  (``formal/soundness/bsk_lane_bound_fv.sv``, tasks ``lane0`` to ``lane27``
+  and ``lanes_cover``) still names the lane array's former key select copies
+  ``h128_lanes`` and ``beat_index_lanes``. The lane array now holds one-hot
+  copies ``select_h128_lanes`` and ``select_h64_lanes``, so these tasks do not
+  elaborate on this release, and they were not run.
+- The fetch scheduler's slot gate still holds a key beat while two beats of
+  one slot are in the lanes, although the lanes now forward a slot's score
+  and live bits across their whole pipeline (``make unit-lane_array``, up to
+  twelve beats of one slot back to back). No top-level case runs a
+  fixed-latency memory with deeper lookahead.
+- ``make pnr`` lays out the query loader and the lane array apart and not
+  their wrapper ``bsk_lane_core``, which has 9,176 ports in the small build
+  against 20,282 for the query loader alone.
+
 2. Missed Targets
 -----------------
 
@@ -105,10 +120,29 @@ failing the suite. Such tests are listed in section 3.
   unit, −3,249 ps for the fetch scheduler, −2,201 ps for the scoreboard,
   −2,173 ps for the lane array, −749 ps for the command processor, −353 ps
   for the writeback and −224 ps for the translator. Each unit's designer
-  made two attempts, and no further attempt was made. The scoreboard's read
-  address select still follows the stall through the lane array's read
-  valid, and a read request from the lanes without the stall term would take
-  it off that path.
+  made two attempts, and no further attempt was made.
+
+  Since that run the scoreboard selects its read address from a registered
+  request of the lanes without the stall term, and the lane array selects
+  its key bits with one-hot copies of the beat index. ``make synth`` has not
+  been run again. Synthesis of each unit alone, the synthesis step of
+  ``make pnr-<unit>`` with two threads, gave the worst slacks in the
+  following table before and after these changes.
+
+  ================== ============ ============ ================================
+  Unit               Before       After        Worst endpoint after
+  ================== ============ ============ ================================
+  Scoreboard         −327 ps      +988 ps      Slot pool list from the release
+                                               input
+  Lane array         +350 ps      +305 ps      Beat result valid output
+  Lane core          (new)        +195 ps      Beat result valid output
+  ================== ============ ============ ================================
+
+  Before the change the scoreboard's worst path ran from the lanes' read
+  valid through the address select into 16 macro address pins. The worst
+  path through the lane array's key select into the first sums of the lane
+  tree went from +740 ps to +916 ps in the same runs. The threshold unit
+  (+590 ps) and the query loader (+454 ps) were not changed.
 
 - Router DRC of the scoreboard and the fetch scheduler (``make pnr``,
   ``bsk_scoreboard`` with 32 ``fakeregfile_128x64`` macros,
@@ -330,3 +364,10 @@ The following tests fail and are kept outside ``make test``.
   top level is hit. ``make coverage`` is outside CI, because its last run
   took 51 minutes on the shared machine, beyond the half hour that CI aims
   at together with the other targets.
+- The scoreboard's banks read in every cycle out of reset, whether or not
+  the lanes or retirement asked for a word, so that no request logic drives
+  the macros' enable pins. The power of these reads has not been estimated.
+- In the large build the units of a cluster see a job's start and stop a
+  cycle after the fetch scheduler, because of the registers at the
+  cluster's border. The small build has no such registers, so only the
+  ``_large`` cases of ``make test`` cover this lag.
