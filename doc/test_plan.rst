@@ -468,7 +468,13 @@ Bench                Directed stimulus
                      invisible tokens holding the highest key.
                      CASE_TREE_SUM puts the extreme weights of both signs in
                      blocks of 1 to 64 elements, so one level of the adder
-                     tree sees its largest sums and the next cancels them
+                     tree sees its largest sums and the next cancels them.
+                     CASE_BACK_TO_BACK requests every plane of one or two
+                     sectors at once without gaps, so a slot's beats follow
+                     each other as fast as the lanes take them, on
+                     consecutive cycles at H = 128 and group 8. The bench
+                     fails unless three beats of one sector were taken back
+                     to back, and at group 8 on consecutive cycles
 ===================  ==========================================================
 
 Large build
