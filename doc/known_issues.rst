@@ -230,18 +230,27 @@ failing the suite. Such tests are listed in section 3.
   offset-maximum figure is 73.4%. ``top-top_perf_gqa`` fails on this miss.
 
 - Large build timing (``make synth-large``): the layout estimate misses the
-  2,604 ps clock. The last run, on this release's RTL, gave 2,834 ps, the
-  best figure, with its latest path from the dispatch's stop register of a
-  cluster into that cluster's lane array, across the large build's die. The
-  static report before placement shows negative slack in every unit, worst
-  in the fetch scheduler (−1,293 ps). Two earlier runs gave 2,839 ps, with
-  the latest path inside the fetch scheduler's run engine, and 2,933 ps,
-  with it from ``m_axi_arready`` into the fetch scheduler. A register for
-  the job signals at each cluster's border has not been tried. The ready of
-  the read clients still comes from AR issue in the same cycle. A register
-  slice at the read arbiter's output cut that path but lowered
-  ``top-top_perf_gqa`` from 75.5% to 73.2% (seed 1) and from 76.4% to 74.6%
-  over seeds 1 to 3, so it was taken out.
+  2,604 ps clock by 63 ps, a period of about 2,667 ps, in the run on this
+  release's RTL. Its latest path runs inside the V unit, from the MAC's
+  accumulator valid register to the unit's ``acc`` output. The run before gave
+  2,834 ps with its latest path from the dispatch's stop register of a cluster
+  into that cluster's lane array, which the registers of the job link at each
+  cluster's border now cut. Among the top-level paths of the estimate, which
+  end at unit ports, the worst, at −46 ps each, run from a cluster's
+  registered job context into the threshold unit's offset, from the
+  scoreboard's stall register into the lane array, and inside the fetch
+  scheduler. The estimate does not give the slack of whole paths across unit
+  borders. The static report before placement shows negative slack in every
+  unit, worst in the threshold unit (−1,234 ps, from the oldest tile index
+  through the commit's selects into ``m_valid``) and the fetch scheduler
+  (−1,130 ps). A register copy of the offset per tile in the threshold unit,
+  and the commit's selects registered a cycle ahead, have not been tried. Two
+  earlier runs gave 2,839 ps, with the latest path inside the fetch
+  scheduler's run engine, and 2,933 ps, with it from ``m_axi_arready`` into
+  the fetch scheduler. The ready of the read clients still comes from AR issue
+  in the same cycle. A register slice at the read arbiter's output cut that
+  path but lowered ``top-top_perf_gqa`` from 75.5% to 73.2% (seed 1) and from
+  76.4% to 74.6% over seeds 1 to 3, so it was taken out.
 
 3. Failing Tests
 ----------------

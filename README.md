@@ -116,9 +116,9 @@ targets are listed unchanged; misses and unbuilt features are in
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 7 s, 1.7 GiB |
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,940 cycles in 1 min 31 s, 2.4 GiB. Survivors are not compared on the netlist |
 | Small build size | | `make synth` | 1,122,129 cells, 170,942 registers, 311 register-file macros, 187,793 um2 |
-| Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 230 ps (2,834 ps), latest path from the dispatch's stop register of a cluster into that cluster's lane array. Missed |
-| Large build size | | `make synth-large` | 4,046,691 cells, 678,350 registers, 1,224 register-file macros, 704,269 um2 |
-| Peak memory of synthesis | | `make synth`, `make synth-large` | 3.8 GiB (small, two threads, 34 min on a loaded machine), 3.6 GiB (large, two threads, 31 min) |
+| Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 63 ps (2,667 ps), latest path inside the V unit, from the MAC's accumulator valid register to its `acc` output. Missed |
+| Large build size | | `make synth-large` | 4,053,849 cells, 681,990 registers, 1,224 register-file macros, 705,164 um2 |
+| Peak memory of synthesis | | `make synth`, `make synth-large` | 3.8 GiB (small, two threads, 34 min on a loaded machine), 3.7 GiB (large, two threads, 11 min) |
 
 ### Size per unit
 
@@ -127,23 +127,24 @@ report before placement per unit, with the unit borders kept in synthesis.
 The small-build columns are from the last run of `make synth`, on this
 release's RTL before the queue-count and data-width parameters, which were
 added with the old values as defaults. The large-build columns are from
-the last run of `make synth-large`, on this release's RTL. At the start of
+the last run of `make synth-large`, on this release's RTL with the job
+link registered at each cluster's border. At the start of
 this release's storage and fan-out changes `make synth` gave the small
 build 1,186,480 cells, 177,034 registers and 192,836 um2.
 
 | Unit | Small registers | Small area um2 | Small worst slack ps | Large registers | Large area um2 |
 |---|---:|---:|---:|---:|---:|
-| V unit | 55,886 | 69,358 | −288 | 226,144 | 286,994 |
-| Lane array | 23,293 | 34,788 | −82 | 97,300 | 117,998 |
-| Fetch scheduler | 20,106 | 20,628 | −416 | 62,906 | 66,342 |
-| Writeback | 17,088 | 15,635 | −141 | 17,137 | 15,601 |
-| Scoreboard | 5,177 | 11,670 | −500 | 23,864 | 48,251 |
-| Threshold | 10,082 | 9,527 | 167 | 80,360 | 71,349 |
-| Query loader | 16,884 | 9,179 | 31 | 132,000 | 69,220 |
-| Top level, append unit and glue | 7,355 | 5,938 | −212 | 7,364 | 5,764 |
-| Command processor | 7,592 | 5,302 | −655 | 10,869 | 6,723 |
-| Softmax | 3,688 | 3,131 | 114 | 15,772 | 12,925 |
-| Translator | 3,791 | 2,638 | −93 | 4,634 | 3,103 |
+| V unit | 55,886 | 69,358 | −288 | 226,148 | 287,127 |
+| Lane array | 23,293 | 34,788 | −82 | 97,624 | 117,692 |
+| Fetch scheduler | 20,106 | 20,628 | −416 | 63,177 | 66,466 |
+| Writeback | 17,088 | 15,635 | −141 | 17,137 | 15,476 |
+| Scoreboard | 5,177 | 11,670 | −500 | 23,928 | 48,360 |
+| Threshold | 10,082 | 9,527 | 167 | 80,360 | 71,203 |
+| Query loader | 16,884 | 9,179 | 31 | 132,000 | 69,265 |
+| Top level, append unit and glue | 7,355 | 5,938 | −212 | 10,076 | 6,703 |
+| Command processor | 7,592 | 5,302 | −655 | 11,132 | 6,858 |
+| Softmax | 3,688 | 3,131 | 114 | 15,772 | 12,859 |
+| Translator | 3,791 | 2,638 | −93 | 4,636 | 3,155 |
 
 Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
