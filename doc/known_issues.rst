@@ -59,6 +59,21 @@ failing the suite. Such tests are listed in section 3.
   the final merge of the other units, and ``make formal`` has not been run as
   a whole on this release since.
 
+- The lane bound harness of the soundness proof
+  (``formal/soundness/bsk_lane_bound_fv.sv``, tasks ``lane0`` to ``lane27``
+  and ``lanes_cover``) still names the lane array's former key select copies
+  ``h128_lanes`` and ``beat_index_lanes``. The lane array now holds one-hot
+  copies ``select_h128_lanes`` and ``select_h64_lanes``, so these tasks do not
+  elaborate on this release, and they were not run.
+- The fetch scheduler's slot gate still holds a key beat while two beats of
+  one slot are in the lanes, although the lanes now forward a slot's score
+  and live bits across their whole pipeline (``make unit-lane_array``, up to
+  twelve beats of one slot back to back). No top-level case runs a
+  fixed-latency memory with deeper lookahead.
+- ``make pnr`` lays out the query loader and the lane array apart and not
+  their wrapper ``bsk_lane_core``, which has 9,176 ports in the small build
+  against 20,282 for the query loader alone.
+
 2. Missed Targets
 -----------------
 
@@ -105,10 +120,29 @@ failing the suite. Such tests are listed in section 3.
   unit, −3,249 ps for the fetch scheduler, −2,201 ps for the scoreboard,
   −2,173 ps for the lane array, −749 ps for the command processor, −353 ps
   for the writeback and −224 ps for the translator. Each unit's designer
-  made two attempts, and no further attempt was made. The scoreboard's read
-  address select still follows the stall through the lane array's read
-  valid, and a read request from the lanes without the stall term would take
-  it off that path.
+  made two attempts, and no further attempt was made.
+
+  Since that run the scoreboard selects its read address from a registered
+  request of the lanes without the stall term, and the lane array selects
+  its key bits with one-hot copies of the beat index. ``make synth`` has not
+  been run again. Synthesis of each unit alone, the synthesis step of
+  ``make pnr-<unit>`` with two threads, gave the worst slacks in the
+  following table before and after these changes.
+
+  ================== ============ ============ ================================
+  Unit               Before       After        Worst endpoint after
+  ================== ============ ============ ================================
+  Scoreboard         −327 ps      +988 ps      Slot pool list from the release
+                                               input
+  Lane array         +350 ps      +305 ps      Beat result valid output
+  Lane core          (new)        +195 ps      Beat result valid output
+  ================== ============ ============ ================================
+
+  Before the change the scoreboard's worst path ran from the lanes' read
+  valid through the address select into 16 macro address pins. The worst
+  path through the lane array's key select into the first sums of the lane
+  tree went from +740 ps to +916 ps in the same runs. The threshold unit
+  (+590 ps) and the query loader (+454 ps) were not changed.
 
 - Router DRC of the scoreboard and the fetch scheduler (``make pnr``,
   ``bsk_scoreboard`` with 32 ``fakeregfile_128x64`` macros,
@@ -186,18 +220,27 @@ failing the suite. Such tests are listed in section 3.
   (scattered) on single seeds.
 
 - Large build timing (``make synth-large``): the layout estimate misses the
-  2,604 ps clock. The last run, on this release's RTL, gave 2,834 ps, the
-  best figure, with its latest path from the dispatch's stop register of a
-  cluster into that cluster's lane array, across the large build's die. The
-  static report before placement shows negative slack in every unit, worst
-  in the fetch scheduler (−1,293 ps). Two earlier runs gave 2,839 ps, with
-  the latest path inside the fetch scheduler's run engine, and 2,933 ps,
-  with it from ``m_axi_arready`` into the fetch scheduler. A register for
-  the job signals at each cluster's border has not been tried. The ready of
-  the read clients still comes from AR issue in the same cycle. A register
-  slice at the read arbiter's output cut that path but lowered
-  ``top-top_perf_gqa`` from 75.5% to 73.2% (seed 1) and from 76.4% to 74.6%
-  over seeds 1 to 3, so it was taken out.
+  2,604 ps clock by 63 ps, a period of about 2,667 ps, in the run on this
+  release's RTL. Its latest path runs inside the V unit, from the MAC's
+  accumulator valid register to the unit's ``acc`` output. The run before gave
+  2,834 ps with its latest path from the dispatch's stop register of a cluster
+  into that cluster's lane array, which the registers of the job link at each
+  cluster's border now cut. Among the top-level paths of the estimate, which
+  end at unit ports, the worst, at −46 ps each, run from a cluster's
+  registered job context into the threshold unit's offset, from the
+  scoreboard's stall register into the lane array, and inside the fetch
+  scheduler. The estimate does not give the slack of whole paths across unit
+  borders. The static report before placement shows negative slack in every
+  unit, worst in the threshold unit (−1,234 ps, from the oldest tile index
+  through the commit's selects into ``m_valid``) and the fetch scheduler
+  (−1,130 ps). A register copy of the offset per tile in the threshold unit,
+  and the commit's selects registered a cycle ahead, have not been tried. Two
+  earlier runs gave 2,839 ps, with the latest path inside the fetch
+  scheduler's run engine, and 2,933 ps, with it from ``m_axi_arready`` into
+  the fetch scheduler. The ready of the read clients still comes from AR issue
+  in the same cycle. A register slice at the read arbiter's output cut that
+  path but lowered ``top-top_perf_gqa`` from 75.5% to 73.2% (seed 1) and from
+  76.4% to 74.6% over seeds 1 to 3, so it was taken out.
 
 3. Failing Tests
 ----------------
@@ -321,3 +364,10 @@ The following tests fail and are kept outside ``make test``.
   top level is hit. ``make coverage`` is outside CI, because its last run
   took 51 minutes on the shared machine, beyond the half hour that CI aims
   at together with the other targets.
+- The scoreboard's banks read in every cycle out of reset, whether or not
+  the lanes or retirement asked for a word, so that no request logic drives
+  the macros' enable pins. The power of these reads has not been estimated.
+- In the large build the units of a cluster see a job's start and stop a
+  cycle after the fetch scheduler, because of the registers at the
+  cluster's border. The small build has no such registers, so only the
+  ``_large`` cases of ``make test`` cover this lag.
