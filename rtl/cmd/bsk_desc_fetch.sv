@@ -98,8 +98,14 @@ module bsk_desc_fetch
   desc_beat1_t                  beat1;
   logic         [         32:0] pages_needed;
 
-  assign beat0             = desc_beat0_t'(desc_rd.rsp_data);
-  assign beat1             = desc_beat1_t'(desc_rd.rsp_data);
+  // Registered response
+  logic                         rsp_valid;
+  logic                         rsp_last;
+  logic                         rsp_err;
+  logic         [   DATA_W-1:0] rsp_data;
+
+  assign beat0             = desc_beat0_t'(rsp_data);
+  assign beat1             = desc_beat1_t'(rsp_data);
 
   assign idle              = (state == F_IDLE);
   assign desc_rd.req_valid = state == F_REQ;
@@ -132,6 +138,27 @@ module bsk_desc_fetch
       base_chosen |= sq_base[q][ADDR_W-1:SLOT_LSB] & {BASE_W{queue_select[q]}};
       head_chosen |= sq_head[q][INDEX_W-1:0] & {INDEX_W{queue_select[q]}};
     end
+  end
+
+  // ==========================================================================
+  // Response register
+  // ==========================================================================
+
+  // The read port's response is decoded from its reorder buffer in the same
+  // cycle, so it is registered before it reaches the wide loads below. Data,
+  // last and error are copied every cycle and only the valid is reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= desc_rd.rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp_last <= desc_rd.rsp_last;
+    rsp_err  <= desc_rd.rsp_err;
+    rsp_data <= desc_rd.rsp_data;
   end
 
   // ==========================================================================
@@ -181,9 +208,9 @@ module bsk_desc_fetch
         end
 
         F_DATA: begin
-          if (desc_rd.rsp_valid) begin
+          if (rsp_valid) begin
             beat <= 1'b1;
-            if (desc_rd.rsp_err && !read_error) begin
+            if (rsp_err && !read_error) begin
               read_error <= 1'b1;
               error_addr <= addr + (beat ? ADDR_W'(SECTOR_BYTES) : '0);
             end
@@ -208,7 +235,7 @@ module bsk_desc_fetch
               end
               bt_ok <= {1'b0, bt_length} >= pages_needed;
             end
-            if (desc_rd.rsp_last) begin
+            if (rsp_last) begin
               state <= F_CHECK;
             end
           end
@@ -295,9 +322,9 @@ module bsk_desc_fetch
       .DEPTH(2 * QUEUES)
   ) u_buffer (
       .clk    (clk),
-      .wr_en  (state == F_DATA && desc_rd.rsp_valid),
+      .wr_en  (state == F_DATA && rsp_valid),
       .wr_addr({queue, beat}),
-      .wr_data(desc_rd.rsp_data),
+      .wr_data(rsp_data),
       .rd_en  (buf_rd_en),
       .rd_addr(buf_rd_addr),
       .rd_data(buf_rd_data)
