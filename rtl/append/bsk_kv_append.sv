@@ -549,21 +549,26 @@ module bsk_kv_append
   // Up to three packets can give back their count in one cycle, and the
   // translator takes one release a cycle
   logic [1:0][RELEASE_W-1:0] release_owed;
+  logic [1:0][          1:0] release_new;
   logic                      release_pick;
 
   assign release_pick        = release_owed[0] == '0;
   assign xlate.release_valid = rst_n && ((release_owed[0] != '0) || (release_owed[1] != '0));
   assign xlate.release_epoch = release_pick;
 
+  // The new releases of a cycle are counted per epoch into a register first,
+  // which keeps the slot decodes of the packet and response off the owed
+  // counters. A release reaches the translator a cycle later.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      release_new  <= '0;
       release_owed <= '0;
     end else begin
       for (int e = 0; e < 2; e++) begin
-        release_owed[e] <= release_owed[e]
-                         + RELEASE_W'(rsp_release && (xlate.rsp_epoch == e[0]))
-                         + RELEASE_W'(drop_release && (slot_epoch[packet_slot] == e[0]))
-                         + RELEASE_W'(resp_last && (slot_epoch[resp_slot] == e[0]))
+        release_new[e] <= 2'(rsp_release && (xlate.rsp_epoch == e[0]))
+                        + 2'(drop_release && (slot_epoch[packet_slot] == e[0]))
+                        + 2'(resp_last && (slot_epoch[resp_slot] == e[0]));
+        release_owed[e] <= release_owed[e] + RELEASE_W'(release_new[e])
                          - RELEASE_W'(xlate.release_valid && (release_pick == e[0]));
       end
     end
