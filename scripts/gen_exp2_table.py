@@ -24,8 +24,13 @@ def table_values():
     return values
 
 
+def table_body(values):
+    return ",\n".join(f"      {WIDTH}'d{value}" for value in values)
+
+
 def render(values):
-    body = ",\n".join(f"      {WIDTH}'d{value}" for value in values)
+    base_body = table_body(values[:-1])
+    next_body = table_body(values[1:])
     return f"""// ============================================================================
 // bsk_exp2_table.sv : exp2 fraction table for the softmax
 // ============================================================================
@@ -40,14 +45,20 @@ module bsk_exp2_table
     output logic [EXP2_TABLE_W-1:0] next
 );
 
-  localparam int unsigned ENTRIES = {ENTRIES};
+  localparam int unsigned ENTRIES = 1 << EXP2_INDEX_W;
 
-  localparam logic [EXP2_TABLE_W-1:0] TABLE[ENTRIES] = '{{
-{body}
+  // The entry after each one has its own table, so that both reads take the
+  // index as it is and never pass the end of a table
+  localparam logic [EXP2_TABLE_W-1:0] BASE[ENTRIES] = '{{
+{base_body}
   }};
 
-  assign base = TABLE[{{1'b0, index}}];
-  assign next = TABLE[{{1'b0, index}}+7'd1];
+  localparam logic [EXP2_TABLE_W-1:0] NEXT[ENTRIES] = '{{
+{next_body}
+  }};
+
+  assign base = BASE[index];
+  assign next = NEXT[index];
 
 endmodule
 """

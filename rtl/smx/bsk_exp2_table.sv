@@ -12,10 +12,78 @@ module bsk_exp2_table
     output logic [EXP2_TABLE_W-1:0] next
 );
 
-  localparam int unsigned ENTRIES = 65;
+  localparam int unsigned ENTRIES = 1 << EXP2_INDEX_W;
 
-  localparam logic [EXP2_TABLE_W-1:0] TABLE[ENTRIES] = '{
+  // The entry after each one has its own table, so that both reads take the
+  // index as it is and never pass the end of a table
+  localparam logic [EXP2_TABLE_W-1:0] BASE[ENTRIES] = '{
       17'd65536,
+      17'd64830,
+      17'd64132,
+      17'd63441,
+      17'd62757,
+      17'd62081,
+      17'd61413,
+      17'd60751,
+      17'd60097,
+      17'd59449,
+      17'd58809,
+      17'd58176,
+      17'd57549,
+      17'd56929,
+      17'd56316,
+      17'd55709,
+      17'd55109,
+      17'd54515,
+      17'd53928,
+      17'd53347,
+      17'd52773,
+      17'd52204,
+      17'd51642,
+      17'd51085,
+      17'd50535,
+      17'd49991,
+      17'd49452,
+      17'd48920,
+      17'd48393,
+      17'd47871,
+      17'd47356,
+      17'd46846,
+      17'd46341,
+      17'd45842,
+      17'd45348,
+      17'd44859,
+      17'd44376,
+      17'd43898,
+      17'd43425,
+      17'd42958,
+      17'd42495,
+      17'd42037,
+      17'd41584,
+      17'd41136,
+      17'd40693,
+      17'd40255,
+      17'd39821,
+      17'd39392,
+      17'd38968,
+      17'd38548,
+      17'd38133,
+      17'd37722,
+      17'd37316,
+      17'd36914,
+      17'd36516,
+      17'd36123,
+      17'd35734,
+      17'd35349,
+      17'd34968,
+      17'd34591,
+      17'd34219,
+      17'd33850,
+      17'd33486,
+      17'd33125
+  };
+
+  localparam logic [EXP2_TABLE_W-1:0] NEXT[ENTRIES] = '{
       17'd64830,
       17'd64132,
       17'd63441,
@@ -82,7 +150,7 @@ module bsk_exp2_table
       17'd32768
   };
 
-  assign base = TABLE[{1'b0, index}];
-  assign next = TABLE[{1'b0, index}+7'd1];
+  assign base = BASE[index];
+  assign next = NEXT[index];
 
 endmodule

@@ -336,12 +336,15 @@ module bsk_softmax
   // Output entries
   // ==========================================================================
 
-  out_entry_t               entries   [OUT_DEPTH];
-  logic       [  PTR_W-1:0] write_ptr;
-  logic       [  PTR_W-1:0] read_ptr;
-  logic       [COUNT_W-1:0] count;
-  logic                     push;
-  logic                     pop;
+  // The entries are a packed array, so that a write of some fields of an
+  // entry is not a masked memory write, whose other bits the equivalence
+  // reference would hold as x
+  out_entry_t [OUT_DEPTH-1:0] entries;
+  logic       [    PTR_W-1:0] write_ptr;
+  logic       [    PTR_W-1:0] read_ptr;
+  logic       [  COUNT_W-1:0] count;
+  logic                       push;
+  logic                       pop;
 
   assign push          = s5_valid && s5_info.last;
   assign pop           = weight.valid && weight.ready;
