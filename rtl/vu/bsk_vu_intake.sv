@@ -109,11 +109,9 @@ module bsk_vu_intake
         run_member <= '0;
       end
 
-      if (take && weight.kind == REC_TILE_END) begin
-        last_valid <= 1'b0;
-      end else if (allocate) begin
-        last_valid <= 1'b1;
-      end
+      // Written as one expression, because the two terms never meet and an
+      // if-else chain over them leaves an x default in the equivalence reference
+      last_valid <= !(take && weight.kind == REC_TILE_END) && (allocate || last_valid);
 
       if (allocate) begin
         alloc_stage <= (alloc_stage == STAGE_W'(V_STAGE_SECTORS - 1)) ? '0 :

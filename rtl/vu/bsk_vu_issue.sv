@@ -247,11 +247,9 @@ module bsk_vu_issue
       mask_loaded <= 1'b0;
       draining    <= 1'b0;
     end else begin
-      if (buf_pop) begin
-        using_buf <= 1'b0;
-      end else if (issue) begin
-        using_buf <= 1'b1;
-      end
+      // One expression instead of an if-else chain, whose exclusive terms
+      // leave an x default in the equivalence reference
+      using_buf <= !buf_pop && (issue || using_buf);
       if (issue) begin
         mask_loaded <= mask_next != '0;
       end

@@ -478,16 +478,18 @@ module bsk_vu_mac
   // Rescale lanes
   // ==========================================================================
 
-  // Each lane keeps its own copy of the factor
+  // Each lane keeps its own copy of the factor, and the mantissa has one
+  // copy for each partial product, so that a register bit loads one
+  // multiplier only
   logic signed [RS_LANES-1:0][   ACC_W-1:0] rs_operand;
 
-  (* dont_touch = "true" *) logic [RS_LANES-1:0][W_MANT_W-1:0] rs_lane_mant;
+  (* dont_touch = "true" *) logic [RS_LANES-1:0][RS_PARTS-1:0][W_MANT_W-1:0] rs_lane_mant;
   (* dont_touch = "true" *) logic [RS_LANES-1:0][W_EXP_W-1:0] rs_lane_exp;
 
   assign rs_operand = {ACC_W'(chunk_den), chunk_q};
 
   always_ff @(posedge clk) begin
-    rs_lane_mant <= {RS_LANES{rs_mant[held_query]}};
+    rs_lane_mant <= {(RS_LANES * RS_PARTS) {rs_mant[held_query]}};
     rs_lane_exp  <= {RS_LANES{rs_exp[held_query]}};
   end
 

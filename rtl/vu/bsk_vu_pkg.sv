@@ -16,6 +16,7 @@ package bsk_vu_pkg;
   localparam int unsigned CHUNK_ELEMS = 32;
   localparam int unsigned CONTRIB_W = W_MANT_W + KEY_BITS + ACC_FRAC_SHIFT;
   localparam int unsigned DEN_TERM_W = W_MANT_W + ACC_FRAC_SHIFT;
+  localparam int unsigned RS_PARTS = 4;
 
   // One accumulator chunk: 32 elements of one query row
   typedef logic signed [CHUNK_ELEMS-1:0][ACC_W-1:0] acc_chunk_t;

@@ -4,12 +4,13 @@
 
 module bsk_vu_rescale_lane
   import bsk_pkg::*;
+  import bsk_vu_pkg::*;
 (
-    input  logic                       clk,
-    input  logic signed [   ACC_W-1:0] value,
-    input  logic        [W_MANT_W-1:0] mant,
-    input  logic        [ W_EXP_W-1:0] expo,
-    output logic signed [   ACC_W-1:0] result
+    input  logic                                     clk,
+    input  logic signed [   ACC_W-1:0]               value,
+    input  logic        [RS_PARTS-1:0][W_MANT_W-1:0] mant,
+    input  logic        [ W_EXP_W-1:0]               expo,
+    output logic signed [   ACC_W-1:0]               result
 );
 
   // Four stages: partial products, pair sums, full sum, shift
@@ -33,10 +34,10 @@ module bsk_vu_rescale_lane
   logic        [     SHIFT_W-1:0] shift;
 
   always_ff @(posedge clk) begin
-    part0 <= value[PART_W-1:0] * mant;
-    part1 <= value[2*PART_W-1:PART_W] * mant;
-    part2 <= value[3*PART_W-1:2*PART_W] * mant;
-    part3 <= $signed(value[ACC_W-1:3*PART_W]) * $signed({1'b0, mant});
+    part0 <= value[PART_W-1:0] * mant[0];
+    part1 <= value[2*PART_W-1:PART_W] * mant[1];
+    part2 <= value[3*PART_W-1:2*PART_W] * mant[2];
+    part3 <= $signed(value[ACC_W-1:3*PART_W]) * $signed({1'b0, mant[3]});
     expo1 <= expo;
   end
 
