@@ -367,7 +367,7 @@ between them, ties to even. The estimate multiplies the top 16 bits of the
 normalized accumulator by a 16-bit reciprocal and lies within 2^-12 of the
 quotient, which is well inside the half BF16 ulp that the choice between the
 two candidates needs. The reciprocal is shared by the 32 elements, and the
-denominator fields that they read are registered once for every eight
+denominator fields that they read are registered once for every four
 elements. The normalizer takes one chunk a cycle with a latency of 6 cycles,
 and writeback writes full 64-byte lines.
 A job has entered writeback when its first accumulator chunk is accepted.

@@ -43,7 +43,7 @@ module bsk_wb_normalize
   localparam int unsigned COMPARE_W = PRODUCT_EXACT_W + 4;
 
   // Denominator copies, one for each group of elements, to keep fan-out low
-  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUP = 4;
   localparam int unsigned COPIES = (ELEMENTS + GROUP - 1) / GROUP;
 
   // ==========================================================================

@@ -151,15 +151,27 @@ module bsk_wb_resp
     end
   end
 
+  // Whole entries are written, because a write of some fields is a masked
+  // memory write that the equivalence reference holds as x elsewhere
+  id_route_t  grant_route;
+  id_detail_t grant_detail;
+
+  always_comb begin
+    grant_route                 = '0;
+    grant_route.record          = !grant_output;
+    grant_route.fault_record    = grant_fault_record;
+    grant_route.cluster         = grant_cluster;
+    grant_route.qid             = grant_queue;
+    grant_detail                = '0;
+    grant_detail.address        = grant_address;
+    grant_detail.tag            = grant_tag;
+    grant_detail.record_cluster = grant_record_cluster;
+  end
+
   always_ff @(posedge clk) begin
     if (grant) begin
-      route[free_id].record          <= !grant_output;
-      route[free_id].fault_record    <= grant_fault_record;
-      route[free_id].cluster         <= grant_cluster;
-      route[free_id].qid             <= grant_queue;
-      detail[free_id].address        <= grant_address;
-      detail[free_id].tag            <= grant_tag;
-      detail[free_id].record_cluster <= grant_record_cluster;
+      route[free_id]  <= grant_route;
+      detail[free_id] <= grant_detail;
     end
   end
 

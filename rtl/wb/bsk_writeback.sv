@@ -252,7 +252,9 @@ module bsk_writeback
   // Output jobs and burst plan
   // ==========================================================================
 
-  out_job_t                    jobs         [JOB_SLOTS];
+  // A packed array, because the burst plan rewrites only some fields of a
+  // job, and a masked memory write holds x in the equivalence reference
+  out_job_t [JOB_SLOTS-1:0]    jobs;
   logic                        job_head;
   logic                        job_tail;
   out_job_t                    plan;
@@ -340,18 +342,21 @@ module bsk_writeback
   assign source_address[SRC_RECORD] = rec.req_addr;
   assign source_beats[SRC_RECORD] = BURST_W'(1);
 
-  // Round robin from the source after the last one granted
+  // Round robin from the source after the last one granted. The index wraps
+  // by its width, because the source count is a power of two, and so never
+  // reads past the request vector.
+  if (SOURCES != (1 << SOURCE_W)) begin : g_bad_sources
+    $error("bsk_writeback: the write source count must be a power of two");
+  end
+
   always_comb begin
     grant        = '0;
     grant_source = '0;
     for (int offset = SOURCES; offset >= 1; offset--) begin
-      logic [SOURCE_W:0] index;
-      index = (SOURCE_W + 1)'(last_source) + (SOURCE_W + 1)'(offset);
-      if (index >= (SOURCE_W + 1)'(SOURCES)) begin
-        index = index - (SOURCE_W + 1)'(SOURCES);
-      end
-      if (request[index[SOURCE_W-1:0]]) begin
-        grant_source = index[SOURCE_W-1:0];
+      logic [SOURCE_W-1:0] index;
+      index = last_source + SOURCE_W'(offset);
+      if (request[index]) begin
+        grant_source = index;
       end
     end
     if (!burst_busy && id_available && request[grant_source]) begin
