@@ -286,8 +286,7 @@ module bsk_dispatch
         case (state[c])
           C_FREE: begin
             if (dispatch_valid && free_cluster == CLUSTER_SEL_W'(c)) begin
-              state[c]   <= C_LOAD;
-              entered[c] <= 1'b0;
+              state[c] <= C_LOAD;
             end
           end
 
@@ -304,9 +303,6 @@ module bsk_dispatch
           end
 
           C_RUN: begin
-            if (entered_now[c]) begin
-              entered[c] <= 1'b1;
-            end
             if (done_hit[c]) begin
               state[c]     <= C_REC;
               status[c]    <= wb_done.write_error ? ST_WRITE_ERROR : ST_OK;
@@ -343,6 +339,12 @@ module bsk_dispatch
 
           default: state[c] <= C_FREE;
         endcase
+
+        // Kept out of the state case, whose exclusive branches would make
+        // a select with an x default in the equivalence reference
+        entered[c] <= (state[c] == C_RUN && entered_now[c])
+                   || (entered[c] && !(state[c] == C_FREE && dispatch_valid
+                                       && free_cluster == CLUSTER_SEL_W'(c)));
       end
     end
   end

@@ -164,8 +164,12 @@ module bsk_fault_ring
 
   logic        register_write;
   logic [31:0] write_value;
+  logic        size_write;
+  logic        head_write;
 
   assign register_write = reg_wr && (reg_waddr[11:5] == REG_FAULT_BASE_LO[11:5]);
+  assign size_write     = register_write && reg_waddr == REG_FAULT_SIZE && write_value <= RING_MAX;
+  assign head_write     = register_write && reg_waddr == REG_FAULT_HEAD && write_value < size;
 
   always_comb begin
     write_value = '0;
@@ -193,10 +197,10 @@ module bsk_fault_ring
       frec_addr   <= '0;
       frec        <= '0;
     end else begin
-      if (in_valid) begin
-        last <= in_rec;
-      end else if (lost) begin
-        last <= lost_rec;
+      // A select rather than an if-else chain over the two exclusive
+      // sources, which would leave an x default in the equivalence reference
+      if (in_valid || lost) begin
+        last <= in_valid ? in_rec : lost_rec;
       end
       // Ring write and its response
       if (send) begin
@@ -225,14 +229,8 @@ module bsk_fault_ring
           REG_FAULT_SIZE: begin
             if (write_value <= RING_MAX) begin
               size        <= write_value;
-              head        <= '0;
               tail        <= '0;
               write_index <= '0;
-            end
-          end
-          REG_FAULT_HEAD: begin
-            if (write_value < size) begin
-              head <= write_value;
             end
           end
           REG_FAULT_STATUS: begin
@@ -245,6 +243,12 @@ module bsk_fault_ring
       end
       if (drop_full || (drop_ring && size != 32'd0)) begin
         overflow <= 1'b1;
+      end
+
+      // FAULT_HEAD is written outside the address case for the same reason
+      // as the last record
+      if (size_write || head_write) begin
+        head <= size_write ? '0 : write_value;
       end
     end
   end
