@@ -88,6 +88,7 @@ module bsk_cmd_proc_chk
     input logic [QUEUES-1:0] dispatch_ready,
     input logic [QUEUES-1:0] parked,
     input logic [QUEUES-1:0] fence_met,
+    input logic [QUEUES-1:0] fetching,
 
     // Interrupt and settings
     input logic             irq,
@@ -479,6 +480,12 @@ module bsk_cmd_proc_chk
                    ~quiesce_pend & ~abort_pend))
   else $error("registered dispatch readiness 0x%0h differs from the queue state", dispatch_ready);
 
+  // Queue control takes the fetch outcome by the queue's own Q_FETCH state
+  a_outcome_queue :
+  assert property (@(posedge clk) disable iff (!active) end_valid |->
+                   fetching == (QUEUES'(1) << end_queue))
+  else $error("fetch outcome for queue %0d, queues in Q_FETCH 0x%0h", end_queue, fetching);
+
 endmodule
 
 bind bsk_cmd_proc bsk_cmd_proc_chk #(
@@ -548,6 +555,7 @@ bind bsk_cmd_proc bsk_cmd_proc_chk #(
     .dispatch_ready(dispatch_ready),
     .parked        (u_queue_ctrl.parked),
     .fence_met     (u_queue_ctrl.fence_met),
+    .fetching      (u_queue_ctrl.fetching),
     .irq           (irq),
     .irq_cause     (u_csr.irq_cause),
     .irq_enable    (u_csr.irq_enable),

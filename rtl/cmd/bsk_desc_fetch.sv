@@ -165,34 +165,29 @@ module bsk_desc_fetch
   // Fetch sequence
   // ==========================================================================
 
+  logic next_data;
+  logic next_beat;
+  logic next_read_error;
+
+  assign next_data       = (state == F_REQ && desc_rd.req_ready)
+                        || (state == F_DATA && !(rsp_valid && rsp_last));
+  assign next_beat       = !(state == F_IDLE && start_valid) && (beat || (state == F_DATA && rsp_valid));
+  assign next_read_error = !(state == F_IDLE && start_valid)
+                        && (read_error || (state == F_DATA && rsp_valid && rsp_err));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state          <= F_IDLE;
-      queue          <= '0;
-      addr           <= '0;
-      beat           <= 1'b0;
-      read_error     <= 1'b0;
-      error_addr     <= '0;
-      tag            <= '0;
-      context_length <= '0;
-      bt_length      <= '0;
-      fence_en       <= 1'b0;
-      fence_count    <= '0;
-      head_dim_ok    <= 1'b0;
-      group_ok       <= 1'b0;
-      context_ok     <= 1'b0;
-      align_ok       <= 1'b0;
-      slot_used      <= '0;
-      position_ok    <= '0;
-      bt_ok          <= 1'b0;
+      state      <= F_IDLE;
+      queue      <= '0;
+      addr       <= '0;
+      beat       <= 1'b0;
+      read_error <= 1'b0;
     end else begin
       case (state)
         F_IDLE: begin
           if (start_valid) begin
-            state      <= F_ADDR;
-            queue      <= start_queue;
-            beat       <= 1'b0;
-            read_error <= 1'b0;
+            state <= F_ADDR;
+            queue <= start_queue;
           end
         end
 
@@ -208,36 +203,8 @@ module bsk_desc_fetch
         end
 
         F_DATA: begin
-          if (rsp_valid) begin
-            beat <= 1'b1;
-            if (rsp_err && !read_error) begin
-              read_error <= 1'b1;
-              error_addr <= addr + (beat ? ADDR_W'(SECTOR_BYTES) : '0);
-            end
-            if (!beat) begin
-              tag <= beat0.tag;
-              context_length <= beat0.context_length;
-              bt_length <= beat0.bt_length;
-              fence_en <= beat0.append_fence_en;
-              fence_count <= beat0.append_fence;
-              head_dim_ok <= (beat0.head_dim == 8'(H_MIN)) || (beat0.head_dim == 8'(H_MAX));
-              group_ok <= (beat0.group_size != 8'd0) && (beat0.group_size <= 8'(GROUP));
-              context_ok     <= (beat0.context_length != 32'd0) &&
-                                (beat0.context_length <= CONTEXT_MAX);
-              align_ok       <= (beat0.kv_base[11:0] == 12'd0) && (beat0.q_base[5:0] == 6'd0) &&
-                                (beat0.out_base[5:0] == 6'd0) && (beat0.bt_base[5:0] == 6'd0);
-              for (int slot = 0; slot < GROUP_MAX; slot++) begin
-                slot_used[slot] <= 8'(slot) < beat0.group_size;
-              end
-            end else begin
-              for (int slot = 0; slot < GROUP_MAX; slot++) begin
-                position_ok[slot] <= beat1[slot] < context_length;
-              end
-              bt_ok <= {1'b0, bt_length} >= pages_needed;
-            end
-            if (rsp_last) begin
-              state <= F_CHECK;
-            end
+          if (rsp_valid && rsp_last) begin
+            state <= F_CHECK;
           end
         end
 
@@ -253,6 +220,90 @@ module bsk_desc_fetch
 
         default: state <= F_IDLE;
       endcase
+
+      // The beat and error flags are kept out of the state case, whose
+      // exclusive branches would make a select with an x default in the
+      // equivalence reference
+      beat       <= next_beat;
+      read_error <= next_read_error;
+    end
+  end
+
+  // ==========================================================================
+  // Beat captures
+  // ==========================================================================
+
+  // The load enables of the beat fields are decoded a cycle ahead, from the
+  // response as it enters its register and from the next state, and each
+  // field group has its own copy. This keeps the state decode and the
+  // response valid off the wide enables.
+  localparam int unsigned CAPTURE_COPIES = 4;
+
+  (* dont_touch = "true" *) logic [CAPTURE_COPIES-1:0] capture_beat0;
+  (* dont_touch = "true" *) logic                      capture_beat1;
+  (* dont_touch = "true" *) logic                      capture_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_beat0 <= '0;
+      capture_beat1 <= 1'b0;
+      capture_error <= 1'b0;
+    end else begin
+      capture_beat0 <= {CAPTURE_COPIES{desc_rd.rsp_valid && next_data && !next_beat}};
+      capture_beat1 <= desc_rd.rsp_valid && next_data && next_beat;
+      capture_error <= desc_rd.rsp_valid && desc_rd.rsp_err && next_data && !next_read_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_addr     <= '0;
+      tag            <= '0;
+      context_length <= '0;
+      bt_length      <= '0;
+      fence_en       <= 1'b0;
+      fence_count    <= '0;
+      head_dim_ok    <= 1'b0;
+      group_ok       <= 1'b0;
+      context_ok     <= 1'b0;
+      align_ok       <= 1'b0;
+      slot_used      <= '0;
+      position_ok    <= '0;
+      bt_ok          <= 1'b0;
+    end else begin
+      if (capture_error) begin
+        error_addr <= addr + (beat ? ADDR_W'(SECTOR_BYTES) : '0);
+      end
+
+      if (capture_beat0[0]) begin
+        tag <= beat0.tag;
+      end
+      if (capture_beat0[1]) begin
+        context_length <= beat0.context_length;
+        head_dim_ok    <= (beat0.head_dim == 8'(H_MIN)) || (beat0.head_dim == 8'(H_MAX));
+        context_ok     <= (beat0.context_length != 32'd0) &&
+                          (beat0.context_length <= CONTEXT_MAX);
+      end
+      if (capture_beat0[2]) begin
+        bt_length <= beat0.bt_length;
+        group_ok  <= (beat0.group_size != 8'd0) && (beat0.group_size <= 8'(GROUP));
+        align_ok  <= (beat0.kv_base[11:0] == 12'd0) && (beat0.q_base[5:0] == 6'd0) &&
+                     (beat0.out_base[5:0] == 6'd0) && (beat0.bt_base[5:0] == 6'd0);
+        for (int slot = 0; slot < GROUP_MAX; slot++) begin
+          slot_used[slot] <= 8'(slot) < beat0.group_size;
+        end
+      end
+      if (capture_beat0[3]) begin
+        fence_en    <= beat0.append_fence_en;
+        fence_count <= beat0.append_fence;
+      end
+
+      if (capture_beat1) begin
+        for (int slot = 0; slot < GROUP_MAX; slot++) begin
+          position_ok[slot] <= beat1[slot] < context_length;
+        end
+        bt_ok <= {1'b0, bt_length} >= pages_needed;
+      end
     end
   end
 

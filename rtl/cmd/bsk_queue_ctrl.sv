@@ -148,6 +148,7 @@ module bsk_queue_ctrl
   logic         [QUEUE_COUNT-1:0] busy_prev;
   logic         [QUEUE_COUNT-1:0] busy_fall;
   logic         [QUEUE_COUNT-1:0] parked;
+  logic         [QUEUE_COUNT-1:0] fetching;
 
   // ==========================================================================
   // Decode and events
@@ -186,6 +187,7 @@ module bsk_queue_ctrl
     for (int q = 0; q < QUEUE_COUNT; q++) begin
       busy[q] = state[q] != Q_IDLE;
       parked[q] = state[q] == Q_WAIT;
+      fetching[q] = state[q] == Q_FETCH;
       ctrl_ok[q]        = ctrl[q][CTRL_ENABLE] && !ctrl[q][CTRL_QUIESCE] && !ctrl[q][CTRL_ABORT] &&
                           !quiesce_pend[q] && !abort_pend[q] && !stopped[q];
       fence_wait[q] = parked[q] && fence_en[q] && !fence_met[q];
@@ -283,7 +285,7 @@ module bsk_queue_ctrl
       if (fetch_start && fetch_queue == QUEUE_W'(q)) begin
         state_next[q] = Q_FETCH;
       end
-      if (end_valid && end_queue == QUEUE_W'(q)) begin
+      if (end_valid && fetching[q]) begin
         if (end_error || end_drop) begin
           state_next[q] = Q_IDLE;
         end else if (end_record) begin
@@ -455,8 +457,10 @@ module bsk_queue_ctrl
           abort_done[q] <= 1'b1;
         end
 
-        // Fetch outcome
-        if (end_valid && end_queue == QUEUE_W'(q)) begin
+        // Fetch outcome. Only the queue of the fetch is in Q_FETCH, so its own
+        // state picks it, and the shared queue number is not decoded into
+        // every queue's tables.
+        if (end_valid && fetching[q]) begin
           if (end_error) begin
             stopped[q] <= 1'b1;
           end else if (end_record && !end_drop) begin
