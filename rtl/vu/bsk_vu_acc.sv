@@ -162,9 +162,9 @@ module bsk_vu_acc
     end
   end
 
-  // One copy of each select per half element, 29 bits
-  localparam int unsigned PARTS = 2;
-  localparam int unsigned PART_W = ACC_W / PARTS;
+  // One copy of each select per part of an element, at most 15 bits
+  localparam int unsigned PART_W = 15;
+  localparam int unsigned PARTS = (ACC_W + PART_W - 1) / PART_W;
 
   (* dont_touch = "true" *) logic [BANKS-1:0][CHUNK_ELEMS-1:0][PARTS-1:0] select_near;
   (* dont_touch = "true" *) logic [BANKS-1:0][CHUNK_ELEMS-1:0][PARTS-1:0] select_far;
@@ -218,13 +218,12 @@ module bsk_vu_acc
         logic signed [ACC_W-1:0] current;
         logic signed [ACC_W-1:0] term;
         term = ACC_W'($signed(mac_term[k][e]));
-        for (int p = 0; p < PARTS; p++) begin
-          current[p*PART_W+:PART_W] =
-              (near_data[k][e][p*PART_W+:PART_W] & {PART_W{select_near[k][e][p]}})
-            | (far_data[k][e][p*PART_W+:PART_W] & {PART_W{select_far[k][e][p]}})
-            | (bank_data[k][e][p*PART_W+:PART_W] & {PART_W{select_ram[k][e][p]}})
-            | (rescale_data[e][p*PART_W+:PART_W] & {PART_W{select_rescale[k][e][p]}});
-          term[p*PART_W+:PART_W] = term[p*PART_W+:PART_W] & {PART_W{!select_rescale[k][e][p]}};
+        for (int b = 0; b < ACC_W; b++) begin
+          current[b] = (near_data[k][e][b] && select_near[k][e][b/PART_W])
+                    || (far_data[k][e][b] && select_far[k][e][b/PART_W])
+                    || (bank_data[k][e][b] && select_ram[k][e][b/PART_W])
+                    || (rescale_data[e][b] && select_rescale[k][e][b/PART_W]);
+          term[b] = term[b] && !select_rescale[k][e][b/PART_W];
         end
         sum[k][e] = current + term;
       end
