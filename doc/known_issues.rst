@@ -24,6 +24,12 @@ failing the suite. Such tests are listed in section 3.
   last run took the netlist of ``make synth`` on this release's RTL before
   the command processor's queue-count parameter and the reorder buffer's
   data-width parameter were added, both with the old values as defaults.
+- Queue control now takes the fetch outcome by the queue's own Q_FETCH
+  state, and the dispatch's entered flag and the append unit's releases were
+  rewritten for timing. The settings, quiesce and append proofs
+  (``make formal``) read these modules and have not been rerun on this RTL.
+  The command processor's checker asserts in simulation that the queue of
+  every fetch outcome is the only queue in Q_FETCH.
 - The quiesce, abort and fence bounds (``make formal``, tasks of
   ``quiesce.sby``) hold for queue control and dispatch only, with the
   descriptor fetch, arbiter and record writer replaced by assumptions. The
@@ -63,7 +69,7 @@ failing the suite. Such tests are listed in section 3.
 -----------------
 
 - Small build timing before placement (``make synth``). The layout estimate
-  meets the 2,604 ps clock with a period of 2,305 ps, but the static report
+  meets the 2,604 ps clock with a period of 2,372 ps, but the static report
   before placement, which times wires by fan-out without buffers, still
   shows negative slack in seven units and in the append unit at the top
   level. Their worst endpoints in the last run are given in the following
@@ -72,43 +78,60 @@ failing the suite. Such tests are listed in section 3.
   ================== ============ ==============================================
   Unit               Worst slack  Path
   ================== ============ ==============================================
-  Command processor  −655 ps      Output queue read pointer of the reorder
-                                  buffer into the descriptor fetch's error
-                                  address
-  Scoreboard         −500 ps      Score RAM read address from the stall
-                                  register
-  Fetch scheduler    −416 ps      Slot gate's read pointer into its in-flight
-                                  flags
-  V unit             −288 ps      Rescale mantissa register into a partial
-                                  product of the rescale lanes
-  Top level          −212 ps      Intake's packet slot into the append unit's
-                                  owed release flags
-  Writeback          −141 ps      Normalizer mantissa into its midpoint
-                                  product
-  Translator         −93 ps       Translated burst register of the read port
-                                  into the epoch counts
-  Lane array         −82 ps       Lane group's beat index copy into the first
-                                  sums of the lane tree
+  Fetch scheduler    −819 ps      Record RAM of the reorder buffer into its
+                                  burst record register
+  Writeback          −501 ps      Count of the write data slice into the beat
+                                  buffer's read pointer
+  V unit             −223 ps      Issue's mask flag into the registered picks
+                                  of the lower half row
+  Top level          −138 ps      Append writer's load select into its row
+                                  registers
+  Threshold          −134 ps      Lane array's stage item into the oldest
+                                  mask
+  Command processor  −83 ps       Completion ring tail into its space flag
+  Scoreboard         −44 ps       Dispatch's stop register into a score RAM
+  Translator         −3 ps        Epoch register into the epoch counts
   ================== ============ ==============================================
 
-  The query loader (+31 ps), softmax (+114 ps) and threshold unit (+167 ps)
-  meet the clock in that report. The run took the RTL before the
-  queue-count and data-width parameters, which were added with the old
-  values as defaults. The figures move by hundreds of ps between runs whose
-  RTL differs in a few lines. A run on the RTL before the header hold of the
-  append unit gave a period of 2,248 ps, with the fetch scheduler at
-  −846 ps, the command processor at −604 ps, the writeback at −465 ps, the
-  scoreboard at −464 ps, the top level at −307 ps, the threshold unit at
-  −86 ps and the V unit at −62 ps, while the lane array (+149 ps) and the
-  translator (+143 ps) met the clock. The release before gave 2,222 ps, and
-  before its register copies the same target gave −5,605 ps for the V
-  unit, −3,249 ps for the fetch scheduler, −2,201 ps for the scoreboard,
-  −2,173 ps for the lane array, −749 ps for the command processor, −353 ps
-  for the writeback and −224 ps for the translator. Each unit's designer
-  made two attempts, and no further attempt was made. The scoreboard's read
-  address select still follows the stall through the lane array's read
-  valid, and a read request from the lanes without the stall term would take
-  it off that path.
+  The lane array (+59 ps), softmax (+150 ps) and query loader (+233 ps) meet
+  the clock in that report. Two attempts were made on the command
+  processor, the V unit, the writeback, the append unit and the softmax in
+  this release, each measured by ``make synth``. The run before them gave
+  the command processor −655 ps (reorder buffer's output read pointer into
+  the descriptor fetch's error address), the V unit −288 ps (rescale
+  mantissa register into a partial product of the rescale lanes), the top
+  level −212 ps (intake's packet slot into the append unit's owed release
+  counters) and the writeback −141 ps (normalizer mantissa into its midpoint
+  product). The first attempt registered the descriptor response, counted
+  the append releases through a register, and gave each rescale partial
+  product and each four normalizer elements their own operand copies. It
+  gave the best figures of the V unit (−52 ps, in the accumulator sum), the
+  writeback (+51 ps), the top level (+61 ps) and the softmax (+234 ps), with
+  a period of 2,444 ps, but the command processor stayed at −654 ps in the
+  descriptor fetch's beat field enables. The second attempt decoded those
+  enables a cycle ahead, took the fetch outcome into queue control by the
+  queue's own state and copied the V unit's accumulator selects per 15 bits.
+  It gave the command processor its best figure (−83 ps) and the run in the
+  table above. In that run the descriptor fetch's error address and the
+  append unit's release counters meet the clock by more than 450 ps (they
+  are not among its 20,000 worst endpoints) and the rescale partial
+  products miss by 1 ps, but the writeback's midpoint product misses by
+  387 ps, against +56 ps in the first run with the same writeback RTL. The
+  writeback, V unit and top-level endpoints of the table lie on paths whose
+  RTL did not change between the two runs, so the figures move by hundreds
+  of ps between runs whose RTL differs in a few lines. A run on the
+  RTL before the header hold of the append unit gave a period of 2,248 ps,
+  with the fetch scheduler at −846 ps, the command processor at −604 ps, the
+  writeback at −465 ps, the scoreboard at −464 ps, the top level at −307 ps,
+  the threshold unit at −86 ps and the V unit at −62 ps, while the lane
+  array (+149 ps) and the translator (+143 ps) met the clock. The release
+  before gave 2,222 ps, and before its register copies the same target gave
+  −5,605 ps for the V unit, −3,249 ps for the fetch scheduler, −2,201 ps for
+  the scoreboard, −2,173 ps for the lane array, −749 ps for the command
+  processor, −353 ps for the writeback and −224 ps for the translator. The
+  scoreboard's read address select still follows the stall through the lane
+  array's read valid, and a read request from the lanes without the stall
+  term would take it off that path.
 
 - Router DRC of the scoreboard and the fetch scheduler (``make pnr``,
   ``bsk_scoreboard`` with 32 ``fakeregfile_128x64`` macros,
@@ -252,11 +275,42 @@ The following tests fail and are kept outside ``make test``.
   has not been found. A real register file's abstract must keep this
   spacing, and the layouts are only valid for a macro that does.
 
-- The equivalence jobs of the softmax, the V unit and the writeback use
-  ``golden_x: dont_care``, because their references hold an x constant. The
-  netlist may give any value there. The source of the x constants of the V
-  unit and the writeback in the RTL has not been traced.
+- Synthesized alone by the first step of ``make pnr-<unit>`` (the unit
+  constraints, two threads), units still show negative slack in the static
+  report before placement, and this release's timing changes did not lower
+  it there. The following table gives the worst slack on the RTL before and
+  after those changes.
 
+  ===================== ======== ======== =====================================
+  Unit                  Before   After    Worst endpoint after
+  ===================== ======== ======== =====================================
+  ``bsk_cmd_proc``      +446 ps  −35 ps   Queue control's record slot from the
+                                          descriptor fetch's queue register
+  ``bsk_v_unit``        −435 ps  −562 ps  Top partial product of a rescale
+                                          lane from the chunk register
+  ``bsk_writeback``     +368 ps  +364 ps  Job entry output from the
+                                          accumulator valid input
+  ``bsk_softmax``       +368 ps  +368 ps  Survivor ready output from the
+                                          record kind input
+  ===================== ======== ======== =====================================
+
+  The V unit's worst endpoint before was a product of the MAC array. The
+  layout estimate of each run meets the clock.
+- The references of the command processor, the softmax, the V unit and the
+  writeback for the equivalence check no longer hold x constants. These
+  came from selects that synthesis builds from exclusive branches loading
+  constants into one register, from masked writes of some fields of an
+  array entry, and from a table index that could pass the end of the table.
+  The synthesis step of ``make pnr-bsk_cmd_proc``, ``pnr-bsk_softmax``,
+  ``pnr-bsk_v_unit`` and ``pnr-bsk_writeback`` writes no x finding on this
+  RTL, so their equivalence jobs no longer let the netlist give any value
+  where the reference held x. Their layouts and equivalence checks have not
+  been run on this RTL.
+- The append unit's synthesis alone still reports x constants of the same
+  kinds in its intake and writer, and a read of ``row_elements`` in
+  ``bsk_append_writer`` past bit 11 for a plane index of 12 to 15, which the
+  write sequence never reaches. The append unit has no layout or
+  equivalence job.
 - In the large build each read port carried data on only 17.6% and 21.0% of
   the cycles of its key windows (``make perf``, ``top_perf_ports_large``,
   four 4,096-token jobs with a group of 16, two clusters on each port,

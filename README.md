@@ -112,38 +112,37 @@ targets are listed unchanged; misses and unbuilt features are in
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes (see known issues) |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 56 rows: 55 killed, 1 waived with its reason (30 drawn first, 26 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test, a draw over the split writeback and the header hold) |
-| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 299 ps to spare (2,305 ps). The static report before placement still shows negative slack in seven units and in the append unit at the top level (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
+| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 232 ps to spare (2,372 ps). The static report before placement still shows negative slack in seven units and in the append unit at the top level (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 7 s, 1.7 GiB |
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,940 cycles in 1 min 31 s, 2.4 GiB. Survivors are not compared on the netlist |
-| Small build size | | `make synth` | 1,122,129 cells, 170,942 registers, 311 register-file macros, 187,793 um2 |
+| Small build size | | `make synth` | 1,063,523 cells, 174,284 registers, 311 register-file macros, 183,629 um2 |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 230 ps (2,834 ps), latest path from the dispatch's stop register of a cluster into that cluster's lane array. Missed |
 | Large build size | | `make synth-large` | 4,046,691 cells, 678,350 registers, 1,224 register-file macros, 704,269 um2 |
-| Peak memory of synthesis | | `make synth`, `make synth-large` | 3.8 GiB (small, two threads, 34 min on a loaded machine), 3.6 GiB (large, two threads, 31 min) |
+| Peak memory of synthesis | | `make synth`, `make synth-large` | 4.0 GiB (small, two threads, 19 min), 3.6 GiB (large, two threads, 31 min) |
 
 ### Size per unit
 
 The following table gives registers, area and the worst slack of the static
 report before placement per unit, with the unit borders kept in synthesis.
 The small-build columns are from the last run of `make synth`, on this
-release's RTL before the queue-count and data-width parameters, which were
-added with the old values as defaults. The large-build columns are from
+release's RTL. The large-build columns are from
 the last run of `make synth-large`, on this release's RTL. At the start of
 this release's storage and fan-out changes `make synth` gave the small
 build 1,186,480 cells, 177,034 registers and 192,836 um2.
 
 | Unit | Small registers | Small area um2 | Small worst slack ps | Large registers | Large area um2 |
 |---|---:|---:|---:|---:|---:|
-| V unit | 55,886 | 69,358 | −288 | 226,144 | 286,994 |
-| Lane array | 23,293 | 34,788 | −82 | 97,300 | 117,998 |
-| Fetch scheduler | 20,106 | 20,628 | −416 | 62,906 | 66,342 |
-| Writeback | 17,088 | 15,635 | −141 | 17,137 | 15,601 |
-| Scoreboard | 5,177 | 11,670 | −500 | 23,864 | 48,251 |
-| Threshold | 10,082 | 9,527 | 167 | 80,360 | 71,349 |
-| Query loader | 16,884 | 9,179 | 31 | 132,000 | 69,220 |
-| Top level, append unit and glue | 7,355 | 5,938 | −212 | 7,364 | 5,764 |
-| Command processor | 7,592 | 5,302 | −655 | 10,869 | 6,723 |
-| Softmax | 3,688 | 3,131 | 114 | 15,772 | 12,925 |
-| Translator | 3,791 | 2,638 | −93 | 4,634 | 3,103 |
+| V unit | 58,495 | 70,428 | −223 | 226,144 | 286,994 |
+| Lane array | 23,293 | 30,303 | 59 | 97,300 | 117,998 |
+| Fetch scheduler | 20,106 | 20,846 | −819 | 62,906 | 66,342 |
+| Writeback | 17,296 | 15,342 | −501 | 17,137 | 15,601 |
+| Scoreboard | 5,177 | 11,651 | −44 | 23,864 | 48,251 |
+| Threshold | 10,082 | 9,302 | −134 | 80,360 | 71,349 |
+| Query loader | 16,884 | 9,028 | 233 | 132,000 | 69,220 |
+| Top level, append unit and glue | 7,359 | 5,820 | −138 | 7,364 | 5,764 |
+| Command processor | 8,113 | 5,468 | −83 | 10,869 | 6,723 |
+| Softmax | 3,688 | 3,010 | 150 | 15,772 | 12,925 |
+| Translator | 3,791 | 2,430 | −3 | 4,634 | 3,103 |
 
 Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
