@@ -171,7 +171,8 @@ module bsk_desc_fetch
 
   assign next_data       = (state == F_REQ && desc_rd.req_ready)
                         || (state == F_DATA && !(rsp_valid && rsp_last));
-  assign next_beat       = !(state == F_IDLE && start_valid) && (beat || (state == F_DATA && rsp_valid));
+  assign next_beat       = !(state == F_IDLE && start_valid)
+                        && (beat || (state == F_DATA && rsp_valid));
   assign next_read_error = !(state == F_IDLE && start_valid)
                         && (read_error || (state == F_DATA && rsp_valid && rsp_err));
 
