@@ -7,7 +7,11 @@ module bsk_bt_xlate_chk
 #(
     parameter int unsigned CLUSTERS = 1,
     parameter int unsigned RD_PORTS = 1,
-    parameter int unsigned CIDX_W   = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1
+    parameter int unsigned CIDX_W   = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1,
+    parameter int unsigned SLOTS     = 16,
+    parameter int unsigned JOB_SHARE = 14,
+    parameter int unsigned OWNER_W   = 1,
+    parameter int unsigned POSITION_W = 60
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -32,7 +36,16 @@ module bsk_bt_xlate_chk
     input logic                      inv_drained,
     input logic                      inv_done,
     input logic [  RD_PORTS:0]       release_valid,
-    input logic [  RD_PORTS:0]       release_epoch
+    input logic [  RD_PORTS:0]       release_epoch,
+
+    // Slots, shares and job heads
+    input logic [   SLOTS-1:0]                 slot_valid,
+    input logic [   SLOTS-1:0][POSITION_W-1:0] slot_position,
+    input logic [   SLOTS-1:0]                 slot_write,
+    input logic [ OWNER_W-1:0]                 install_owner,
+    input logic [POSITION_W-3:0]               ret_line,
+    input logic [CLUSTERS-1:0]                 head_valid,
+    input logic [CLUSTERS-1:0][POSITION_W-1:0] head_position
 );
 
   localparam int unsigned FILLS = 4;
@@ -59,17 +72,23 @@ module bsk_bt_xlate_chk
   logic [RD_PORTS:0] rsp_epoch;
   logic [RD_PORTS:0] wait_valid;
   logic [RD_PORTS:0] wait_epoch;
+  logic [RD_PORTS:0] second_valid;
+  logic [RD_PORTS:0] second_epoch;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_rsp
     if (p < RD_PORTS) begin : g_sched
       assign wait_valid[p] = g_port[p].g_sched.u_lookup.s2_valid;
       assign wait_epoch[p] = g_port[p].g_sched.u_lookup.s2_epoch;
+      assign second_valid[p] = g_port[p].g_sched.u_lookup.second_valid;
+      assign second_epoch[p] = g_port[p].g_sched.u_lookup.second_epoch;
       assign rsp_valid[p] = g_port[p].g_sched.u_lookup.r_valid;
       assign rsp_ready[p] = g_port[p].g_sched.u_lookup.u_lookup_chk.rsp_ready;
       assign rsp_epoch[p] = g_port[p].g_sched.u_lookup.u_lookup_chk.rsp_epoch;
     end else begin : g_append
       assign wait_valid[p] = g_port[p].g_append.u_lookup.s2_valid;
       assign wait_epoch[p] = g_port[p].g_append.u_lookup.s2_epoch;
+      assign second_valid[p] = g_port[p].g_append.u_lookup.second_valid;
+      assign second_epoch[p] = g_port[p].g_append.u_lookup.second_epoch;
       assign rsp_valid[p] = g_port[p].g_append.u_lookup.r_valid;
       assign rsp_ready[p] = g_port[p].g_append.u_lookup.u_lookup_chk.rsp_ready;
       assign rsp_epoch[p] = g_port[p].g_append.u_lookup.u_lookup_chk.rsp_epoch;
@@ -161,16 +180,21 @@ module bsk_bt_xlate_chk
   endfunction
 
   // At completion no client holds a translation of the old epoch and none
-  // waits in a response register
+  // waits in either response register
   a_inv_drained :
   assert property (@(posedge clk) disable iff (!checking)
-    inv_drained |-> (held[old_epoch] == '0) && !old_waiting(rsp_valid, rsp_epoch, old_epoch));
+    inv_drained |-> (held[old_epoch] == '0) && !old_waiting(rsp_valid, rsp_epoch, old_epoch)
+                    && !old_waiting(second_valid, second_epoch, old_epoch));
 
   // A response of an older epoch appears only while an invalidate drains it
   for (genvar p = 0; p < PORTS; p++) begin : g_rsp_chk
     a_rsp_epoch :
     assert property (@(posedge clk) disable iff (!checking)
       rsp_valid[p] && (rsp_epoch[p] != epoch) |-> running);
+
+    a_second_epoch :
+    assert property (@(posedge clk) disable iff (!checking)
+      second_valid[p] && (second_epoch[p] != epoch) |-> running);
 
     a_counted_nonzero :
     assert property (@(posedge clk) disable iff (!checking)
@@ -189,6 +213,27 @@ module bsk_bt_xlate_chk
 
   a_inv_busy :
   assert property (@(posedge clk) disable iff (!checking) running || inv_start |-> inv_busy);
+
+  // ==========================================================================
+  // Shares: a fill writes only its own share, and never over a quarter that
+  // its job has still to reach
+  // ==========================================================================
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_chk
+    localparam int unsigned OWNER = (s >= JOB_SHARE * CLUSTERS) ? CLUSTERS : s / JOB_SHARE;
+
+    a_write_in_share :
+    assert property (@(posedge clk) disable iff (!checking)
+      slot_write[s] |-> install && (32'(install_owner) == OWNER));
+
+    if (OWNER < CLUSTERS) begin : g_job_slot
+      a_head_kept :
+      assert property (@(posedge clk) disable iff (!checking)
+        slot_write[s] && slot_valid[s] && head_valid[OWNER]
+        && (slot_position[s] >= head_position[OWNER])
+        |-> (slot_position[s][POSITION_W-1:2] == ret_line));
+    end
+  end
 
   // ==========================================================================
   // One fault record per job
@@ -213,8 +258,12 @@ module bsk_bt_xlate_chk
 endmodule
 
 bind bsk_bt_xlate bsk_bt_xlate_chk #(
-    .CLUSTERS(CLUSTERS),
-    .RD_PORTS(RD_PORTS)
+    .CLUSTERS  (CLUSTERS),
+    .RD_PORTS  (RD_PORTS),
+    .SLOTS     (SLOTS),
+    .JOB_SHARE (JOB_SHARE),
+    .OWNER_W   (OWNER_W),
+    .POSITION_W(LINE_ADDR_W + QUARTER_W)
 ) u_bt_xlate_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -239,5 +288,12 @@ bind bsk_bt_xlate bsk_bt_xlate_chk #(
     .inv_drained   (u_inv.run_drained),
     .inv_done      (inv_done),
     .release_valid (release_valid),
-    .release_epoch (release_epoch)
+    .release_epoch (release_epoch),
+    .slot_valid    (slot_valid),
+    .slot_position (slot_position),
+    .slot_write    (slot_write),
+    .install_owner (install_owner),
+    .ret_line      (ret_line),
+    .head_valid    (head_valid),
+    .head_position (head_position)
 );

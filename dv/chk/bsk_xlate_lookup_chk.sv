@@ -15,6 +15,7 @@ module bsk_xlate_lookup_chk
     input logic                 req_valid,
     input logic                 req_ready,
     input logic                 r_valid,
+    input logic                 second_valid,
     input logic                 rsp_ready,
     input logic                 rsp_epoch,
     input logic                 s1_valid,
@@ -46,6 +47,13 @@ module bsk_xlate_lookup_chk
   a_rsp_stable :
   assert property (@(posedge clk) disable iff (!checking) r_valid && !rsp_ready |=> r_valid);
 
+  // The second response register fills only behind the first
+  a_second_behind :
+  assert property (@(posedge clk) disable iff (!checking) second_valid |-> r_valid);
+
+  a_second_full :
+  assert property (@(posedge clk) disable iff (!checking) second_valid |-> !s2_advance);
+
   a_counted_epoch :
   assert property (@(posedge clk) disable iff (!checking) s2_resolve |-> (s2_epoch == epoch));
 
@@ -61,8 +69,8 @@ module bsk_xlate_lookup_chk
   // Removed lookups
   // ==========================================================================
 
-  // A removed lookup neither fills nor reports, and leaves within a cycle
-  // of a free response register
+  // A removed lookup neither fills nor reports, and leaves in the first
+  // cycle with a free second response register
   a_gone_no_fill :
   assert property (@(posedge clk) disable iff (!checking) s2_gone |-> !demand_want);
 
@@ -71,7 +79,7 @@ module bsk_xlate_lookup_chk
 
   a_gone_leaves :
   assert property (@(posedge clk) disable iff (!checking)
-    s2_valid && s2_gone && (s2_epoch == epoch) && (!r_valid || rsp_ready) |-> s2_advance);
+    s2_valid && s2_gone && (s2_epoch == epoch) && !second_valid |-> s2_advance);
 
   if (JOB_PORT == 0) begin : g_append_chk
     a_append_not_removed :
@@ -103,6 +111,7 @@ bind bsk_xlate_lookup bsk_xlate_lookup_chk #(
     .req_valid   (port.req_valid),
     .req_ready   (port.req_ready),
     .r_valid     (r_valid),
+    .second_valid     (second_valid),
     .rsp_ready   (port.rsp_ready),
     .rsp_epoch   (port.rsp_epoch),
     .s1_valid    (s1_valid),

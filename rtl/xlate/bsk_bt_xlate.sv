@@ -7,7 +7,8 @@ module bsk_bt_xlate
 #(
     parameter int unsigned CLUSTERS = 1,
     parameter int unsigned RD_PORTS = 1,
-    // Cache lines and fills in flight, smaller only in proofs
+    // Capacity in lines of 16 entries and fills in flight, smaller only in
+    // proofs
     parameter int unsigned LINES    = 4,
     parameter int unsigned FILLS    = 4
 ) (
@@ -37,7 +38,6 @@ module bsk_bt_xlate
     output logic                      perf_miss
 );
 
-  localparam int unsigned LINE_W = $clog2(LINES);
   localparam int unsigned LINE_ENTRIES = 16;
   localparam int unsigned LINE_ADDR_W = ADDR_W - 6;
   localparam int unsigned FILL_W = $clog2(FILLS);
@@ -45,6 +45,26 @@ module bsk_bt_xlate
 
   // Lookup ports: the scheduler's read ports, then the append unit
   localparam int unsigned PORTS = RD_PORTS + 1;
+
+  // Slots of one quarter line, the four entries of one tile
+  localparam int unsigned SLOT_ENTRIES = 4;
+  localparam int unsigned QUARTERS = LINE_ENTRIES / SLOT_ENTRIES;
+  localparam int unsigned QUARTER_W = $clog2(QUARTERS);
+  localparam int unsigned SLOTS = LINES * QUARTERS;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+
+  // Shares: every cluster the same whole number of slots, the append path
+  // the rest and at least two
+  localparam int unsigned OWNERS = CLUSTERS + 1;
+  localparam int unsigned OWNER_W = $clog2(OWNERS);
+  localparam int unsigned APPEND_OWNER = CLUSTERS;
+  localparam int unsigned JOB_SHARE = (SLOTS - 2) / CLUSTERS;
+  localparam int unsigned APPEND_SHARE = SLOTS - JOB_SHARE * CLUSTERS;
+
+  // The next line is asked for when a job's head enters the last quarter of
+  // a line. Asked for earlier, it pushed out quarters that the job's older
+  // tiles still read, because every run looks its page up again.
+  localparam int unsigned AHEAD_QUARTER = 3;
 
   // A one-cluster build indexes its single entry with a constant. Builds with
   // fewer than four clusters leave upper bits of the field unused.
@@ -99,34 +119,58 @@ module bsk_bt_xlate
   );
 
   // ==========================================================================
-  // Cache lines of 16 entries, filled by one 64-byte read
+  // Share of each slot
+  // ==========================================================================
+
+  function automatic logic [OWNER_W-1:0] slot_owner(input int unsigned s);
+    return (s >= JOB_SHARE * CLUSTERS) ? OWNER_W'(APPEND_OWNER) : OWNER_W'(s / JOB_SHARE);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] share_base(input logic [OWNER_W-1:0] owner);
+    return (32'(owner) >= CLUSTERS) ? SLOT_W'(JOB_SHARE * CLUSTERS) : SLOT_W'(32'(owner) * JOB_SHARE);
+  endfunction
+
+  function automatic logic [SLOT_W:0] share_size(input logic [OWNER_W-1:0] owner);
+    return (32'(owner) >= CLUSTERS) ? (SLOT_W + 1)'(APPEND_SHARE) : (SLOT_W + 1)'(JOB_SHARE);
+  endfunction
+
+  // ==========================================================================
+  // Cache slots, filled from one 64-byte read of 16 entries
   // ==========================================================================
 
   // Only entries whose valid bit is set are marked usable, so an invalid
   // entry is read from the table again at every lookup.
-  logic      [       LINES-1:0]                         line_valid;
-  logic      [       LINES-1:0][ LINE_ADDR_W-1:0]       line_addr;
-  logic      [       LINES-1:0][LINE_ENTRIES-1:0]       line_entry_ok;
-  logic      [       LINES-1:0][LINE_ENTRIES-1:0][31:0] line_data;
-  logic      [      LINE_W-1:0]                         line_victim;
+  logic [ SLOTS-1:0]                         slot_valid;
+  logic [ SLOTS-1:0][ LINE_ADDR_W-1:0]       slot_line;
+  logic [ SLOTS-1:0][   QUARTER_W-1:0]       slot_quarter;
+  logic [ SLOTS-1:0][SLOT_ENTRIES-1:0]       slot_entry_ok;
+  logic [ SLOTS-1:0][SLOT_ENTRIES-1:0][31:0] slot_data;
+  logic [OWNERS-1:0][      SLOT_W-1:0]       share_next;
+
+  // Slots read or written since the last of the periodic clears
+  localparam int unsigned USE_PERIOD_W = 9;
+  logic      [       SLOTS-1:0]                  slot_used;
+  logic      [USE_PERIOD_W-1:0]                  use_period;
 
   // Fills in flight, answered in order. A stale fill is counted until it
   // returns but serves and installs nothing.
-  logic      [       FILLS-1:0]                         fill_valid;
-  logic      [       FILLS-1:0][ LINE_ADDR_W-1:0]       fill_line;
-  logic      [       FILLS-1:0]                         fill_epoch;
-  logic      [       FILLS-1:0]                         fill_stale;
-  logic      [       FILLS-1:0]                         fill_open;
-  logic      [      FILL_W-1:0]                         fill_wr_ptr;
-  logic      [      FILL_W-1:0]                         fill_rd_ptr;
-  logic      [        FILL_W:0]                         fill_count;
+  logic      [       FILLS-1:0]                  fill_valid;
+  logic      [       FILLS-1:0][LINE_ADDR_W-1:0] fill_line;
+  logic      [       FILLS-1:0]                  fill_epoch;
+  logic      [       FILLS-1:0]                  fill_stale;
+  logic      [       FILLS-1:0][    OWNER_W-1:0] fill_owner;
+  logic      [       FILLS-1:0][  QUARTER_W-1:0] fill_first;
+  logic      [       FILLS-1:0]                  fill_open;
+  logic      [      FILL_W-1:0]                  fill_wr_ptr;
+  logic      [      FILL_W-1:0]                  fill_rd_ptr;
+  logic      [        FILL_W:0]                  fill_count;
 
-  logic                                                 ret_valid;
-  logic      [ LINE_ADDR_W-1:0]                         ret_line;
-  logic                                                 ret_current;
-  logic                                                 ret_err;
-  logic      [LINE_ENTRIES-1:0][            31:0]       ret_data;
-  bt_entry_t [LINE_ENTRIES-1:0]                         ret_fields;
+  logic                                          ret_valid;
+  logic      [ LINE_ADDR_W-1:0]                  ret_line;
+  logic                                          ret_current;
+  logic                                          ret_err;
+  logic      [LINE_ENTRIES-1:0][           31:0] ret_data;
+  bt_entry_t [LINE_ENTRIES-1:0]                  ret_fields;
 
   // A fill returning in the flip cycle counts as old
   assign ret_valid   = fill_rd.rsp_valid;
@@ -137,13 +181,14 @@ module bsk_bt_xlate
   assign ret_fields  = ret_data;
   assign fill_open   = fill_valid & ~fill_stale;
 
-  function automatic logic line_cached(input logic [LINE_ADDR_W-1:0] addr,
-                                       input logic [LINES-1:0] valid,
-                                       input logic [LINES-1:0][LINE_ADDR_W-1:0] tags);
+  function automatic logic first_quarter_cached(input logic [LINE_ADDR_W-1:0] addr,
+                                                input logic [SLOTS-1:0] valid,
+                                                input logic [SLOTS-1:0][LINE_ADDR_W-1:0] lines,
+                                                input logic [SLOTS-1:0][QUARTER_W-1:0] quarters);
     logic found;
     found = 1'b0;
-    for (int l = 0; l < LINES; l++) begin
-      if (valid[l] && (tags[l] == addr)) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (valid[s] && (lines[s] == addr) && (quarters[s] == '0)) begin
         found = 1'b1;
       end
     end
@@ -169,8 +214,13 @@ module bsk_bt_xlate
 
   logic         [PORTS-1:0]                  demand_want;
   logic         [PORTS-1:0][LINE_ADDR_W-1:0] demand_line;
-  logic         [PORTS-1:0]                  prefetch_want;
-  logic         [PORTS-1:0][LINE_ADDR_W-1:0] prefetch_line;
+  logic         [PORTS-1:0][  QUARTER_W-1:0] demand_quarter;
+  logic         [PORTS-1:0][  CLUSTER_W-1:0] demand_cluster;
+  logic         [PORTS-1:0]                  enter_valid;
+  logic         [PORTS-1:0][  CLUSTER_W-1:0] enter_cluster;
+  logic         [PORTS-1:0][LINE_ADDR_W-1:0] enter_line;
+  logic         [PORTS-1:0][  QUARTER_W-1:0] enter_quarter;
+  logic         [PORTS-1:0]                  enter_next_ok;
   logic         [PORTS-1:0]                  count_enter;
   logic         [PORTS-1:0]                  count_move;
   logic         [PORTS-1:0]                  release_valid;
@@ -182,6 +232,7 @@ module bsk_bt_xlate
   logic         [PORTS-1:0][    LPAGE_W-1:0] report_lpage;
   logic         [PORTS-1:0][           31:0] report_entry;
   logic         [PORTS-1:0][   CLUSTERS-1:0] port_busy;
+  logic         [PORTS-1:0][      SLOTS-1:0] hit_slot;
   logic         [PORTS-1:0]                  served;
   logic         [PORTS-1:0]                  served_by_fill;
 
@@ -190,7 +241,8 @@ module bsk_bt_xlate
       bsk_xlate_lookup #(
           .CLUSTERS    (CLUSTERS),
           .JOB_PORT    (1),
-          .LINES       (LINES),
+          .SLOTS       (SLOTS),
+          .SLOT_ENTRIES(SLOT_ENTRIES),
           .LINE_ENTRIES(LINE_ENTRIES),
           .LINE_ADDR_W (LINE_ADDR_W),
           .FILLS       (FILLS)
@@ -201,10 +253,11 @@ module bsk_bt_xlate
           .port          (xlate[p]),
           .job_stop      (job_stop),
           .epoch         (epoch),
-          .line_valid    (line_valid),
-          .line_addr     (line_addr),
-          .line_entry_ok (line_entry_ok),
-          .line_data     (line_data),
+          .slot_valid    (slot_valid),
+          .slot_line     (slot_line),
+          .slot_quarter  (slot_quarter),
+          .slot_entry_ok (slot_entry_ok),
+          .slot_data     (slot_data),
           .fill_open     (fill_open),
           .fill_line     (fill_line),
           .ret_valid     (ret_valid),
@@ -214,8 +267,13 @@ module bsk_bt_xlate
           .ret_data      (ret_data),
           .demand_want   (demand_want[p]),
           .demand_line   (demand_line[p]),
-          .prefetch_want (prefetch_want[p]),
-          .prefetch_line (prefetch_line[p]),
+          .demand_quarter(demand_quarter[p]),
+          .demand_cluster(demand_cluster[p]),
+          .enter_valid   (enter_valid[p]),
+          .enter_cluster (enter_cluster[p]),
+          .enter_line    (enter_line[p]),
+          .enter_quarter (enter_quarter[p]),
+          .enter_next_ok (enter_next_ok[p]),
           .count_enter   (count_enter[p]),
           .count_move    (count_move[p]),
           .report_valid  (report_valid[p]),
@@ -225,6 +283,7 @@ module bsk_bt_xlate
           .report_lpage  (report_lpage[p]),
           .report_entry  (report_entry[p]),
           .busy          (port_busy[p]),
+          .hit_slot      (hit_slot[p]),
           .served        (served[p]),
           .served_by_fill(served_by_fill[p])
       );
@@ -235,7 +294,8 @@ module bsk_bt_xlate
       bsk_xlate_lookup #(
           .CLUSTERS    (CLUSTERS),
           .JOB_PORT    (0),
-          .LINES       (LINES),
+          .SLOTS       (SLOTS),
+          .SLOT_ENTRIES(SLOT_ENTRIES),
           .LINE_ENTRIES(LINE_ENTRIES),
           .LINE_ADDR_W (LINE_ADDR_W),
           .FILLS       (FILLS)
@@ -246,10 +306,11 @@ module bsk_bt_xlate
           .port          (append_xlate),
           .job_stop      (job_stop),
           .epoch         (epoch),
-          .line_valid    (line_valid),
-          .line_addr     (line_addr),
-          .line_entry_ok (line_entry_ok),
-          .line_data     (line_data),
+          .slot_valid    (slot_valid),
+          .slot_line     (slot_line),
+          .slot_quarter  (slot_quarter),
+          .slot_entry_ok (slot_entry_ok),
+          .slot_data     (slot_data),
           .fill_open     (fill_open),
           .fill_line     (fill_line),
           .ret_valid     (ret_valid),
@@ -259,8 +320,13 @@ module bsk_bt_xlate
           .ret_data      (ret_data),
           .demand_want   (demand_want[p]),
           .demand_line   (demand_line[p]),
-          .prefetch_want (prefetch_want[p]),
-          .prefetch_line (prefetch_line[p]),
+          .demand_quarter(demand_quarter[p]),
+          .demand_cluster(demand_cluster[p]),
+          .enter_valid   (enter_valid[p]),
+          .enter_cluster (enter_cluster[p]),
+          .enter_line    (enter_line[p]),
+          .enter_quarter (enter_quarter[p]),
+          .enter_next_ok (enter_next_ok[p]),
           .count_enter   (count_enter[p]),
           .count_move    (count_move[p]),
           .report_valid  (report_valid[p]),
@@ -270,6 +336,7 @@ module bsk_bt_xlate
           .report_lpage  (report_lpage[p]),
           .report_entry  (report_entry[p]),
           .busy          (port_busy[p]),
+          .hit_slot      (hit_slot[p]),
           .served        (served[p]),
           .served_by_fill(served_by_fill[p])
       );
@@ -280,75 +347,153 @@ module bsk_bt_xlate
   end
 
   // ==========================================================================
-  // Fill requests: misses first, then one pending read-ahead
+  // Head of each job and its fill ahead
   // ==========================================================================
 
-  logic                   prefetch_pending;
-  logic [LINE_ADDR_W-1:0] prefetch_pending_line;
+  // A job's tiles open in token order, so a served lookup past the job's
+  // furthest quarter moves its head, and one that enters a new line asks
+  // for the next line ahead. Lookups of older tiles behind the head move
+  // nothing. A quarter of a job's share at or past the head is kept, and the
+  // others can be replaced.
+  logic [CLUSTERS-1:0]                            head_valid;
+  logic [CLUSTERS-1:0][LINE_ADDR_W+QUARTER_W-1:0] head_position;
+  logic [CLUSTERS-1:0]                            ahead_pending;
+  logic [CLUSTERS-1:0][          LINE_ADDR_W-1:0] ahead_line;
+  logic [CLUSTERS-1:0]                            ahead_room;
+  logic                                           ahead_any;
+  logic [  CIDX_W-1:0]                            ahead_pick;
+  logic                                           ahead_needed;
+  logic [   SLOTS-1:0]                            slot_spare;
+  logic [   SLOTS-1:0][LINE_ADDR_W+QUARTER_W-1:0] slot_position;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_position[s] = {slot_line[s], slot_quarter[s]};
+      slot_spare[s]    = !slot_valid[s];
+      if ((32'(slot_owner(s)) < CLUSTERS) && slot_valid[s]) begin
+        slot_spare[s] = !head_valid[CIDX_W'(slot_owner(s))] ||
+            (slot_position[s] < head_position[CIDX_W'(slot_owner(s))]);
+      end
+    end
+    for (int c = 0; c < CLUSTERS; c++) begin
+      ahead_room[c] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((32'(slot_owner(s)) == c) && slot_spare[s] && !slot_used[s]) begin
+          ahead_room[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A fill ahead waits for a spare slot in its share that has not been used
+  // lately, so that it does not push out a quarter that older tiles still read
+  always_comb begin
+    ahead_any  = 1'b0;
+    ahead_pick = '0;
+    for (int c = CLUSTERS - 1; c >= 0; c--) begin
+      if (ahead_pending[c] && ahead_room[c]) begin
+        ahead_any  = 1'b1;
+        ahead_pick = CIDX_W'(c);
+      end
+    end
+    ahead_needed =
+        !first_quarter_cached(ahead_line[ahead_pick], slot_valid, slot_line, slot_quarter) &&
+        !line_filling(ahead_line[ahead_pick], fill_open, fill_line);
+  end
+
+  // ==========================================================================
+  // Fill requests: misses first, then the fills ahead
+  // ==========================================================================
+
   logic                   fill_req_valid;
   logic [LINE_ADDR_W-1:0] fill_req_line;
+  logic [    OWNER_W-1:0] fill_req_owner;
+  logic [  QUARTER_W-1:0] fill_req_first;
   logic                   fill_issue;
   logic                   fill_sent;
   logic                   fill_space;
+  logic                   ahead_take;
   logic                   demand_any;
   logic [LINE_ADDR_W-1:0] demand_pick;
+  logic [    OWNER_W-1:0] demand_owner;
+  logic [  QUARTER_W-1:0] demand_first;
 
   always_comb begin
-    demand_any  = 1'b0;
-    demand_pick = '0;
+    demand_any   = 1'b0;
+    demand_pick  = '0;
+    demand_owner = '0;
+    demand_first = '0;
     for (int p = PORTS - 1; p >= 0; p--) begin
       if (demand_want[p]) begin
-        demand_any  = 1'b1;
+        demand_any = 1'b1;
         demand_pick = demand_line[p];
+        demand_first = demand_quarter[p];
+        demand_owner = (p < RD_PORTS) ? OWNER_W'(cluster_index(demand_cluster[p])) :
+            OWNER_W'(APPEND_OWNER);
       end
     end
   end
 
   assign fill_space = (fill_count < (FILL_W + 1)'(FILLS));
-  assign fill_sent  = fill_rd.req_valid && fill_rd.req_ready;
+  assign fill_sent = fill_rd.req_valid && fill_rd.req_ready;
 
   // The request register holds one line until the port takes it
-  always_comb begin
-    fill_issue = 1'b0;
-    if (!fill_req_valid && fill_space) begin
-      if (demand_any) begin
-        fill_issue = 1'b1;
-      end else if (prefetch_pending && !line_cached(
-              prefetch_pending_line, line_valid, line_addr
-          ) && !line_filling(
-              prefetch_pending_line, fill_open, fill_line
-          )) begin
-        fill_issue = 1'b1;
-      end
-    end
-  end
+  assign fill_issue = !fill_req_valid && fill_space && (demand_any || (ahead_any && ahead_needed));
+  assign ahead_take = !fill_req_valid && fill_space && !demand_any && ahead_any;
 
   assign fill_rd.req_valid = fill_req_valid;
-  assign fill_rd.req_addr  = {fill_req_line, 6'd0};
+  assign fill_rd.req_addr = {fill_req_line, 6'd0};
   assign fill_rd.req_beats = 9'd1;
-  assign fill_rd.req_tag   = 16'(fill_wr_ptr);
+  assign fill_rd.req_tag = 16'(fill_wr_ptr);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_req_valid        <= 1'b0;
-      fill_req_line         <= '0;
-      prefetch_pending      <= 1'b0;
-      prefetch_pending_line <= '0;
+      fill_req_valid <= 1'b0;
+      fill_req_line  <= '0;
+      fill_req_owner <= '0;
+      fill_req_first <= '0;
     end else begin
       if (fill_sent) begin
         fill_req_valid <= 1'b0;
       end
       if (fill_issue) begin
         fill_req_valid <= 1'b1;
-        fill_req_line  <= demand_any ? demand_pick : prefetch_pending_line;
-        if (!demand_any) begin
-          prefetch_pending <= 1'b0;
+        fill_req_line  <= demand_any ? demand_pick : ahead_line[ahead_pick];
+        fill_req_owner <= demand_any ? demand_owner : OWNER_W'(ahead_pick);
+        fill_req_first <= demand_any ? demand_first : '0;
+      end
+    end
+  end
+
+  // A fill ahead is taken, or dropped when its line is cached or filling
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid    <= '0;
+      head_position <= '0;
+      ahead_pending <= '0;
+      ahead_line    <= '0;
+    end else begin
+      if (ahead_take) begin
+        ahead_pending[ahead_pick] <= 1'b0;
+      end
+      for (int p = 0; p < RD_PORTS; p++) begin
+        logic [CIDX_W-1:0] c;
+        c = cluster_index(enter_cluster[p]);
+        if (enter_valid[p] && (!head_valid[c] || ({enter_line[p], enter_quarter[p]} > head_position[c]))) begin
+          head_valid[c]    <= 1'b1;
+          head_position[c] <= {enter_line[p], enter_quarter[p]};
+          if ((enter_quarter[p] >= QUARTER_W'(AHEAD_QUARTER)) && (!head_valid[c]
+              || (enter_line[p] != head_position[c][QUARTER_W+:LINE_ADDR_W])
+              || (head_position[c][QUARTER_W-1:0] < QUARTER_W'(AHEAD_QUARTER)))) begin
+            ahead_pending[c] <= enter_next_ok[p];
+            ahead_line[c]    <= enter_line[p] + LINE_ADDR_W'(1);
+          end
         end
       end
-      for (int p = 0; p < PORTS; p++) begin
-        if (prefetch_want[p] && !(fill_issue && !demand_any)) begin
-          prefetch_pending      <= 1'b1;
-          prefetch_pending_line <= prefetch_line[p];
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (job_start[c] || job_stop[c]) begin
+          head_valid[c]    <= 1'b0;
+          ahead_pending[c] <= 1'b0;
         end
       end
     end
@@ -362,6 +507,8 @@ module bsk_bt_xlate
       fill_line   <= '0;
       fill_epoch  <= '0;
       fill_stale  <= '0;
+      fill_owner  <= '0;
+      fill_first  <= '0;
       fill_wr_ptr <= '0;
       fill_rd_ptr <= '0;
       fill_count  <= '0;
@@ -374,6 +521,8 @@ module bsk_bt_xlate
         fill_line[fill_wr_ptr]  <= fill_req_line;
         fill_epoch[fill_wr_ptr] <= epoch;
         fill_stale[fill_wr_ptr] <= inv_flip;
+        fill_owner[fill_wr_ptr] <= fill_req_owner;
+        fill_first[fill_wr_ptr] <= fill_req_first;
         fill_wr_ptr             <= fill_wr_ptr + 1'b1;
       end
       if (ret_valid) begin
@@ -385,59 +534,165 @@ module bsk_bt_xlate
   end
 
   // ==========================================================================
-  // Line install and invalidate
+  // Install into the fill's share, and invalidate
   // ==========================================================================
 
-  logic              install;
-  logic [LINE_W-1:0] install_line;
-  logic [ LINES-1:0] line_dropped;
+  // A fill installs its quarters from its first one on, in token order, as
+  // far as its share has spare slots. A quarter already in the share is
+  // rewritten in place. The others take spare slots in turn from the share's
+  // pointer, so a job's quarters at or past its head are never replaced.
+  logic                               install;
+  logic [ OWNER_W-1:0]                install_owner;
+  logic [  SLOT_W-1:0]                install_base;
+  logic [    SLOT_W:0]                install_size;
+  logic [QUARTERS-1:0]                install_want;
+  logic [QUARTERS-1:0]                install_here;
+  logic [QUARTERS-1:0][   SLOT_W-1:0] install_here_slot;
+  logic [QUARTERS-1:0]                install_new;
+  logic [QUARTERS-1:0][  QUARTER_W:0] install_order;
+  logic [ QUARTER_W:0]                install_taken;
+  logic [    SLOT_W:0]                install_placed;
+  logic [   SLOTS-1:0]                slot_victim;
+  logic [   SLOTS-1:0][     SLOT_W:0] slot_rank;
+  logic [   SLOTS-1:0]                slot_dropped;
+  logic [   SLOTS-1:0]                slot_write;
+  logic [   SLOTS-1:0][QUARTER_W-1:0] slot_write_quarter;
 
+  assign install       = ret_valid && ret_current && !ret_err;
+  assign install_owner = fill_owner[fill_rd_ptr];
+  assign install_base  = share_base(install_owner);
+  assign install_size  = share_size(install_owner);
+
+  // Quarters wanted, and those already in the share
   always_comb begin
-    install      = ret_valid && ret_current && !ret_err;
-    install_line = line_victim;
-    for (int l = 0; l < LINES; l++) begin
-      if (line_valid[l] && (line_addr[l] == ret_line)) begin
-        install_line = LINE_W'(l);
+    install_taken = '0;
+    for (int q = 0; q < QUARTERS; q++) begin
+      install_want[q]      = install && (q >= 32'(fill_first[fill_rd_ptr]));
+      install_here[q]      = 1'b0;
+      install_here_slot[q] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((slot_owner(
+                s
+            ) == install_owner) && slot_valid[s] && (slot_line[s] == ret_line) &&
+                (slot_quarter[s] == QUARTER_W'(q))) begin
+          install_here[q]      = 1'b1;
+          install_here_slot[q] = SLOT_W'(s);
+        end
+      end
+      install_new[q]   = install_want[q] && !install_here[q];
+      install_order[q] = install_taken;
+      if (install_new[q]) begin
+        install_taken = install_taken + (QUARTER_W + 1)'(1);
+      end
+    end
+  end
+
+  // Spare slots of the share, those not used lately first, each group
+  // ranked from the share's pointer
+  always_comb begin
+    logic [SLOTS-1:0][SLOT_W:0] turn;
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SLOT_W:0] offset;
+      slot_victim[s] = (slot_owner(s) == install_owner) && slot_spare[s] &&
+          !(slot_valid[s] && (slot_line[s] == ret_line) &&
+            (slot_quarter[s] >= fill_first[fill_rd_ptr]));
+      offset = (SLOT_W + 1)'(s) - (SLOT_W + 1)'(install_base);
+      turn[s] = (offset >= (SLOT_W + 1)'(share_next[install_owner]))
+              ? offset - (SLOT_W + 1)'(share_next[install_owner])
+              : offset + install_size - (SLOT_W + 1)'(share_next[install_owner]);
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_rank[s] = '0;
+      for (int t = 0; t < SLOTS; t++) begin
+        if (slot_victim[t] && ({slot_used[t], turn[t]} < {slot_used[s], turn[s]})) begin
+          slot_rank[s] = slot_rank[s] + (SLOT_W + 1)'(1);
+        end
+      end
+    end
+    install_placed = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_victim[s] && (slot_rank[s] < (SLOT_W + 1)'(install_taken))) begin
+        install_placed = install_placed + (SLOT_W + 1)'(1);
       end
     end
   end
 
   always_comb begin
-    for (int l = 0; l < LINES; l++) begin
-      line_dropped[l] = inv_flip && (inv_drop_all || (!inv_drop_none
-                      && (line_addr[l] >= inv_drop_first)
-                      && ((LINE_ADDR_W + 1)'(line_addr[l]) <= inv_drop_last)));
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_write[s]         = 1'b0;
+      slot_write_quarter[s] = '0;
+      for (int q = 0; q < QUARTERS; q++) begin
+        if ((install_want[q] && install_here[q] && (install_here_slot[q] == SLOT_W'(s)))
+            || (install_new[q] && slot_victim[s]
+                && (slot_rank[s] == (SLOT_W + 1)'(install_order[q])))) begin
+          slot_write[s]         = 1'b1;
+          slot_write_quarter[s] = QUARTER_W'(q);
+        end
+      end
+      slot_dropped[s] = inv_flip && (inv_drop_all || (!inv_drop_none
+                      && (slot_line[s] >= inv_drop_first)
+                      && ((LINE_ADDR_W + 1)'(slot_line[s]) <= inv_drop_last)));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      line_valid    <= '0;
-      line_addr     <= '0;
-      line_entry_ok <= '0;
-      line_victim   <= '0;
+      slot_valid    <= '0;
+      slot_line     <= '0;
+      slot_quarter  <= '0;
+      slot_entry_ok <= '0;
+      share_next    <= '0;
       epoch         <= 1'b0;
     end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_write[s]) begin
+          slot_valid[s]   <= 1'b1;
+          slot_line[s]    <= ret_line;
+          slot_quarter[s] <= slot_write_quarter[s];
+          for (int e = 0; e < SLOT_ENTRIES; e++) begin
+            slot_entry_ok[s][e] <= ret_fields[SLOT_ENTRIES*slot_write_quarter[s]+e].valid;
+          end
+        end
+      end
       if (install) begin
-        line_valid[install_line] <= 1'b1;
-        line_addr[install_line]  <= ret_line;
-        for (int e = 0; e < LINE_ENTRIES; e++) begin
-          line_entry_ok[install_line][e] <= ret_fields[e].valid;
+        logic [SLOT_W:0] next;
+        next = (SLOT_W + 1)'(share_next[install_owner]) + install_placed;
+        if (next >= install_size) begin
+          next = next - install_size;
         end
-        if (install_line == line_victim) begin
-          line_victim <= line_victim + LINE_W'(1);
-        end
+        share_next[install_owner] <= SLOT_W'(next);
       end
       if (inv_flip) begin
         epoch      <= !epoch;
-        line_valid <= line_valid & ~line_dropped;
+        slot_valid <= slot_valid & ~slot_dropped;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (install) begin
-      line_data[install_line] <= ret_data;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_write[s]) begin
+        slot_data[s] <= ret_data[SLOT_ENTRIES*slot_write_quarter[s]+:SLOT_ENTRIES];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_used  <= '0;
+      use_period <= '0;
+    end else begin
+      use_period <= use_period + USE_PERIOD_W'(1);
+      if (use_period == '1) begin
+        slot_used <= '0;
+      end else begin
+        logic [SLOTS-1:0] touched;
+        touched = slot_write;
+        for (int p = 0; p < PORTS; p++) begin
+          touched = touched | hit_slot[p];
+        end
+        slot_used <= slot_used | touched;
+      end
     end
   end
 
@@ -445,35 +700,37 @@ module bsk_bt_xlate
   // Epoch counts of translated accesses and fills
   // ==========================================================================
 
+  // Releases are registered first, which only delays a drain by a cycle.
+  // Lookups are counted at the edge that takes them, as the invalidate needs.
+  logic [PORTS-1:0] release_valid_q;
+  logic [PORTS-1:0] release_epoch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid_q <= '0;
+      release_epoch_q <= '0;
+    end else begin
+      release_valid_q <= release_valid;
+      release_epoch_q <= release_epoch;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       epoch_count <= '0;
     end else begin
       for (int e = 0; e < 2; e++) begin
-        logic [15:0] count;
-        count = epoch_count[e];
+        logic [3:0] rise;
+        logic [3:0] fall;
+        rise = 4'(fill_sent && (epoch == e[0]));
+        fall = 4'(ret_valid && (fill_epoch[fill_rd_ptr] == e[0]));
         for (int p = 0; p < PORTS; p++) begin
-          if (count_enter[p] && (epoch == e[0])) begin
-            count = count + 16'd1;
-          end
-          if (count_move[p]) begin
-            if (epoch == e[0]) begin
-              count = count + 16'd1;
-            end else begin
-              count = count - 16'd1;
-            end
-          end
-          if (release_valid[p] && (release_epoch[p] == e[0])) begin
-            count = count - 16'd1;
-          end
+          rise = rise + 4'(count_enter[p] && (epoch == e[0]))
+                      + 4'(count_move[p] && (epoch == e[0]));
+          fall = fall + 4'(count_move[p] && (epoch != e[0]))
+                      + 4'(release_valid_q[p] && (release_epoch_q[p] == e[0]));
         end
-        if (fill_sent && (epoch == e[0])) begin
-          count = count + 16'd1;
-        end
-        if (ret_valid && (fill_epoch[fill_rd_ptr] == e[0])) begin
-          count = count - 16'd1;
-        end
-        epoch_count[e] <= count;
+        epoch_count[e] <= epoch_count[e] + 16'(rise) - 16'(fall);
       end
     end
   end

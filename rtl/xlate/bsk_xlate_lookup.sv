@@ -7,10 +7,12 @@ module bsk_xlate_lookup
 #(
     parameter int unsigned CLUSTERS     = 1,
     parameter int unsigned JOB_PORT     = 1,
-    parameter int unsigned LINES        = 4,
+    parameter int unsigned SLOTS        = 16,
+    parameter int unsigned SLOT_ENTRIES = 4,
     parameter int unsigned LINE_ENTRIES = 16,
     parameter int unsigned LINE_ADDR_W  = ADDR_W - 6,
-    parameter int unsigned FILLS        = 4
+    parameter int unsigned FILLS        = 4,
+    parameter int unsigned QUARTER_W    = $clog2(LINE_ENTRIES / SLOT_ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,11 +27,12 @@ module bsk_xlate_lookup
     input logic [CLUSTERS-1:0] job_stop,
     input logic                epoch,
 
-    // Cache and fill table
-    input logic [LINES-1:0]                         line_valid,
-    input logic [LINES-1:0][ LINE_ADDR_W-1:0]       line_addr,
-    input logic [LINES-1:0][LINE_ENTRIES-1:0]       line_entry_ok,
-    input logic [LINES-1:0][LINE_ENTRIES-1:0][31:0] line_data,
+    // Cache slots and fill table
+    input logic [SLOTS-1:0]                         slot_valid,
+    input logic [SLOTS-1:0][ LINE_ADDR_W-1:0]       slot_line,
+    input logic [SLOTS-1:0][   QUARTER_W-1:0]       slot_quarter,
+    input logic [SLOTS-1:0][SLOT_ENTRIES-1:0]       slot_entry_ok,
+    input logic [SLOTS-1:0][SLOT_ENTRIES-1:0][31:0] slot_data,
     input logic [FILLS-1:0]                         fill_open,
     input logic [FILLS-1:0][ LINE_ADDR_W-1:0]       fill_line,
 
@@ -40,11 +43,16 @@ module bsk_xlate_lookup
     input logic                          ret_err,
     input logic [LINE_ENTRIES-1:0][31:0] ret_data,
 
-    // Fill and read-ahead wishes
+    // Fill for a miss, and the line a served job lookup entered
     output logic                   demand_want,
     output logic [LINE_ADDR_W-1:0] demand_line,
-    output logic                   prefetch_want,
-    output logic [LINE_ADDR_W-1:0] prefetch_line,
+    output logic [  QUARTER_W-1:0] demand_quarter,
+    output logic [  CLUSTER_W-1:0] demand_cluster,
+    output logic                   enter_valid,
+    output logic [  CLUSTER_W-1:0] enter_cluster,
+    output logic [LINE_ADDR_W-1:0] enter_line,
+    output logic [  QUARTER_W-1:0] enter_quarter,
+    output logic                   enter_next_ok,
 
     // Epoch count events
     output logic count_enter,
@@ -59,11 +67,13 @@ module bsk_xlate_lookup
     output logic         [         31:0] report_entry,
 
     output logic [CLUSTERS-1:0] busy,
+    output logic [   SLOTS-1:0] hit_slot,
     output logic                served,
     output logic                served_by_fill
 );
 
   localparam int unsigned ENTRY_W = $clog2(LINE_ENTRIES);
+  localparam int unsigned SLOT_ENTRY_W = $clog2(SLOT_ENTRIES);
 
   // ==========================================================================
   // Lookup matching
@@ -76,19 +86,6 @@ module bsk_xlate_lookup
     found = 1'b0;
     for (int f = 0; f < FILLS; f++) begin
       if (open[f] && (tags[f] == addr)) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
-  function automatic logic line_cached(input logic [LINE_ADDR_W-1:0] addr,
-                                       input logic [LINES-1:0] valid,
-                                       input logic [LINES-1:0][LINE_ADDR_W-1:0] tags);
-    logic found;
-    found = 1'b0;
-    for (int l = 0; l < LINES; l++) begin
-      if (valid[l] && (tags[l] == addr)) begin
         found = 1'b1;
       end
     end
@@ -114,73 +111,96 @@ module bsk_xlate_lookup
   // ==========================================================================
 
   // Accept stage: entry address and page bound
-  logic                           s1_valid;
-  logic         [  CLUSTER_W-1:0] s1_cluster;
-  logic         [     ADDR_W-1:0] s1_entry_addr;
-  logic         [     ADDR_W-1:0] s1_bt_base;
-  logic         [    LPAGE_W-1:0] s1_lpage;
-  logic         [           31:0] s1_bt_length;
-  logic         [            7:0] s1_tenant;
-  logic         [ port.TAG_W-1:0] s1_tag;
-  logic                           s1_bound;
-  logic                           s1_removed;
+  logic                            s1_valid;
+  logic         [   CLUSTER_W-1:0] s1_cluster;
+  logic         [      ADDR_W-1:0] s1_entry_addr;
+  logic         [     LPAGE_W-1:0] s1_lpage;
+  logic         [            31:0] s1_bt_length;
+  logic         [             7:0] s1_tenant;
+  logic         [  port.TAG_W-1:0] s1_tag;
+  logic                            s1_bound;
+  logic                            s1_removed;
 
   // Cache stage: hit, or wait for the fill of the line
-  logic                           s2_valid;
-  logic                           s2_epoch;
-  logic         [  CLUSTER_W-1:0] s2_cluster;
-  logic         [     ADDR_W-1:0] s2_entry_addr;
-  logic         [     ADDR_W-1:0] s2_bt_base;
-  logic         [    LPAGE_W-1:0] s2_lpage;
-  logic         [           31:0] s2_bt_length;
-  logic         [            7:0] s2_tenant;
-  logic         [ port.TAG_W-1:0] s2_tag;
-  logic                           s2_bound;
-  logic                           s2_removed;
+  logic                            s2_valid;
+  logic                            s2_epoch;
+  logic         [   CLUSTER_W-1:0] s2_cluster;
+  logic         [      ADDR_W-1:0] s2_entry_addr;
+  logic         [     LPAGE_W-1:0] s2_lpage;
+  logic         [            31:0] s2_bt_length;
+  logic         [             7:0] s2_tenant;
+  logic         [  port.TAG_W-1:0] s2_tag;
+  logic                            s2_bound;
+  logic                            s2_removed;
 
-  logic         [LINE_ADDR_W-1:0] s2_line;
-  logic         [    ENTRY_W-1:0] s2_index;
-  logic                           s2_hit;
-  logic                           s2_from_fill;
-  logic         [           31:0] s2_entry;
-  logic                           s2_fill_err;
-  logic                           s2_gone;
-  logic                           s2_resolve;
-  logic                           s2_advance;
-  logic                           s1_advance;
-  fault_cause_e                   s2_cause;
-  logic                           s2_fault;
-  bt_entry_t                      s2_fields;
+  logic         [ LINE_ADDR_W-1:0] s2_line;
+  logic         [     ENTRY_W-1:0] s2_index;
+  logic         [   QUARTER_W-1:0] s2_quarter;
+  logic         [SLOT_ENTRY_W-1:0] s2_slot_entry;
+  logic         [       SLOTS-1:0] s2_hit_slot;
+  logic                            s2_hit;
+  logic                            s2_from_fill;
+  logic         [            31:0] s2_entry;
+  logic                            s2_fill_err;
+  logic                            s2_gone;
+  logic                            s2_resolve;
+  logic                            s2_advance;
+  logic                            s1_advance;
+  fault_cause_e                    s2_cause;
+  logic                            s2_fault;
+  bt_entry_t                       s2_fields;
 
-  logic                           r_valid;
-  logic                           rsp_free;
-  logic                           req_take;
+  logic                            r_valid;
+  logic                            rsp_free;
+  logic                            rsp_take;
+
+  // Second response register, so that rsp_ready never reaches the stages
+  logic                            second_valid;
+  logic         [       PPN_W-1:0] second_ppn;
+  logic                            second_fault;
+  fault_cause_e                    second_cause;
+  logic         [            31:0] second_entry;
+  logic                            second_epoch;
+  logic         [  port.TAG_W-1:0] second_tag;
+  logic                            req_take;
 
   assign req_take = port.req_valid && port.req_ready;
-  assign rsp_free = !r_valid || port.rsp_ready;
-  assign s2_line  = s2_entry_addr[ADDR_W-1:6];
+  assign rsp_take = r_valid && port.rsp_ready;
+  assign rsp_free = !second_valid;
+  assign s2_line = s2_entry_addr[ADDR_W-1:6];
   assign s2_index = s2_entry_addr[2+:ENTRY_W];
-  assign s2_gone  = s2_removed || stopped(s2_cluster, job_stop);
+  assign s2_quarter = s2_index[ENTRY_W-1-:QUARTER_W];
+  assign s2_slot_entry = s2_index[SLOT_ENTRY_W-1:0];
+  assign s2_gone = s2_removed || stopped(s2_cluster, job_stop);
 
-  // Cached valid entry, or the fill returning in this cycle
+  // Cached valid entry in any share, or the fill returning in this cycle. A
+  // quarter can sit in two shares, so the lowest slot wins.
   always_comb begin
     s2_hit       = 1'b0;
     s2_from_fill = 1'b0;
     s2_entry     = '0;
     s2_fill_err  = 1'b0;
-    for (int l = 0; l < LINES; l++) begin
-      if (line_valid[l] && (line_addr[l] == s2_line) && line_entry_ok[l][s2_index]) begin
-        s2_hit   = 1'b1;
-        s2_entry = line_data[l][s2_index];
+    s2_hit_slot  = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (slot_valid[s] && (slot_line[s] == s2_line) && (slot_quarter[s] == s2_quarter)
+          && slot_entry_ok[s][s2_slot_entry]) begin
+        s2_hit         = 1'b1;
+        s2_entry       = slot_data[s][s2_slot_entry];
+        s2_hit_slot    = '0;
+        s2_hit_slot[s] = 1'b1;
       end
     end
-    if (ret_valid && ret_current && (ret_line == s2_line) && (s2_epoch == epoch)) begin
-      if (ret_err) begin
-        s2_fill_err = 1'b1;
-      end else begin
-        s2_hit       = 1'b1;
-        s2_from_fill = 1'b1;
-        s2_entry     = ret_data[s2_index];
+    // A lookup that hits the cache waits on no fill, so a failed fill
+    // returning in the same cycle does not fault it
+    if (!s2_hit) begin
+      if (ret_valid && ret_current && (ret_line == s2_line) && (s2_epoch == epoch)) begin
+        if (ret_err) begin
+          s2_fill_err = 1'b1;
+        end else begin
+          s2_hit       = 1'b1;
+          s2_from_fill = 1'b1;
+          s2_entry     = ret_data[s2_index];
+        end
       end
     end
   end
@@ -217,7 +237,7 @@ module bsk_xlate_lookup
   assign count_move = s2_valid && (s2_epoch != epoch);
 
   // ==========================================================================
-  // Fill for a miss, and read-ahead of the next tile's entries
+  // Fill for a miss, and the line entered by a served job lookup
   // ==========================================================================
 
   assign demand_want = s2_valid && (s2_epoch == epoch) && !s2_gone && !s2_bound
@@ -225,16 +245,20 @@ module bsk_xlate_lookup
       s2_line, fill_open, fill_line
   );
   assign demand_line = s2_line;
+  assign demand_quarter = s2_quarter;
+  assign demand_cluster = s2_cluster;
 
+  // The next line exists when its first page lies below bt_length
   always_comb begin
     logic [LPAGE_W:0] next_page;
-    next_page = (LPAGE_W + 1)'({s2_lpage[LPAGE_W-1:2], 2'b11}) + (LPAGE_W + 1)'(1);
-    prefetch_line = LINE_ADDR_W'((s2_bt_base + (ADDR_W'(next_page) << 2)) >> 6);
-    prefetch_want = (JOB_PORT != 0) && s2_advance && !s2_fault
-                 && (32'(next_page) < s2_bt_length) && (prefetch_line != s2_line)
-                 && !line_cached(prefetch_line, line_valid, line_addr) &&
-        !line_filling(prefetch_line, fill_open, fill_line);
+    next_page = (LPAGE_W + 1)'({s2_lpage[LPAGE_W-1:ENTRY_W], {ENTRY_W{1'b1}}}) + (LPAGE_W + 1)'(1);
+    enter_next_ok = (32'(next_page) < s2_bt_length);
   end
+
+  assign enter_valid   = (JOB_PORT != 0) && s2_advance && !s2_fault;
+  assign enter_cluster = s2_cluster;
+  assign enter_line    = s2_line;
+  assign enter_quarter = s2_quarter;
 
   // ==========================================================================
   // Pipeline registers
@@ -245,7 +269,6 @@ module bsk_xlate_lookup
       s1_valid       <= 1'b0;
       s1_cluster     <= '0;
       s1_entry_addr  <= '0;
-      s1_bt_base     <= '0;
       s1_lpage       <= '0;
       s1_bt_length   <= '0;
       s1_tenant      <= '0;
@@ -256,7 +279,6 @@ module bsk_xlate_lookup
       s2_epoch       <= 1'b0;
       s2_cluster     <= '0;
       s2_entry_addr  <= '0;
-      s2_bt_base     <= '0;
       s2_lpage       <= '0;
       s2_bt_length   <= '0;
       s2_tenant      <= '0;
@@ -270,12 +292,18 @@ module bsk_xlate_lookup
       port.rsp_entry <= '0;
       port.rsp_epoch <= 1'b0;
       port.rsp_tag   <= '0;
+      second_valid   <= 1'b0;
+      second_ppn     <= '0;
+      second_fault   <= 1'b0;
+      second_cause   <= FC_NONE;
+      second_entry   <= '0;
+      second_epoch   <= 1'b0;
+      second_tag     <= '0;
     end else begin
       if (req_take) begin
         s1_valid      <= 1'b1;
         s1_cluster    <= (JOB_PORT != 0) ? port.req_cluster : '0;
         s1_entry_addr <= port.req_bt_base + (ADDR_W'(port.req_lpage) << 2);
-        s1_bt_base    <= port.req_bt_base;
         s1_lpage      <= port.req_lpage;
         s1_bt_length  <= port.req_bt_length;
         s1_tenant     <= port.req_tenant;
@@ -302,7 +330,6 @@ module bsk_xlate_lookup
         s2_epoch      <= epoch;
         s2_cluster    <= s1_cluster;
         s2_entry_addr <= s1_entry_addr;
-        s2_bt_base    <= s1_bt_base;
         s2_lpage      <= s1_lpage;
         s2_bt_length  <= s1_bt_length;
         s2_tenant     <= s1_tenant;
@@ -311,10 +338,21 @@ module bsk_xlate_lookup
         s2_removed    <= s1_removed || stopped(s1_cluster, job_stop);
       end
 
-      if (r_valid && port.rsp_ready) begin
-        r_valid <= 1'b0;
+      // Responses in order: the second register refills the first
+      if (rsp_take) begin
+        r_valid <= second_valid;
+        if (second_valid) begin
+          second_valid   <= 1'b0;
+          port.rsp_ppn   <= second_ppn;
+          port.rsp_fault <= second_fault;
+          port.rsp_cause <= second_cause;
+          port.rsp_entry <= second_entry;
+          port.rsp_epoch <= second_epoch;
+          port.rsp_tag   <= second_tag;
+        end
       end
-      if (s2_advance) begin
+
+      if (s2_advance && (!r_valid || rsp_take)) begin
         r_valid        <= 1'b1;
         port.rsp_ppn   <= s2_fields.ppn;
         port.rsp_fault <= s2_fault;
@@ -322,6 +360,14 @@ module bsk_xlate_lookup
         port.rsp_entry <= s2_bound ? '0 : s2_entry;
         port.rsp_epoch <= s2_epoch;
         port.rsp_tag   <= s2_tag;
+      end else if (s2_advance) begin
+        second_valid <= 1'b1;
+        second_ppn   <= s2_fields.ppn;
+        second_fault <= s2_fault;
+        second_cause <= s2_gone ? FC_NONE : s2_cause;
+        second_entry <= s2_bound ? '0 : s2_entry;
+        second_epoch <= s2_epoch;
+        second_tag   <= s2_tag;
       end
     end
   end
@@ -346,6 +392,7 @@ module bsk_xlate_lookup
   end
 
   assign served         = s2_advance && !s2_gone && !s2_bound && s2_hit;
+  assign hit_slot       = served ? s2_hit_slot : '0;
   assign served_by_fill = served && s2_from_fill;
 
 endmodule

@@ -92,6 +92,8 @@ module tb_bt_xlate_bench
   logic [PORTS-1:0][          7:0] rsp_tag;
   logic [PORTS-1:0]                release_valid;
   logic [PORTS-1:0]                release_epoch;
+  bit   [PORTS-1:0]                release_late;
+  bit   [PORTS-1:0]                release_late_epoch;
 
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_port_map
     assign xlate_port[p].req_valid     = req_valid[p];
@@ -557,6 +559,7 @@ module tb_bt_xlate_bench
         release_epoch[p] <= 1'b0;
         next_tag   = '0;
         presenting = 1'b0;
+        release_late[p] = 1'b0;
         issued[p].delete();
         held[p].delete();
       end else begin
@@ -595,8 +598,11 @@ module tb_bt_xlate_bench
           end
         end
 
-        // Release one translation a cycle
-        if (release_valid[p]) ledger[release_epoch[p]]--;
+        // Release one translation a cycle. The translator registers it and
+        // counts it one edge later.
+        if (release_late[p]) ledger[release_late_epoch[p]]--;
+        release_late[p]       = release_valid[p];
+        release_late_epoch[p] = release_epoch[p];
         release_valid[p] <= 1'b0;
         for (int h = 0; h < held[p].size(); h++) begin
           if (held[p][h].due <= now) begin
