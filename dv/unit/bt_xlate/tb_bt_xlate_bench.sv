@@ -286,6 +286,9 @@ module tb_bt_xlate_bench
 
   fill_t  fills_open[$];
   fill_t  fills_done[$];
+  logic   fill_ready_drive;
+  bit     fill_ready_on_flip;
+  int     flip_fills;
   int     fill_ready_pct;
   int     fill_err_pct;
   int     fill_latency_min;
@@ -294,9 +297,24 @@ module tb_bt_xlate_bench
   longint last_flip;
   int     fills_accepted;
 
+  // A rewrite held back lands at the edge that starts the next invalidate,
+  // after a fill taken at that edge has read the old line
+  bit          deferred_valid;
+  longint      deferred_addr;
+  logic [31:0] deferred_value;
+
+  function automatic void host_write_at_start(longint addr, logic [31:0] value);
+    deferred_valid = 1'b1;
+    deferred_addr  = addr;
+    deferred_value = value;
+  endfunction
+
+  // Fills can be held until a flip cycle and taken only there
+  assign fill_rd.req_ready = fill_ready_on_flip ? u_dut.inv_flip : fill_ready_drive;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      fill_rd.req_ready <= 1'b0;
+      fill_ready_drive  <= 1'b0;
       fill_rd.rsp_valid <= 1'b0;
       fill_rd.rsp_err   <= 1'b0;
       fill_rd.rsp_data  <= '0;
@@ -336,10 +354,16 @@ module tb_bt_xlate_bench
           entry.due = fills_open[$].due + 1;
         fills_open.push_back(entry);
         fills_accepted++;
+        if (u_dut.inv_flip) flip_fills++;
         ledger[epoch]++;
       end
 
-      fill_rd.req_ready <= ($urandom_range(99) < fill_ready_pct);
+      if (deferred_valid && u_dut.inv_flip) begin
+        host_write(deferred_addr, deferred_value);
+        deferred_valid = 1'b0;
+      end
+
+      fill_ready_drive <= ($urandom_range(99) < fill_ready_pct);
       fill_rd.rsp_valid <= 1'b0;
       fill_rd.rsp_err   <= 1'b0;
       fill_rd.rsp_data  <= {16{32'hDEAD_BEEF}};
@@ -998,6 +1022,42 @@ module tb_bt_xlate_bench
     check_records("replay");
   endtask
 
+  // A fill sent in the flip cycle reads the table before the rewrite that
+  // the invalidate covers. It must count as stale, so the lookup waiting on
+  // it is replayed and served with the new entry.
+  task automatic test_flip_cycle_fill();
+    longint addr;
+    int     flips_before;
+    int     started_before;
+    $display("[%s %0d] test_flip_cycle_fill", NAME, now);
+    set_traffic(100, 0, 3, 40, 60, 0);
+    new_jobs();
+    flips_before = flip_fills;
+    for (int round = 0; round < 3; round++) begin
+      addr = table_base(2) + 4 * (6 + 16 * round);
+      host_write(addr, make_entry(1, table_tenant(2), 500 + round));
+      invalidate(1'b1, 0, 0);
+      wait_drained("flip fill setup");
+      fill_ready_on_flip = 1'b1;
+      lookup(0, 0, 2, 6 + 16 * round);
+      if (round == 1) lookup(APPEND, 0, 2, 6 + 16 * round);
+      repeat (12) @(posedge clk);
+      started_before = inv_started;
+      host_write_at_start(addr, make_entry(1, table_tenant(2), 600 + round));
+      invalidate(1'b0, addr - 4 * round, 1 + 2 * round);
+      while (inv_started == started_before) @(posedge clk);
+      @(negedge clk);
+      fill_ready_on_flip = 1'b0;
+      wait_drained("flip fill");
+      lookup(0, 0, 2, 6 + 16 * round);
+      lookup(APPEND, 0, 2, 6 + 16 * round);
+      wait_drained("flip fill reread");
+      check_records("flip fill");
+    end
+    if (flip_fills - flips_before < 3)
+      fail($sformatf("flip fill: %0d fills taken in a flip cycle, expected 3", flip_fills - flips_before));
+  endtask
+
   // A second command waits for the first, keeps its own range and starts
   // at the first one's completion
   task automatic test_pending_invalidate();
@@ -1168,6 +1228,9 @@ module tb_bt_xlate_bench
       job_tag[c]     = 0;
     end
     fill_err_line = -1;
+    fill_ready_on_flip = 1'b0;
+    flip_fills = 0;
+    deferred_valid = 1'b0;
     set_traffic(100, 0, 5, 4, 20, 0);
     apply_reset();
     served_count   = 0;
@@ -1184,6 +1247,7 @@ module tb_bt_xlate_bench
     test_fill_merge();
     test_stale_fill();
     test_epoch_replay();
+    test_flip_cycle_fill();
     test_pending_invalidate();
     test_invalid_reread();
     test_fill_errors();
