@@ -22,6 +22,7 @@ module bsk_bt_xlate_chk
     input logic [        57:0]       fill_req_line,
     input logic                      fill_sent,
     input logic                      fill_issue,
+    input logic                      demand_any,
     input logic [         2:0]       fill_count,
     input logic                      ret_valid,
     input logic                      install,
@@ -216,7 +217,7 @@ module bsk_bt_xlate_chk
 
   // ==========================================================================
   // Shares: a fill writes only its own share, and never over a quarter that
-  // its job has still to reach
+  // its job reaches next, from its head to the end of the following line
   // ==========================================================================
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_chk
@@ -231,8 +232,40 @@ module bsk_bt_xlate_chk
       assert property (@(posedge clk) disable iff (!checking)
         slot_write[s] && slot_valid[s] && head_valid[OWNER]
         && (slot_position[s] >= head_position[OWNER])
+        && (slot_position[s][POSITION_W-1:2] <= head_position[OWNER][POSITION_W-1:2] + 1'b1)
         |-> (slot_position[s][POSITION_W-1:2] == ret_line));
     end
+  end
+
+  // ==========================================================================
+  // Fill counts for the reports
+  // ==========================================================================
+
+  int unsigned fills;
+  int unsigned fills_ahead;
+  int unsigned fills_stale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fills       <= 0;
+      fills_ahead <= 0;
+      fills_stale <= 0;
+    end else begin
+      if (fill_issue) begin
+        fills <= fills + 1;
+      end
+      if (fill_issue && !demand_any) begin
+        fills_ahead <= fills_ahead + 1;
+      end
+      if (ret_valid && !ret_current) begin
+        fills_stale <= fills_stale + 1;
+      end
+    end
+  end
+
+  final begin
+    $display("%m: covers fills %0d fills_ahead %0d fills_stale %0d", fills, fills_ahead,
+             fills_stale);
   end
 
   // ==========================================================================
@@ -274,6 +307,7 @@ bind bsk_bt_xlate bsk_bt_xlate_chk #(
     .fill_req_line (fill_req_line),
     .fill_sent     (fill_sent),
     .fill_issue    (fill_issue),
+    .demand_any    (demand_any),
     .fill_count    (fill_count),
     .ret_valid     (ret_valid),
     .install       (install),

@@ -148,7 +148,7 @@ module bsk_bt_xlate
   logic [OWNERS-1:0][      SLOT_W-1:0]       share_next;
 
   // Slots read or written since the last of the periodic clears
-  localparam int unsigned USE_PERIOD_W = 9;
+  localparam int unsigned USE_PERIOD_W = 10;
   logic      [       SLOTS-1:0]                  slot_used;
   logic      [USE_PERIOD_W-1:0]                  use_period;
 
@@ -351,10 +351,9 @@ module bsk_bt_xlate
   // ==========================================================================
 
   // A job's tiles open in token order, so a served lookup past the job's
-  // furthest quarter moves its head, and one that enters a new line asks
-  // for the next line ahead. Lookups of older tiles behind the head move
-  // nothing. A quarter of a job's share at or past the head is kept, and the
-  // others can be replaced.
+  // furthest quarter moves its head. Lookups of older tiles behind the head
+  // move nothing. The quarters of a job's share from its head to the end of
+  // the next line are kept, and the others can be replaced.
   logic [CLUSTERS-1:0]                            head_valid;
   logic [CLUSTERS-1:0][LINE_ADDR_W+QUARTER_W-1:0] head_position;
   logic [CLUSTERS-1:0]                            ahead_pending;
@@ -363,22 +362,29 @@ module bsk_bt_xlate
   logic                                           ahead_any;
   logic [  CIDX_W-1:0]                            ahead_pick;
   logic                                           ahead_needed;
+  logic [CLUSTERS-1:0][          LINE_ADDR_W-1:0] head_next_line;
   logic [   SLOTS-1:0]                            slot_spare;
+  logic [   SLOTS-1:0]                            slot_idle;
   logic [   SLOTS-1:0][LINE_ADDR_W+QUARTER_W-1:0] slot_position;
 
   always_comb begin
+    for (int c = 0; c < CLUSTERS; c++) begin
+      head_next_line[c] = head_position[c][QUARTER_W+:LINE_ADDR_W] + LINE_ADDR_W'(1);
+    end
     for (int s = 0; s < SLOTS; s++) begin
       slot_position[s] = {slot_line[s], slot_quarter[s]};
+      slot_idle[s]     = !slot_valid[s] || !slot_used[s];
       slot_spare[s]    = !slot_valid[s];
       if ((32'(slot_owner(s)) < CLUSTERS) && slot_valid[s]) begin
         slot_spare[s] = !head_valid[CIDX_W'(slot_owner(s))] ||
-            (slot_position[s] < head_position[CIDX_W'(slot_owner(s))]);
+            (slot_position[s] < head_position[CIDX_W'(slot_owner(s))]) ||
+            (slot_line[s] > head_next_line[CIDX_W'(slot_owner(s))]);
       end
     end
     for (int c = 0; c < CLUSTERS; c++) begin
       ahead_room[c] = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
-        if ((32'(slot_owner(s)) == c) && slot_spare[s] && !slot_used[s]) begin
+        if ((32'(slot_owner(s)) == c) && slot_spare[s] && slot_idle[s]) begin
           ahead_room[c] = 1'b1;
         end
       end
@@ -542,6 +548,7 @@ module bsk_bt_xlate
   // rewritten in place. The others take spare slots in turn from the share's
   // pointer, so a job's quarters at or past its head are never replaced.
   logic                               install;
+  logic                               install_behind;
   logic [ OWNER_W-1:0]                install_owner;
   logic [  SLOT_W-1:0]                install_base;
   logic [    SLOT_W:0]                install_size;
@@ -563,12 +570,26 @@ module bsk_bt_xlate
   assign install_base  = share_base(install_owner);
   assign install_size  = share_size(install_owner);
 
+  // A miss behind its job's head comes from an older tile, and the other
+  // quarters of its line are cached or no longer read. Only the missed
+  // quarter is installed, to avoid pushing out quarters still in use.
+  always_comb begin
+    install_behind = 1'b0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if ((32'(install_owner) == c) && head_valid[c]
+          && (ret_line < head_position[c][QUARTER_W+:LINE_ADDR_W])) begin
+        install_behind = 1'b1;
+      end
+    end
+  end
+
   // Quarters wanted, and those already in the share
   always_comb begin
     install_taken = '0;
     for (int q = 0; q < QUARTERS; q++) begin
-      install_want[q]      = install && (q >= 32'(fill_first[fill_rd_ptr]));
-      install_here[q]      = 1'b0;
+      install_want[q] = install && (q >= 32'(fill_first[fill_rd_ptr]))
+                     && (!install_behind || (q == 32'(fill_first[fill_rd_ptr])));
+      install_here[q] = 1'b0;
       install_here_slot[q] = '0;
       for (int s = 0; s < SLOTS; s++) begin
         if ((slot_owner(
@@ -604,7 +625,7 @@ module bsk_bt_xlate
     for (int s = 0; s < SLOTS; s++) begin
       slot_rank[s] = '0;
       for (int t = 0; t < SLOTS; t++) begin
-        if (slot_victim[t] && ({slot_used[t], turn[t]} < {slot_used[s], turn[s]})) begin
+        if (slot_victim[t] && ({!slot_idle[t], turn[t]} < {!slot_idle[s], turn[s]})) begin
           slot_rank[s] = slot_rank[s] + (SLOT_W + 1)'(1);
         end
       end
