@@ -289,6 +289,9 @@ module tb_bt_xlate_bench
   logic   fill_ready_drive;
   bit     fill_ready_on_flip;
   int     flip_fills;
+  int     line_reads[longint];
+  longint line_first_fill[longint];
+  longint line_first_take[longint];
   int     fill_ready_pct;
   int     fill_err_pct;
   int     fill_latency_min;
@@ -354,6 +357,8 @@ module tb_bt_xlate_bench
           entry.due = fills_open[$].due + 1;
         fills_open.push_back(entry);
         fills_accepted++;
+        line_reads[line]++;
+        if (!line_first_fill.exists(line)) line_first_fill[line] = now;
         if (u_dut.inv_flip) flip_fills++;
         ledger[epoch]++;
       end
@@ -599,6 +604,11 @@ module tb_bt_xlate_bench
           if (p != APPEND && job_stopped[info.cluster] && stop_time[info.cluster] == now)
             info.stopped_at = now;
           issued[p].push_back(info);
+          begin
+            longint line;
+            line = (info.bt_base + 4 * longint'(info.lpage)) >> 6;
+            if (p != APPEND && !line_first_take.exists(line)) line_first_take[line] = now;
+          end
           next_tag++;
           presenting = 1'b0;
         end
@@ -1058,6 +1068,48 @@ module tb_bt_xlate_bench
       fail($sformatf("flip fill: %0d fills taken in a flip cycle, expected 3", flip_fills - flips_before));
   endtask
 
+  // Each job reads its table in token order, a few lookups a page. The next
+  // line is filled ahead, so every line is read once where the share holds a
+  // line and its successor, and a lookup waits at most once a line.
+  task automatic test_token_order();
+    int lines;
+    int misses_before;
+    $display("[%s %0d] test_token_order", NAME, now);
+    set_traffic(100, 0, 5, 30, 80, 0);
+    invalidate(1'b1, 0, 0);
+    wait_drained("token order setup");
+    new_jobs();
+    line_reads.delete();
+    line_first_fill.delete();
+    line_first_take.delete();
+    misses_before = miss_pulses;
+    for (int page = 0; page < TABLE_ENTRIES; page++) begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        for (int n = 0; n < 3; n++) lookup(c % RD_PORTS, c, c, page);
+      end
+    end
+    wait_drained("token order");
+    check_records("token order");
+    lines = (TABLE_ENTRIES + 15) / 16;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int l = 0; l < lines; l++) begin
+        longint line;
+        int     reads;
+        line  = (table_base(c) >> 6) + l;
+        reads = line_reads.exists(line) ? line_reads[line] : 0;
+        $display("[%s %0d] token order: cluster %0d line %0d read %0d times", NAME, now, c, l, reads);
+        // A large-build share of three quarters holds less than a line
+        if (reads == 0 || reads > ((CLUSTERS == 1) ? 1 : 2))
+          fail($sformatf("token order: line %0d of cluster %0d read %0d times", l, c, reads));
+        if (CLUSTERS == 1 && l > 0 && reads > 0 && line_first_fill[line] >= line_first_take[line])
+          fail($sformatf("token order: line %0d read at %0d, not ahead of its first lookup at %0d",
+                         l, line_first_fill[line], line_first_take[line]));
+      end
+    end
+    if (CLUSTERS == 1 && miss_pulses - misses_before > lines)
+      fail($sformatf("token order: %0d misses for %0d lines", miss_pulses - misses_before, lines));
+  endtask
+
   // A second command waits for the first, keeps its own range and starts
   // at the first one's completion
   task automatic test_pending_invalidate();
@@ -1248,6 +1300,7 @@ module tb_bt_xlate_bench
     test_stale_fill();
     test_epoch_replay();
     test_flip_cycle_fill();
+    test_token_order();
     test_pending_invalidate();
     test_invalid_reread();
     test_fill_errors();
