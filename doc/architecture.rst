@@ -425,16 +425,68 @@ mix of the two.
 Translator
 ==========
 
-The translator caches 64 block-table entries as four lines of 16 entries.
-Each line is filled by one 64-byte read and is replaced in round-robin order.
-Up to four fills are in flight. They are read through port 0, whose reorder
-buffer returns them in order. Each read port has its own lookup pipeline. The
-first stage forms the entry address and checks the page bound, and the second
-answers a hit or waits for the fill of its line, so a miss stalls the later
-lookups of that port until the fill returns. When a lookup is answered, the translator also fetches the line that
-holds the entry of the next tile's first page, if that page is below
-bt_length and the line is neither cached nor being filled. Misses take the
-fill port before this read-ahead.
+The translator caches 64 block-table entries in 16 slots of four entries.
+A slot holds one quarter of a 16-entry line, which is the four pages of one
+tile, and is tagged with its line address and quarter. Each cluster owns the
+same number of slots and the append path the rest, which is 14 and 2 in the
+small build and 3 for each cluster and 4 in the large build. Whole lines
+could not be shared out, because the large build has five requesters and
+four lines. Up to four fills are in flight. They are read through port 0,
+whose reorder buffer returns them in order. A fill remembers the share that
+asked for it and installs only there, so the append path never waits for
+slots that a job's window holds. A lookup hits in any share. A quarter can
+sit in two shares at once, and the lowest slot then answers.
+
+Each read port has its own lookup pipeline. The first stage forms the entry
+address and checks the page bound, and the second answers a hit or waits for
+the fill of its line, so a miss stalls the later lookups of that port until
+the fill returns. Answers go to a response register with a second register
+behind it. The second stage moves on whenever the second register is empty,
+so ``rsp_ready`` of the client never reaches the stages or the epoch counts.
+The epoch counts also take the clients' releases through a register, which
+only delays an invalidate's completion by a cycle. Both changes take the
+path from the scheduler's translated burst register into the epoch counts,
+the translator's worst path before placement, apart at a register.
+
+The translator keeps the head of each cluster's job, the furthest line and
+quarter that its served lookups have reached, and clears it when a job
+starts or stops. Slots of a job's share from the head to the end of the next
+line are kept. The others are spare, and a fill takes spare slots in turn
+from the share's pointer, those not read or written since the last periodic
+clear first. The used marks are cleared every 1,024 cycles. When the head
+enters the last quarter of a line, the next line is requested ahead. The
+request waits in a register per cluster until the share has a spare slot that
+is not marked used, and it is dropped when the line's first quarter is cached
+or being filled. Misses take the fill port before fills ahead. A fill for a
+miss installs the quarters from the missed one on, except that a miss in a
+line before the head's line installs only its own quarter, because the older
+tiles that cause it read the rest of their line from slots that are still
+cached or no longer needed.
+
+The fill ahead waits for the last quarter, and not for the first lookup of a
+line, because the fetch scheduler looks a page up again at every run. The
+open tiles of a job span up to 64 pages, so its older tiles keep reading
+lines up to four behind the head, which is more than a share holds, and a
+line installed a whole line early pushed out their quarters. The results of
+the choices on ``make top-top_perf_long`` (131,072 tokens, 128 lines) are
+given in the following table. Fills are those
+that the translator checker reports, except for the release before, whose
+fills were counted by a trace monitor on the same run.
+
+=============================================== ======== =========== ============
+Rule                                            Fills    Misses      Port use
+=============================================== ======== =========== ============
+Release before, four lines, next-tile read      388      327         55.4%
+Fill ahead at the first lookup of a line        788      662         38.8%
+Fill ahead at the last quarter (adopted)        336      291         58.9%
+=============================================== ======== =========== ============
+
+Misses are XLATE_MISSES and port use is KEY_BEATS_P0 / KEY_CYCLES_P0. Of the
+336 fills, 124 are fills ahead and the rest are misses behind the head.
+
+A job whose lookups follow token order, as the translator bench's own case
+has them, reads each line once in the small build. The large-build share of
+three slots is smaller than a line, so such a job reads each line twice.
 
 Every translation carries a one-bit epoch, and the translator counts per
 epoch the lookups, fills, translated reads and append writes still
@@ -442,7 +494,7 @@ outstanding. A lookup takes its epoch and increments that epoch's count at the
 edge where it enters the second stage, so no translation slips between an
 epoch flip and its count. A fill is counted in its own epoch until it returns.
 
-Only entries whose valid bit is set are marked usable when a line is
+Only entries whose valid bit is set are marked usable when a quarter is
 installed. A lookup of an invalid entry therefore misses, fills the line again
 and is answered from the returning data, so an entry that the host makes valid
 is seen at the next lookup without an invalidate.
@@ -451,8 +503,8 @@ The command processor passes each accepted INV_CMD write as a one-cycle start
 with the range it captured at the write. The invalidate queue (bsk_xlate_inv)
 holds the command for one cycle, in which it forms the first and last line of
 the range, and starts it when no invalidate runs or in the cycle where the
-running one completes. The start drops every cached line that holds an entry
-of the range, marks every fill in flight stale and flips the epoch. A fill
+running one completes. The start drops every cached quarter whose line holds
+an entry of the range, marks every fill in flight stale and flips the epoch. A fill
 sent or returning in that cycle counts as old, and the drop wins over its
 install. The running invalidate completes in the first cycle after the flip in
 which the old epoch's count is zero, and ``inv_done`` is a registered pulse
@@ -465,16 +517,17 @@ epoch flips moves its count to the current epoch and reads the cache again in
 the next cycle. Its line was dropped or is cached with the new content, so it
 either hits a line installed after the flip or issues its own fill, because
 only fills that are not stale can be joined. A fill read error faults only the
-lookups waiting in the second stage at its return.
+lookups waiting in the second stage at its return, and not one that hits the
+cache in that cycle.
 
 A ``stop`` of a cluster marks the lookups of that cluster in both stages as
-removed, also when the response register is busy. A removed lookup is answered
+removed, also when both response registers are busy. A removed lookup is answered
 at once with the fault bit set and cause NONE, issues no fill and reports
 nothing, so a later fill error cannot reach the next job of the cluster.
 
 The append unit has a lookup pipeline of its own after the scheduler's ports.
-It shares the cache, the fill table and the epoch counts, reads no ahead and
-is never removed by a stop. Its faults go back in the response only, and the
+It shares the fill table and the epoch counts, installs only in its own
+share, fills nothing ahead and is never removed by a stop. Its faults go back in the response only, and the
 append unit writes the APPEND_XLATE record. Its ``req_cluster`` is ignored,
 and it does not take part in the per-cluster ``idle``.
 

@@ -258,8 +258,8 @@ Block-Table Entry
 
 The block table of a sequence is an array of 32-bit entries indexed by logical
 page, and the entry of logical page p is at bt_base + 4p. ``bt_base`` must be
-64-byte aligned. A fill reads the aligned 64-byte line that holds 16 entries,
-and the block caches up to four such lines, 64 entries in all.
+64-byte aligned. A fill reads the aligned 64-byte line that holds 16 entries.
+The block caches 64 entries, as section "Translation Cache" describes.
 The fields of an entry are given in the following table.
 
 ======= =========== ===================================================
@@ -509,10 +509,10 @@ value sectors that hold a survivor. With lookahead on it may also read later
 planes of a key sector whose pairs an earlier plane pruned. Until every tile
 of the job has been opened this is at most the next plane. After that a
 lookahead run can be followed by a lookahead run of its own, so such a sector
-can be read up to plane 11. After a
-translation the block may also read ahead the block-table line that holds the
-entry of the next tile's first page, when that page is below bt_length. It
-reads nothing else. Every logical page below ceil(V / 64), where V is the
+can be read up to plane 11. The block
+may also read ahead the block-table line after the furthest line that the
+job's lookups have reached, when that line's first page is below bt_length.
+It reads nothing else. Every logical page below ceil(V / 64), where V is the
 largest visible end over the job's rows, is translated and its plane-0 sectors
 that hold a visible token are read. A translation fault on any of those pages
 therefore ends the job with FAULT, unless another error stops it first.
@@ -1149,8 +1149,8 @@ fill obey the following rules.
    replayed in the current epoch, and their counts move with them. Replayed
    lookups are taken ahead of new lookups, one a cycle.
 6. A fill read error faults only the lookups waiting on that fill, with cause
-   FILL_READ. A read-ahead fill that no lookup waits on reports nothing when it
-   fails.
+   FILL_READ. A lookup that hits the cache waits on no fill. A fill ahead that
+   no lookup waits on reports nothing when it fails.
 7. Invalid entries are never cached.
 
 An invalidate obeys the following rules.
@@ -1184,6 +1184,52 @@ read or response of an affected append write.
 A lookup of the append unit follows the same rules. It belongs to no job, so
 no abort, quiesce or fence removes it, and a fault it meets produces no
 translator fault record. The append unit reports it as APPEND_XLATE.
+
+Translation Cache
+=================
+
+The block caches 64 block-table entries in 16 slots. A slot holds a quarter
+of a line, which is the four entries of one tile. Each cluster owns a fixed
+share of the slots and the append path owns the rest. A fill writes only the
+share of the lookup or job that asked for it, so an append lookup never waits
+for slots that a job holds and no requester can take every slot. A lookup is
+answered from any slot that holds its entry. The shares are given in the
+following table.
+
+=========== ========== ====================== ======================
+Build       Clusters   Slots of each cluster  Slots of the append path
+=========== ========== ====================== ======================
+Small       1          14 (56 entries)        2 (8 entries)
+Large       4          3 (12 entries)         4 (16 entries)
+=========== ========== ====================== ======================
+
+The slots are a quarter line because the large build has five requesters and
+only four lines of capacity. Every cluster gets the same number of slots and
+the append path at least two.
+
+The block follows the head of each job, which is the furthest quarter that
+the job's served lookups have reached. The following rules apply to a job's
+share.
+
+1. When the head enters the last quarter of a line, the next line of the
+   job's block table is filled ahead, unless its first page lies at or past
+   bt_length or its first quarter is already cached or being filled.
+2. The quarters from the head to the end of the next line are never
+   replaced, except by a fill of their own line.
+3. A fill ahead waits until the share holds a slot outside rule 2 that has
+   not been read or written since the last of the clears that the block
+   makes every 1,024 cycles.
+4. A fill for a miss installs the quarters from the missed one to the end of
+   its line, as far as the share has slots outside rule 2. A miss in a line
+   before the head's line installs only the missed quarter.
+5. A new job on the cluster starts without a head, and the slots of the
+   previous job can then all be replaced.
+
+In the small build, a job whose lookups follow token order therefore reads
+every line of its block table once, and its lookups wait only for the first
+line. A large-build share is smaller than a line, so such a job reads each
+line up to twice. The append path installs the quarters from the missed one
+on, as far as its share allows, and fills nothing ahead.
 
 Quiesce and Abort
 =================

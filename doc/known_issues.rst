@@ -91,7 +91,10 @@ failing the suite. Such tests are listed in section 3.
                                   sums of the lane tree
   ================== ============ ==============================================
 
-  The query loader (+31 ps), softmax (+114 ps) and threshold unit (+167 ps)
+  The translator's path has been cut at a register since that run, by a
+  second response register in each lookup pipeline and by registering the
+  epoch releases, and ``make synth`` has not been run again. The query
+  loader (+31 ps), softmax (+114 ps) and threshold unit (+167 ps)
   meet the clock in that report. The run took the RTL before the
   queue-count and data-width parameters, which were added with the old
   values as defaults. The figures move by hundreds of ps between runs whose
@@ -286,13 +289,24 @@ The following tests fail and are kept outside ``make test``.
   late, and they are why that round holds beats on one cluster only. Their
   effect on bandwidth has not been measured.
 - On a 131,072-token job of the grouped decode profile (``make
-  top-top_perf_long``, 200-cycle memory) read port 0 carried data on 54.8% of
+  top-top_perf_long``, 200-cycle memory) read port 0 carried data on 58.9% of
   the key-phase cycles, against 77.2% for the 4,096-token job of
-  ``top-top_perf_gqa`` in the same build. The translation cache answered
-  19,997 lookups with 348 misses (98.3% hits), while the job's block table
-  spans 128 lines of 16 entries, so about 220 lines were read more than once.
-  No target is set for long jobs, and the cause of the lower ratio has not
-  been analysed.
+  ``top-top_perf_gqa`` in the same build. No target is set for long jobs.
+  The translation cache answered 20,170 lookups with 291 misses, and read
+  336 block-table lines (124 of them ahead) where the job's table spans 128.
+  The aim of reading each line once, with XLATE_MISSES near 128, is not met.
+  The fetch scheduler looks a page up again at every run, and the open tiles
+  of a job span up to 64 pages, more than the job's share of 56 entries, so
+  the older tiles' lookups miss. The fill ahead is therefore made only when
+  the head enters the last quarter of a line. Made at the first lookup of a
+  line, it gave 788 line reads, 662 misses and 38.8% port use.
+  A job whose pages are looked up once in token order, as in the translator
+  bench, reads every line once. Holding a tile's translations with the tile
+  in the fetch scheduler would give the long job that order.
+- A large-build cluster owns three slots of four entries, less than a line,
+  so a job that reads its table in token order reads each line twice in the
+  translator bench. The large build's long-job figures have not been
+  measured.
 - The value-path stall cycles of the bandwidth job are counted by
   VALUE_STALLS but not reported by ``make perf``.
 - While an APPEND_WRITE record waits to be passed on, responses to output
@@ -307,11 +321,6 @@ The following tests fail and are kept outside ``make test``.
   bound was found by reading the RTL and has not been measured. Writeback
   itself no longer lowers ``m_axi_bready``, so append responses do not wait
   for its RECORD_WRITE records.
-- A trial fault that leaves a fill sent in the flip cycle of an invalidate
-  unmarked as stale was not caught by the translator bench. The bench memory
-  reads a line when it accepts the fill, which is after the host's rewrite,
-  so such a fill returns the new entry and the fault may have no visible
-  effect. It breaks rule 9 of section "Invalidate and Lookups" all the same.
 - The drain figures of ``make reconfig`` count from the last transfer in the
   regions an operation affects, as the testbench sees them. Where a job keeps
   reading the same pages after an invalidate has flipped the epoch, as in
