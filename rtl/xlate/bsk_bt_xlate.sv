@@ -441,16 +441,22 @@ module bsk_bt_xlate
   end
 
   assign fill_space = (fill_count < (FILL_W + 1)'(FILLS));
-  assign fill_sent = fill_rd.req_valid && fill_rd.req_ready;
+  assign fill_sent  = fill_rd.req_valid && fill_rd.req_ready;
 
   // The request register holds one line until the port takes it
-  assign fill_issue = !fill_req_valid && fill_space && (demand_any || (ahead_any && ahead_needed));
-  assign ahead_take = !fill_req_valid && fill_space && !demand_any && ahead_any;
+  always_comb begin
+    fill_issue = 1'b0;
+    ahead_take = 1'b0;
+    if (!fill_req_valid && fill_space) begin
+      fill_issue = demand_any || (ahead_any && ahead_needed);
+      ahead_take = !demand_any && ahead_any;
+    end
+  end
 
   assign fill_rd.req_valid = fill_req_valid;
-  assign fill_rd.req_addr = {fill_req_line, 6'd0};
+  assign fill_rd.req_addr  = {fill_req_line, 6'd0};
   assign fill_rd.req_beats = 9'd1;
-  assign fill_rd.req_tag = 16'(fill_wr_ptr);
+  assign fill_rd.req_tag   = 16'(fill_wr_ptr);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
