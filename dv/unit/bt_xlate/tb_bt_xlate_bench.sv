@@ -1110,6 +1110,43 @@ module tb_bt_xlate_bench
       fail($sformatf("token order: %0d misses for %0d lines", miss_pulses - misses_before, lines));
   endtask
 
+  // Append lookups install in their own share while every job holds its
+  // head line and the next one, and take nothing from the jobs
+  task automatic test_append_share();
+    longint append_line;
+    $display("[%s %0d] test_append_share", NAME, now);
+    set_traffic(100, 0, 5, 30, 60, 0);
+    invalidate(1'b1, 0, 0);
+    wait_drained("append share setup");
+    new_jobs();
+    for (int page = 0; page < 16; page++) begin
+      for (int c = 0; c < CLUSTERS; c++) lookup(c % RD_PORTS, c, c, page);
+    end
+    wait_drained("append share jobs");
+    line_reads.delete();
+    for (int n = 0; n < 2; n++) begin
+      for (int page = 0; page < 8; page++) lookup(APPEND, 0, 5, page);
+    end
+    wait_drained("append share lookups");
+    for (int c = 0; c < CLUSTERS; c++) lookup(c % RD_PORTS, c, c, 15);
+    wait_drained("append share jobs again");
+    // A job's head line must stay cached. Its next line may still be filled
+    // ahead.
+    append_line = table_base(5) >> 6;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (line_reads.exists(table_base(c) >> 6))
+        fail($sformatf("append share: head line of cluster %0d read again", c));
+    end
+    if (!line_reads.exists(append_line) || line_reads[append_line] != 1)
+      fail("append share: the append line was not read exactly once");
+    // The append path's own slots, after every cluster's, hold its line
+    for (int slot = u_dut.JOB_SHARE * CLUSTERS; slot < u_dut.SLOTS; slot++) begin
+      if (!u_dut.slot_valid[slot] || longint'(u_dut.slot_line[slot]) != append_line)
+        fail($sformatf("append share: slot %0d does not hold the append line", slot));
+    end
+    check_records("append share");
+  endtask
+
   // A second command waits for the first, keeps its own range and starts
   // at the first one's completion
   task automatic test_pending_invalidate();
@@ -1301,6 +1338,7 @@ module tb_bt_xlate_bench
     test_epoch_replay();
     test_flip_cycle_fill();
     test_token_order();
+    test_append_share();
     test_pending_invalidate();
     test_invalid_reread();
     test_fill_errors();
