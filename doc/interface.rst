@@ -1196,12 +1196,12 @@ for slots that a job holds and no requester can take every slot. A lookup is
 answered from any slot that holds its entry. The shares are given in the
 following table.
 
-=========== ========== ====================== ======================
+=========== ========== ====================== ========================
 Build       Clusters   Slots of each cluster  Slots of the append path
-=========== ========== ====================== ======================
+=========== ========== ====================== ========================
 Small       1          14 (56 entries)        2 (8 entries)
 Large       4          3 (12 entries)         4 (16 entries)
-=========== ========== ====================== ======================
+=========== ========== ====================== ========================
 
 The slots are a quarter line because the large build has five requesters and
 only four lines of capacity. Every cluster gets the same number of slots and
@@ -1226,8 +1226,8 @@ share.
    previous job can then all be replaced.
 
 In the small build, a job whose lookups follow token order therefore reads
-every line of its block table once, and its lookups wait only for the first
-line. A large-build share is smaller than a line, so such a job reads each
+every line of its block table once, and the fill of each line after the
+first is sent before the job's first lookup of that line. A large-build share is smaller than a line, so such a job reads each
 line up to twice. The append path installs the quarters from the missed one
 on, as far as its share allows, and fills nothing ahead.
 
