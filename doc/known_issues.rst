@@ -93,7 +93,14 @@ failing the suite. Such tests are listed in section 3.
 
   The translator's path has been cut at a register since that run, by a
   second response register in each lookup pipeline and by registering the
-  epoch releases, and ``make synth`` has not been run again. The query
+  epoch releases, and ``make synth`` has not been run again. The synthesis
+  step of ``make pnr-bsk_bt_xlate``, run alone on the translator with the
+  small build's parameters, gives 37,589 cells, 4,738 registers, 4,289 um2
+  and a layout estimate of 1,613 ps, against 20,514 cells, 3,866 registers,
+  2,518 um2 and 1,462 ps for the release before. Its latest paths run from a
+  job's head position into the share pointer and from the fill return
+  (``fill_rd.rsp_valid``) into the epoch counts. The layout and the
+  equivalence check of the translator were not run. The query
   loader (+31 ps), softmax (+114 ps) and threshold unit (+167 ps)
   meet the clock in that report. The run took the RTL before the
   queue-count and data-width parameters, which were added with the old
