@@ -1070,7 +1070,8 @@ module tb_bt_xlate_bench
 
   // Each job reads its table in token order, a few lookups a page. The next
   // line is filled ahead, so every line is read once where the share holds a
-  // line and its successor, and a lookup waits at most once a line.
+  // line and its successor, and each later line is asked for before its
+  // first lookup.
   task automatic test_token_order();
     int lines;
     int misses_before;
