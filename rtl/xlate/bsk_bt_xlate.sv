@@ -552,7 +552,8 @@ module bsk_bt_xlate
   // A fill installs its quarters from its first one on, in token order, as
   // far as its share has spare slots. A quarter already in the share is
   // rewritten in place. The others take spare slots in turn from the share's
-  // pointer, so a job's quarters at or past its head are never replaced.
+  // pointer, so a job's quarters from its head to the end of the next line
+  // are never replaced.
   logic                               install;
   logic                               install_behind;
   logic [ OWNER_W-1:0]                install_owner;
@@ -565,6 +566,7 @@ module bsk_bt_xlate
   logic [QUARTERS-1:0][  QUARTER_W:0] install_order;
   logic [ QUARTER_W:0]                install_taken;
   logic [    SLOT_W:0]                install_placed;
+  logic [   SLOTS-1:0]                slot_mine;
   logic [   SLOTS-1:0]                slot_victim;
   logic [   SLOTS-1:0][     SLOT_W:0] slot_rank;
   logic [   SLOTS-1:0]                slot_dropped;
@@ -575,6 +577,10 @@ module bsk_bt_xlate
   assign install_owner = fill_owner[fill_rd_ptr];
   assign install_base  = share_base(install_owner);
   assign install_size  = share_size(install_owner);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_mine
+    assign slot_mine[s] = (slot_owner(s) == install_owner);
+  end
 
   // A miss behind its job's head comes from an older tile, and the other
   // quarters of its line are cached or no longer read. Only the missed
@@ -598,10 +604,8 @@ module bsk_bt_xlate
       install_here[q] = 1'b0;
       install_here_slot[q] = '0;
       for (int s = 0; s < SLOTS; s++) begin
-        if ((slot_owner(
-                s
-            ) == install_owner) && slot_valid[s] && (slot_line[s] == ret_line) &&
-                (slot_quarter[s] == QUARTER_W'(q))) begin
+        if (slot_mine[s] && slot_valid[s] && (slot_line[s] == ret_line)
+            && (slot_quarter[s] == QUARTER_W'(q))) begin
           install_here[q]      = 1'b1;
           install_here_slot[q] = SLOT_W'(s);
         end
@@ -620,7 +624,7 @@ module bsk_bt_xlate
     logic [SLOTS-1:0][SLOT_W:0] turn;
     for (int s = 0; s < SLOTS; s++) begin
       logic [SLOT_W:0] offset;
-      slot_victim[s] = (slot_owner(s) == install_owner) && slot_spare[s] &&
+      slot_victim[s] = slot_mine[s] && slot_spare[s] &&
           !(slot_valid[s] && (slot_line[s] == ret_line) &&
             (slot_quarter[s] >= fill_first[fill_rd_ptr]));
       offset = (SLOT_W + 1)'(s) - (SLOT_W + 1)'(install_base);
