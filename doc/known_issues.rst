@@ -204,6 +204,18 @@ failing the suite. Such tests are listed in section 3.
   with a full reorder buffer, 250 waiting for a translation fill and 140 with
   every read ID in use, in a window of about 7,000 cycles. The
   offset-maximum figure is 73.4%. ``top-top_perf_gqa`` fails on this miss.
+- The translation cache shares cost the bandwidth jobs a few points. With
+  them the grouped and scattered make targets give 72.0% and 87.1%, against
+  73.9% and 90.6% for the release before, run again on a copy of it, so
+  ``top-top_perf_scattered`` now misses the target too. The simulator with
+  seeds 2 and 3 gave 77.6% and 73.7% (grouped) and 87.5% and 87.0%
+  (scattered), against 77.1% and 77.6% and 88.8% and 90.2% for the release
+  before. The offset-maximum case is unchanged at 73.6%. Each job reads its
+  four block-table lines four times in all, three of them ahead, with or
+  without the shares. Trials on copies ruled out the share size (20 slots
+  gave the same 87.1%), the registered releases (87.1%) and the wait for a
+  spare slot (87.1%), while a fill ahead at the third quarter gave 83.4% and
+  a single response register 84.1%. The cause has not been found.
 
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. The last run, on this release's RTL, gave 2,834 ps, the
@@ -297,7 +309,7 @@ The following tests fail and are kept outside ``make test``.
   effect on bandwidth has not been measured.
 - On a 131,072-token job of the grouped decode profile (``make
   top-top_perf_long``, 200-cycle memory) read port 0 carried data on 58.9% of
-  the key-phase cycles, against 77.2% for the 4,096-token job of
+  the key-phase cycles, against 72.0% for the 4,096-token job of
   ``top-top_perf_gqa`` in the same build. No target is set for long jobs.
   The translation cache answered 20,170 lookups with 291 misses, and read
   336 block-table lines (124 of them ahead) where the job's table spans 128.
