@@ -167,6 +167,17 @@ failing the suite. Such tests are listed in section 3.
   tree went from +740 ps to +916 ps in the same runs. The threshold unit
   (+590 ps) and the query loader (+454 ps) were not changed.
 
+  The translator's path has been cut at a register since that run, by a
+  second response register in each lookup pipeline and by registering the
+  epoch releases, and ``make synth`` has not been run again. The synthesis
+  step of ``make pnr-bsk_bt_xlate``, run alone on the translator with the
+  small build's parameters, gives 37,589 cells, 4,738 registers, 4,289 um2
+  and a layout estimate of 1,613 ps, against 20,514 cells, 3,866 registers,
+  2,518 um2 and 1,462 ps for the release before. Its latest paths run from a
+  job's head position into the share pointer and from the fill return
+  (``fill_rd.rsp_valid``) into the epoch counts. The layout and the
+  equivalence check of the translator were not run.
+
 - Router DRC of the scoreboard and the fetch scheduler (``make pnr``,
   ``bsk_scoreboard`` with 32 ``fakeregfile_128x64`` macros,
   ``bsk_fetch_sched`` with 36). Detailed routing did not converge in two
@@ -241,6 +252,18 @@ failing the suite. Such tests are listed in section 3.
   slots by cause, so the top level's loss has not been split by cause.
   Earlier releases gave 71.9% to 78.9% (grouped) and 76.9% to 91.9%
   (scattered) on single seeds.
+- The translation cache shares cost the bandwidth jobs a few points. With
+  them the grouped and scattered make targets give 72.0% and 87.1%, against
+  73.9% and 90.6% for the release before, run again on a copy of it, so
+  ``top-top_perf_scattered`` now misses the target too. The simulator with
+  seeds 2 and 3 gave 77.6% and 73.7% (grouped) and 87.5% and 87.0%
+  (scattered), against 77.1% and 77.6% and 88.8% and 90.2% for the release
+  before. The offset-maximum case is unchanged at 73.6%. Each job reads its
+  four block-table lines four times in all, three of them ahead, with or
+  without the shares. Trials on copies ruled out the share size (20 slots
+  gave the same 87.1%), the registered releases (87.1%) and the wait for a
+  spare slot (87.1%), while a fill ahead at the third quarter gave 83.4% and
+  a single response register 84.1%. The cause has not been found.
 
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock by 63 ps, a period of about 2,667 ps, in the run on this
@@ -373,14 +396,25 @@ The following tests fail and are kept outside ``make test``.
   lane hold round of ``make unit-fetch_sched``, which scores 400 cycles
   late, and they are why that round holds beats on one cluster only. Their
   effect on bandwidth has not been measured.
-- On a 131,072-token job of the grouped decode profile (``make perf``,
-  ``top_perf_long``, 200-cycle memory) read port 0 carried data on 55.4% of
-  the key-phase cycles, against 73.9% to 77.6% for the 4,096-token job of
-  ``top_perf_gqa`` in the same build. The translation cache answered
-  20,079 lookups with 327 misses (98.4% hits), while the job's block table
-  spans 128 lines of 16 entries, so about 200 line fills were repeats.
-  No target is set for long jobs, and the cause of the lower ratio has not
-  been analysed.
+- On a 131,072-token job of the grouped decode profile (``make
+  top-top_perf_long``, 200-cycle memory) read port 0 carried data on 58.9% of
+  the key-phase cycles, against 72.0% for the 4,096-token job of
+  ``top-top_perf_gqa`` in the same build. No target is set for long jobs.
+  The translation cache answered 20,170 lookups with 291 misses, and read
+  336 block-table lines (124 of them ahead) where the job's table spans 128.
+  The aim of reading each line once, with XLATE_MISSES near 128, is not met.
+  The fetch scheduler looks a page up again at every run, and the open tiles
+  of a job span up to 64 pages, more than the job's share of 56 entries, so
+  the older tiles' lookups miss. The fill ahead is therefore made only when
+  the head enters the last quarter of a line. Made at the first lookup of a
+  line, it gave 788 line reads, 662 misses and 38.8% port use.
+  A job whose pages are looked up once in token order, as in the translator
+  bench, reads every line once. Holding a tile's translations with the tile
+  in the fetch scheduler would give the long job that order.
+- A large-build cluster owns three slots of four entries, less than a line,
+  so a job that reads its table in token order reads each line twice in the
+  translator bench. The large build's long-job figures have not been
+  measured.
 - The value-path stall cycles of the bandwidth job are counted by
   VALUE_STALLS but not reported by ``make perf``.
 - While an APPEND_WRITE record waits to be passed on, responses to output
@@ -395,11 +429,6 @@ The following tests fail and are kept outside ``make test``.
   bound was found by reading the RTL and has not been measured. Writeback
   itself no longer lowers ``m_axi_bready``, so append responses do not wait
   for its RECORD_WRITE records.
-- A trial fault that leaves a fill sent in the flip cycle of an invalidate
-  unmarked as stale was not caught by the translator bench. The bench memory
-  reads a line when it accepts the fill, which is after the host's rewrite,
-  so such a fill returns the new entry and the fault may have no visible
-  effect. It breaks rule 9 of section "Invalidate and Lookups" all the same.
 - The drain figures of ``make reconfig`` count from the last transfer in the
   regions an operation affects, as the testbench sees them. Where a job keeps
   reading the same pages after an invalidate has flipped the epoch, as in

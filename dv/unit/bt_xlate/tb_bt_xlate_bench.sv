@@ -92,6 +92,8 @@ module tb_bt_xlate_bench
   logic [PORTS-1:0][          7:0] rsp_tag;
   logic [PORTS-1:0]                release_valid;
   logic [PORTS-1:0]                release_epoch;
+  bit   [PORTS-1:0]                release_late;
+  bit   [PORTS-1:0]                release_late_epoch;
 
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_port_map
     assign xlate_port[p].req_valid     = req_valid[p];
@@ -284,6 +286,12 @@ module tb_bt_xlate_bench
 
   fill_t  fills_open[$];
   fill_t  fills_done[$];
+  logic   fill_ready_drive;
+  bit     fill_ready_on_flip;
+  int     flip_fills;
+  int     line_reads[longint];
+  longint line_first_fill[longint];
+  longint line_first_take[longint];
   int     fill_ready_pct;
   int     fill_err_pct;
   int     fill_latency_min;
@@ -292,9 +300,24 @@ module tb_bt_xlate_bench
   longint last_flip;
   int     fills_accepted;
 
+  // A rewrite held back lands at the edge that starts the next invalidate,
+  // after a fill taken at that edge has read the old line
+  bit          deferred_valid;
+  longint      deferred_addr;
+  logic [31:0] deferred_value;
+
+  function automatic void host_write_at_start(longint addr, logic [31:0] value);
+    deferred_valid = 1'b1;
+    deferred_addr  = addr;
+    deferred_value = value;
+  endfunction
+
+  // Fills can be held until a flip cycle and taken only there
+  assign fill_rd.req_ready = fill_ready_on_flip ? u_dut.inv_flip : fill_ready_drive;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      fill_rd.req_ready <= 1'b0;
+      fill_ready_drive  <= 1'b0;
       fill_rd.rsp_valid <= 1'b0;
       fill_rd.rsp_err   <= 1'b0;
       fill_rd.rsp_data  <= '0;
@@ -334,10 +357,18 @@ module tb_bt_xlate_bench
           entry.due = fills_open[$].due + 1;
         fills_open.push_back(entry);
         fills_accepted++;
+        line_reads[line]++;
+        if (!line_first_fill.exists(line)) line_first_fill[line] = now;
+        if (u_dut.inv_flip) flip_fills++;
         ledger[epoch]++;
       end
 
-      fill_rd.req_ready <= ($urandom_range(99) < fill_ready_pct);
+      if (deferred_valid && u_dut.inv_flip) begin
+        host_write(deferred_addr, deferred_value);
+        deferred_valid = 1'b0;
+      end
+
+      fill_ready_drive <= ($urandom_range(99) < fill_ready_pct);
       fill_rd.rsp_valid <= 1'b0;
       fill_rd.rsp_err   <= 1'b0;
       fill_rd.rsp_data  <= {16{32'hDEAD_BEEF}};
@@ -557,6 +588,7 @@ module tb_bt_xlate_bench
         release_epoch[p] <= 1'b0;
         next_tag   = '0;
         presenting = 1'b0;
+        release_late[p] = 1'b0;
         issued[p].delete();
         held[p].delete();
       end else begin
@@ -572,6 +604,11 @@ module tb_bt_xlate_bench
           if (p != APPEND && job_stopped[info.cluster] && stop_time[info.cluster] == now)
             info.stopped_at = now;
           issued[p].push_back(info);
+          begin
+            longint line;
+            line = (info.bt_base + 4 * longint'(info.lpage)) >> 6;
+            if (p != APPEND && !line_first_take.exists(line)) line_first_take[line] = now;
+          end
           next_tag++;
           presenting = 1'b0;
         end
@@ -595,8 +632,11 @@ module tb_bt_xlate_bench
           end
         end
 
-        // Release one translation a cycle
-        if (release_valid[p]) ledger[release_epoch[p]]--;
+        // Release one translation a cycle. The translator registers it and
+        // counts it one edge later.
+        if (release_late[p]) ledger[release_late_epoch[p]]--;
+        release_late[p]       = release_valid[p];
+        release_late_epoch[p] = release_epoch[p];
         release_valid[p] <= 1'b0;
         for (int h = 0; h < held[p].size(); h++) begin
           if (held[p][h].due <= now) begin
@@ -992,6 +1032,122 @@ module tb_bt_xlate_bench
     check_records("replay");
   endtask
 
+  // A fill sent in the flip cycle reads the table before the rewrite that
+  // the invalidate covers. It must count as stale, so the lookup waiting on
+  // it is replayed and served with the new entry.
+  task automatic test_flip_cycle_fill();
+    longint addr;
+    int     flips_before;
+    int     started_before;
+    $display("[%s %0d] test_flip_cycle_fill", NAME, now);
+    set_traffic(100, 0, 3, 40, 60, 0);
+    new_jobs();
+    flips_before = flip_fills;
+    for (int round = 0; round < 3; round++) begin
+      addr = table_base(2) + 4 * (6 + 16 * round);
+      host_write(addr, make_entry(1, table_tenant(2), 500 + round));
+      invalidate(1'b1, 0, 0);
+      wait_drained("flip fill setup");
+      fill_ready_on_flip = 1'b1;
+      lookup(0, 0, 2, 6 + 16 * round);
+      if (round == 1) lookup(APPEND, 0, 2, 6 + 16 * round);
+      repeat (12) @(posedge clk);
+      started_before = inv_started;
+      host_write_at_start(addr, make_entry(1, table_tenant(2), 600 + round));
+      invalidate(1'b0, addr - 4 * round, 1 + 2 * round);
+      while (inv_started == started_before) @(posedge clk);
+      @(negedge clk);
+      fill_ready_on_flip = 1'b0;
+      wait_drained("flip fill");
+      lookup(0, 0, 2, 6 + 16 * round);
+      lookup(APPEND, 0, 2, 6 + 16 * round);
+      wait_drained("flip fill reread");
+      check_records("flip fill");
+    end
+    if (flip_fills - flips_before < 3)
+      fail($sformatf("flip fill: %0d fills taken in a flip cycle, expected 3", flip_fills - flips_before));
+  endtask
+
+  // Each job reads its table in token order, a few lookups a page. The next
+  // line is filled ahead, so every line is read once where the share holds a
+  // line and its successor, and each later line is asked for before its
+  // first lookup.
+  task automatic test_token_order();
+    int lines;
+    int misses_before;
+    $display("[%s %0d] test_token_order", NAME, now);
+    set_traffic(100, 0, 5, 30, 80, 0);
+    invalidate(1'b1, 0, 0);
+    wait_drained("token order setup");
+    new_jobs();
+    line_reads.delete();
+    line_first_fill.delete();
+    line_first_take.delete();
+    misses_before = miss_pulses;
+    for (int page = 0; page < TABLE_ENTRIES; page++) begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        for (int n = 0; n < 3; n++) lookup(c % RD_PORTS, c, c, page);
+      end
+    end
+    wait_drained("token order");
+    check_records("token order");
+    lines = (TABLE_ENTRIES + 15) / 16;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int l = 0; l < lines; l++) begin
+        longint line;
+        int     reads;
+        line  = (table_base(c) >> 6) + l;
+        reads = line_reads.exists(line) ? line_reads[line] : 0;
+        $display("[%s %0d] token order: cluster %0d line %0d read %0d times", NAME, now, c, l, reads);
+        // A large-build share of three quarters holds less than a line
+        if (reads == 0 || reads > ((CLUSTERS == 1) ? 1 : 2))
+          fail($sformatf("token order: line %0d of cluster %0d read %0d times", l, c, reads));
+        if (CLUSTERS == 1 && l > 0 && reads > 0 && line_first_fill[line] >= line_first_take[line])
+          fail($sformatf("token order: line %0d read at %0d, not ahead of its first lookup at %0d",
+                         l, line_first_fill[line], line_first_take[line]));
+      end
+    end
+    if (CLUSTERS == 1 && miss_pulses - misses_before > lines)
+      fail($sformatf("token order: %0d misses for %0d lines", miss_pulses - misses_before, lines));
+  endtask
+
+  // Append lookups install in their own share while every job holds its
+  // head line and the next one, and take nothing from the jobs
+  task automatic test_append_share();
+    longint append_line;
+    $display("[%s %0d] test_append_share", NAME, now);
+    set_traffic(100, 0, 5, 30, 60, 0);
+    invalidate(1'b1, 0, 0);
+    wait_drained("append share setup");
+    new_jobs();
+    for (int page = 0; page < 16; page++) begin
+      for (int c = 0; c < CLUSTERS; c++) lookup(c % RD_PORTS, c, c, page);
+    end
+    wait_drained("append share jobs");
+    line_reads.delete();
+    for (int n = 0; n < 2; n++) begin
+      for (int page = 0; page < 8; page++) lookup(APPEND, 0, 5, page);
+    end
+    wait_drained("append share lookups");
+    for (int c = 0; c < CLUSTERS; c++) lookup(c % RD_PORTS, c, c, 15);
+    wait_drained("append share jobs again");
+    // A job's head line must stay cached. Its next line may still be filled
+    // ahead.
+    append_line = table_base(5) >> 6;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (line_reads.exists(table_base(c) >> 6))
+        fail($sformatf("append share: head line of cluster %0d read again", c));
+    end
+    if (!line_reads.exists(append_line) || line_reads[append_line] != 1)
+      fail("append share: the append line was not read exactly once");
+    // The append path's own slots, after every cluster's, hold its line
+    for (int slot = u_dut.JOB_SHARE * CLUSTERS; slot < u_dut.SLOTS; slot++) begin
+      if (!u_dut.slot_valid[slot] || longint'(u_dut.slot_line[slot]) != append_line)
+        fail($sformatf("append share: slot %0d does not hold the append line", slot));
+    end
+    check_records("append share");
+  endtask
+
   // A second command waits for the first, keeps its own range and starts
   // at the first one's completion
   task automatic test_pending_invalidate();
@@ -1162,6 +1318,9 @@ module tb_bt_xlate_bench
       job_tag[c]     = 0;
     end
     fill_err_line = -1;
+    fill_ready_on_flip = 1'b0;
+    flip_fills = 0;
+    deferred_valid = 1'b0;
     set_traffic(100, 0, 5, 4, 20, 0);
     apply_reset();
     served_count   = 0;
@@ -1178,6 +1337,9 @@ module tb_bt_xlate_bench
     test_fill_merge();
     test_stale_fill();
     test_epoch_replay();
+    test_flip_cycle_fill();
+    test_token_order();
+    test_append_share();
     test_pending_invalidate();
     test_invalid_reread();
     test_fill_errors();
