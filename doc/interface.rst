@@ -790,7 +790,7 @@ Offset          Name                    Type    Reset           Content
 0x0A0 + 4w      FAULT_LAST0..7          RO      0               Latest fault record, word w is bytes 4w to 4w + 3
 0x0C0           APPEND_COUNT            RO      0               Append headers accepted since reset
 0x0FC           PERF_CTRL               WO      0               Bit 0 clears every performance counter
-0x100 + 4n      PERF0..12               RO      0               Performance counters, section "Performance Counters"
+0x100 + 4n      PERF0..24               RO      0               Performance counters, section "Performance Counters"
 0x400 + 0x40q   queue q registers                               Queues 0 to 7, below
 =============== ======================= ======= =============== ================================================
 
@@ -1347,6 +1347,18 @@ n   Name                Counts
                         had all pruned
 11  XLATE_LOOKUPS       Lookups in the translation cache
 12  XLATE_MISSES        Lookups counted by XLATE_LOOKUPS that missed in the cache
+13  KEY_IDLE_AR_P0      Idle slots of port 0's key windows with ARVALID high and ARREADY low
+14  KEY_IDLE_IDS_P0     Idle slots of port 0 with every read ID in use
+15  KEY_IDLE_ROB_P0     Idle slots of port 0 with a burst waiting for its reorder reservation
+16  KEY_IDLE_XLATE_P0   Idle slots of port 0 with a burst waiting for a lookup, a fill or a replay
+17  KEY_IDLE_NORUN_P0   Idle slots of port 0 with no request anywhere on the way to AR issue
+18  KEY_IDLE_OTHER_P0   Idle slots of port 0 charged to none of the causes above
+19  KEY_IDLE_AR_P1      As KEY_IDLE_AR_P0 for port 1, 0 in the small build
+20  KEY_IDLE_IDS_P1     As KEY_IDLE_IDS_P0 for port 1, 0 in the small build
+21  KEY_IDLE_ROB_P1     As KEY_IDLE_ROB_P0 for port 1, 0 in the small build
+22  KEY_IDLE_XLATE_P1   As KEY_IDLE_XLATE_P0 for port 1, 0 in the small build
+23  KEY_IDLE_NORUN_P1   As KEY_IDLE_NORUN_P0 for port 1, 0 in the small build
+24  KEY_IDLE_OTHER_P1   As KEY_IDLE_OTHER_P0 for port 1, 0 in the small build
 === =================== =============================================================================
 
 The key window of a job runs from the cycle in which the port accepts the
@@ -1359,6 +1371,16 @@ are never counted. Port use during the key phase is KEY_BEATS_P0 /
 KEY_CYCLES_P0. Port use without the discarded lookahead beats is
 (KEY_BEATS_P0 − DISCARD_BEATS) / KEY_CYCLES_P0 for a single job in the small
 build.
+
+Each read port keeps an issue backlog. The backlog gains the beat count of
+every AR handshake and loses one every cycle, and it never goes below zero. A
+cycle of a key window is an idle slot when the backlog, taken after the
+cycle's own handshake, is zero. An idle slot is charged to the first cause
+that holds AR issue, in the order of the counters 13 to 18. Over one key
+window that begins with backlog B0 and ends with backlog B1, and in which I
+beats are issued, the idle slots therefore add up to the window's cycles less
+B0 + I − B1. The causes other than the AR stall are taken from the issue stage
+one cycle before the slot, where a burst is taken that reaches AR in the slot.
 
 An affected read of DRAIN_CYCLES is a read beat of a query, key or value
 burst that returns on the bus to a job that has been stopped, or to a job on a

@@ -160,7 +160,19 @@
 #define BSK_PERF_DISCARD_BEATS       10u
 #define BSK_PERF_XLATE_LOOKUPS       11u
 #define BSK_PERF_XLATE_MISSES        12u
-#define BSK_PERF_COUNTERS            13u
+#define BSK_PERF_KEY_IDLE_AR_P0      13u
+#define BSK_PERF_KEY_IDLE_IDS_P0     14u
+#define BSK_PERF_KEY_IDLE_ROB_P0     15u
+#define BSK_PERF_KEY_IDLE_XLATE_P0   16u
+#define BSK_PERF_KEY_IDLE_NORUN_P0   17u
+#define BSK_PERF_KEY_IDLE_OTHER_P0   18u
+#define BSK_PERF_KEY_IDLE_AR_P1      19u
+#define BSK_PERF_KEY_IDLE_IDS_P1     20u
+#define BSK_PERF_KEY_IDLE_ROB_P1     21u
+#define BSK_PERF_KEY_IDLE_XLATE_P1   22u
+#define BSK_PERF_KEY_IDLE_NORUN_P1   23u
+#define BSK_PERF_KEY_IDLE_OTHER_P1   24u
+#define BSK_PERF_COUNTERS            25u
 
 // Queue control and status
 #define BSK_QCTRL_ENABLE             (1u << 0)

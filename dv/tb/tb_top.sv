@@ -597,6 +597,16 @@ module tb_top #(
         longint'(block_beats) + 4 < perf_beats_at_last_key)
       fail($sformatf("PERF: KEY_BEATS_P0 %0d, bus shows %0d", block_beats,
                      perf_beats_at_last_key));
+    begin
+      longint unsigned starts[$];
+      longint unsigned ends[$];
+      int slack;
+      starts.push_back(perf_first_ar);
+      ends.push_back(perf_last_key_beat);
+      slack = (longint'(block_cycles) == cycles) ? 0 : 4;
+      idle_report(0, starts, ends, cycles, slack);
+      if (PORTS == 1) idle_zero(1);
+    end
     if (target_percent > 0) begin
       if (ratio * 100.0 >= real'(target_percent))
         $display("PERF target %0d%% met", target_percent);
@@ -1027,6 +1037,40 @@ module tb_top #(
     return 0;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Issue backlog of each read port
+  // --------------------------------------------------------------------------
+
+  // The backlog gains the beats of each AR handshake and loses one a cycle,
+  // floored at zero. For the cycles where the monitors may open or close a
+  // window it keeps the backlog and the beats issued before and after them.
+  typedef struct {
+    longint unsigned backlog_before;
+    longint unsigned issued_before;
+    longint unsigned backlog_after;
+    longint unsigned issued_after;
+  } backlog_mark_t;
+
+  longint unsigned backlog      [PORTS] = '{default: 0};
+  longint unsigned issued_beats [PORTS] = '{default: 0};
+  backlog_mark_t   backlog_marks[PORTS][longint unsigned];
+  longint unsigned merged_starts[PORTS][$];
+  longint unsigned merged_ends  [PORTS][$];
+
+  function automatic void backlog_step(input int port);
+    backlog_mark_t   mark;
+    longint unsigned beats;
+    beats = (m_axi_arvalid[port] && m_axi_arready[port]) ? longint'(m_axi_arlen[port]) + 1 : 0;
+    mark.backlog_before = backlog[port];
+    mark.issued_before  = issued_beats[port];
+    issued_beats[port] += beats;
+    backlog[port] = (backlog[port] + beats == 0) ? 0 : backlog[port] + beats - 1;
+    mark.backlog_after = backlog[port];
+    mark.issued_after  = issued_beats[port];
+    if ((bus_on || perf_on) && (beats != 0 || (m_axi_rvalid[port] && m_axi_rready[port])))
+      backlog_marks[port][cycle] = mark;
+  endfunction
+
   function automatic void bus_clear();
     for (int port = 0; port < PORTS; port++) begin
       beat_cycles[port].delete();
@@ -1040,9 +1084,11 @@ module tb_top #(
     if (!rst_n) begin
       for (int port = 0; port < PORTS; port++) begin
         for (int id = 0; id < (1 << RD_ID_W); id++) beat_queue[port][id].delete();
+        backlog[port] = 0;
       end
     end else begin
       for (int port = 0; port < PORTS; port++) begin
+        backlog_step(port);
 
         // address: one entry per beat
         if (m_axi_arvalid[port] && m_axi_arready[port]) begin
@@ -1094,6 +1140,59 @@ module tb_top #(
     end
   end
 
+  // Issued beat slots of a window: the backlog it opens with, plus the beats
+  // issued inside it, less the backlog left after it
+  function automatic longint unsigned issued_slots(input int port, input longint unsigned first,
+                                                   input longint unsigned last);
+    if (!backlog_marks[port].exists(first) || !backlog_marks[port].exists(last)) begin
+      fail($sformatf("PERF: port %0d has no backlog record at cycle %0d or %0d", port, first,
+                     last));
+      return 0;
+    end
+    return backlog_marks[port][first].backlog_before + backlog_marks[port][last].issued_after
+         - backlog_marks[port][first].issued_before - backlog_marks[port][last].backlog_after;
+  endfunction
+
+  // Idle slots of the windows by cause. A slot is a window cycle without
+  // backlog, so the causes add up to the window's cycles less its issued
+  // beat slots, exactly, where the block and the bus agree on the window.
+  task automatic idle_report(input int port, input longint unsigned starts[$],
+                             input longint unsigned ends[$], input longint unsigned cycles,
+                             input int slack);
+    string           names[6] = '{"ar", "ids", "rob", "xlate", "norun", "other"};
+    logic [31:0]     value;
+    logic [1:0]      resp;
+    longint unsigned idle;
+    longint unsigned slots;
+    string           line;
+    idle = 0;
+    slots = 0;
+    line = $sformatf("PERF idle port=%0d", port);
+    for (int cause = 0; cause < 6; cause++) begin
+      reg_read(12'h100 + 12'(4 * (13 + 6 * port + cause)), value, resp);
+      idle += value;
+      line = {line, $sformatf(" %s=%0d", names[cause], value)};
+    end
+    $display("%s", line);
+    foreach (starts[k]) slots += issued_slots(port, starts[k], ends[k]);
+    checks++;
+    if (longint'(idle) + longint'(slots) > longint'(cycles) + slack ||
+        longint'(idle) + longint'(slots) + slack < longint'(cycles))
+      fail($sformatf("PERF: port %0d idle causes add to %0d, window %0d cycles less %0d slots",
+                     port, idle, cycles, slots));
+  endtask
+
+  task automatic idle_zero(input int port);
+    logic [31:0] value;
+    logic [1:0]  resp;
+    for (int cause = 0; cause < 6; cause++) begin
+      reg_read(12'h100 + 12'(4 * (13 + 6 * port + cause)), value, resp);
+      if (value != 0)
+        fail($sformatf("PERF: idle counter %0d of absent port %0d reads %0d", cause, port,
+                       value));
+    end
+  endtask
+
   // Key windows of the jobs on one port are merged, and the beats of any
   // client inside the merged windows are counted, as the block's counters do
   task automatic key_windows(input int port, output longint unsigned cycles,
@@ -1134,6 +1233,8 @@ module tb_top #(
       starts.push_back(open_start);
       ends.push_back(open_end);
     end
+    merged_starts[port] = starts;
+    merged_ends[port]   = ends;
     foreach (starts[k]) begin
       cycles += ends[k] - starts[k] + 1;
       while (next_beat < beat_cycles[port].size() && beat_cycles[port][next_beat] < starts[k])
@@ -1165,10 +1266,12 @@ module tb_top #(
                real'(beats) / real'(cycles == 0 ? 1 : cycles));
       check_counter(12'h100 + 12'(8 * port), $sformatf("KEY_CYCLES_P%0d", port), cycles);
       check_counter(12'h104 + 12'(8 * port), $sformatf("KEY_BEATS_P%0d", port), beats);
+      idle_report(port, merged_starts[port], merged_ends[port], cycles, 0);
     end
     if (PORTS == 1) begin
       check_counter(12'h108, "KEY_CYCLES_P1", 0);
       check_counter(12'h10C, "KEY_BEATS_P1", 0);
+      idle_zero(1);
     end
     check_counter(12'h110, "KEY_DATA_BEATS", bus_key_beats);
     check_counter(12'h114, "VALUE_BEATS", bus_value_beats);

@@ -22,6 +22,7 @@ module bsk_perf
     // Key phase counters of the read ports
     input logic [RD_PORTS-1:0][31:0] key_cycles,
     input logic [RD_PORTS-1:0][31:0] key_beats,
+    input logic [RD_PORTS-1:0][IDLE_CAUSES-1:0][31:0] key_idle,
 
     // Events
     input logic [CLUSTER_W:0] key_beat,
@@ -83,6 +84,10 @@ module bsk_perf
     value[PERF_KEY_BEATS_P0]  = key_beats[0];
     value[PERF_KEY_CYCLES_P1] = (RD_PORTS > 1) ? key_cycles[RD_PORTS-1] : '0;
     value[PERF_KEY_BEATS_P1]  = (RD_PORTS > 1) ? key_beats[RD_PORTS-1] : '0;
+    for (int cause = 0; cause < IDLE_CAUSES; cause++) begin
+      value[PERF_KEY_IDLE_P0+cause] = key_idle[0][cause];
+      value[PERF_KEY_IDLE_P1+cause] = (RD_PORTS > 1) ? key_idle[RD_PORTS-1][cause] : '0;
+    end
   end
 
   always_comb begin

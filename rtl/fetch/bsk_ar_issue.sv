@@ -74,7 +74,11 @@ module bsk_ar_issue
     output logic [    RUN_W-1:0] key_issued_run,
 
     output logic [ID_COUNT_W-1:0]                  ids_free,
-    output logic [   STREAMS-1:0][REORDER_IDX_W:0] rob_free
+    output logic [   STREAMS-1:0][REORDER_IDX_W:0] rob_free,
+
+    // Issue held by read IDs or reorder space
+    output logic ids_full,
+    output logic rob_wait
 );
 
   localparam int unsigned STREAM_BEATS = REORDER_BEATS / STREAMS;
@@ -178,6 +182,9 @@ module bsk_ar_issue
 
   assign pick_fits = (rob_free[stream_index(pick_stream)] >= (REORDER_IDX_W + 1)'(pick_req.beats));
   assign take = rst_n && pick_valid && ar_free && id_found && (ids_free != '0) && pick_fits;
+
+  assign ids_full = !id_found || (ids_free == '0);
+  assign rob_wait = pick_valid && !pick_fits;
 
   assign fill_ready = take && take_fill;
   assign direct_ready = take && take_direct;

@@ -69,7 +69,11 @@ module bsk_burst_xlate
     output logic                 drop_valid,
     output logic [CLUSTER_W-1:0] drop_cluster,
     output logic                 fault_valid,
-    output logic [CLUSTER_W-1:0] fault_cluster
+    output logic [CLUSTER_W-1:0] fault_cluster,
+
+    // Bursts waiting on a lookup, a fill or a replay, and any burst held
+    output logic lookup_busy,
+    output logic occupied
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -378,6 +382,10 @@ module bsk_burst_xlate
       rq_req[rq_wr_ptr] <= rq_push_req;
     end
   end
+
+  assign lookup_busy = in_valid || lookup_held || (wait_count != '0) || s2_valid || s3_valid
+                     || (rq_count != '0);
+  assign occupied = lookup_busy || out_full;
 
   // ==========================================================================
   // Epoch releases, one a cycle to the translator

@@ -72,6 +72,7 @@ module bsk_fetch_sched
     input  logic                      perf_clear,
     output logic [RD_PORTS-1:0][31:0] perf_key_cycles,
     output logic [RD_PORTS-1:0][31:0] perf_key_beats,
+    output logic [RD_PORTS-1:0][IDLE_CAUSES-1:0][31:0] perf_key_idle,
     output logic [ CLUSTER_W:0]       perf_key_beat,
     output logic [ CLUSTER_W:0]       perf_value_beat,
     output logic [         6:0]       perf_discard_beats,
@@ -400,6 +401,7 @@ module bsk_fetch_sched
         .slot_rd_data      (stream_slot_rd_data),
         .perf_key_cycles   (perf_key_cycles[p]),
         .perf_key_beats    (perf_key_beats[p]),
+        .perf_key_idle     (perf_key_idle[p]),
         .job_beat_valid    (job_beat_valid[p]),
         .job_beat_cluster  (job_beat_cluster[p])
     );

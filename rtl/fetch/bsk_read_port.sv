@@ -88,6 +88,7 @@ module bsk_read_port
 
     output logic [31:0] perf_key_cycles,
     output logic [31:0] perf_key_beats,
+    output logic [IDLE_CAUSES-1:0][31:0] perf_key_idle,
 
     // Read beats of jobs, for the drain time
     output logic                 job_beat_valid,
@@ -165,6 +166,8 @@ module bsk_read_port
   burst_xlate_t xlated_xlate;
   logic         epoch_release_valid;
   logic         epoch_release_epoch;
+  logic         xl_lookup_busy;
+  logic         xl_occupied;
 
   bsk_burst_xlate #(
       .CLUSTERS(CLUSTERS),
@@ -212,7 +215,9 @@ module bsk_read_port
       .drop_valid        (xl_drop_valid),
       .drop_cluster      (xl_drop_cluster),
       .fault_valid       (xl_fault_valid),
-      .fault_cluster     (xl_fault_cluster)
+      .fault_cluster     (xl_fault_cluster),
+      .lookup_busy       (xl_lookup_busy),
+      .occupied          (xl_occupied)
   );
 
   // ==========================================================================
@@ -232,6 +237,8 @@ module bsk_read_port
   logic       [  RD_ID_W-1:0] id_free_id;
   logic                       rob_free_valid;
   logic       [ STREAM_W-1:0] rob_free_stream;
+  logic                       ids_full;
+  logic                       rob_wait;
 
   bsk_ar_issue #(
       .RD_PORTS(RD_PORTS),
@@ -277,7 +284,9 @@ module bsk_read_port
       .key_issued_cluster(key_issued_cluster),
       .key_issued_run    (key_issued_run),
       .ids_free          (ids_free),
-      .rob_free          (rob_free)
+      .rob_free          (rob_free),
+      .ids_full          (ids_full),
+      .rob_wait          (rob_wait)
   );
 
   // ==========================================================================
@@ -329,6 +338,69 @@ module bsk_read_port
   );
 
   // ==========================================================================
+  // Issue backlog and idle causes
+  // ==========================================================================
+
+  // A cycle is an idle slot when the backlog, counted after the cycle's own
+  // AR handshake, is zero. The causes are taken from the issue stage a cycle
+  // earlier, because a burst taken there reaches AR one cycle later.
+  localparam int unsigned BACKLOG_W = ROB_IDX_W + 3;
+
+  logic                   ar_handshake;
+  logic [  BACKLOG_W-1:0] backlog;
+  logic [  BACKLOG_W-1:0] backlog_sum;
+  logic [IDLE_CAUSES-1:0] held;
+  logic [IDLE_CAUSES-1:0] held_cause;
+  logic [IDLE_CAUSES-1:0] idle_cause;
+  logic                   path_busy;
+
+  assign ar_handshake = m_axi_arvalid && m_axi_arready;
+  assign backlog_sum  = backlog + (ar_handshake ? BACKLOG_W'(m_axi_arlen) + BACKLOG_W'(1) : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog <= '0;
+    end else begin
+      backlog <= (backlog_sum == '0) ? '0 : backlog_sum - BACKLOG_W'(1);
+    end
+  end
+
+  assign path_busy = (|source_valid) || arb_valid || burst_valid || xl_occupied || fill_valid;
+
+  always_comb begin
+    held             = '0;
+    held[IDLE_IDS]   = ids_full;
+    held[IDLE_ROB]   = rob_wait;
+    held[IDLE_XLATE] = xl_lookup_busy;
+    held[IDLE_NORUN] = !path_busy;
+    held[IDLE_OTHER] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_cause <= '0;
+    end else begin
+      held_cause <= held;
+    end
+  end
+
+  // First cause in charging order
+  always_comb begin
+    logic [IDLE_CAUSES-1:0] holding;
+    logic                   found;
+    holding          = held_cause;
+    holding[IDLE_AR] = m_axi_arvalid && !m_axi_arready;
+    idle_cause       = '0;
+    found            = 1'b0;
+    for (int cause = 0; cause < IDLE_CAUSES; cause++) begin
+      if (holding[cause] && !found) begin
+        found             = 1'b1;
+        idle_cause[cause] = (backlog_sum == '0);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Key phase counters
   // ==========================================================================
 
@@ -355,8 +427,10 @@ module bsk_read_port
       .beat_valid     (beat_accepted),
       .key_beat_valid (key_beat_bus),
       .key_beat_stream(beat_stream),
+      .idle_cause     (idle_cause),
       .key_cycles     (perf_key_cycles),
-      .key_beats      (perf_key_beats)
+      .key_beats      (perf_key_beats),
+      .key_idle       (perf_key_idle)
   );
 
 endmodule

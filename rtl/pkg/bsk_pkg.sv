@@ -358,7 +358,19 @@ package bsk_pkg;
   localparam int unsigned PERF_DISCARD_BEATS  = 10;
   localparam int unsigned PERF_XLATE_LOOKUPS  = 11;
   localparam int unsigned PERF_XLATE_MISSES   = 12;
-  localparam int unsigned PERF_COUNTERS       = 13;
+  localparam int unsigned PERF_KEY_IDLE_P0    = 13;
+  localparam int unsigned PERF_KEY_IDLE_P1    = 19;
+  localparam int unsigned PERF_COUNTERS       = 25;
+
+  // Idle causes of a read port's key window, in charging order, each one
+  // counter after PERF_KEY_IDLE_P0 and PERF_KEY_IDLE_P1
+  localparam int unsigned IDLE_CAUSES         = 6;
+  localparam int unsigned IDLE_AR             = 0;
+  localparam int unsigned IDLE_IDS            = 1;
+  localparam int unsigned IDLE_ROB            = 2;
+  localparam int unsigned IDLE_XLATE          = 3;
+  localparam int unsigned IDLE_NORUN          = 4;
+  localparam int unsigned IDLE_OTHER          = 5;
 
   localparam logic [31:0] ID_VALUE            = 32'h4253_4B41;
   localparam logic [7:0]  VERSION             = 8'h01;

@@ -149,6 +149,7 @@ module bsk_attn_top
   logic                      perf_clear;
   logic [RD_PORTS-1:0][31:0] perf_key_cycles;
   logic [RD_PORTS-1:0][31:0] perf_key_beats;
+  logic [RD_PORTS-1:0][IDLE_CAUSES-1:0][31:0] perf_key_idle;
   logic [   CLUSTER_W:0]    perf_key_beat;
   logic [   CLUSTER_W:0]    perf_value_beat;
   logic [            6:0]    perf_discard_beats;
@@ -249,6 +250,7 @@ module bsk_attn_top
     .perf_clear        (perf_clear),
     .perf_key_cycles   (perf_key_cycles),
     .perf_key_beats    (perf_key_beats),
+    .perf_key_idle     (perf_key_idle),
     .perf_key_beat     (perf_key_beat),
     .perf_value_beat   (perf_value_beat),
     .perf_discard_beats(perf_discard_beats),
@@ -334,6 +336,7 @@ module bsk_attn_top
     .perf_clear     (perf_clear),
     .perf_key_cycles(perf_key_cycles),
     .perf_key_beats (perf_key_beats),
+    .perf_key_idle  (perf_key_idle),
     .perf_key_beat  (perf_key_beat),
     .perf_value_beat(perf_value_beat),
     .perf_discard_beats(perf_discard_beats),
