@@ -12,7 +12,9 @@ module bsk_ar_issue
     parameter int unsigned READ_ID_W = $clog2(READ_IDS),
     parameter int unsigned REORDER_BEATS = ROB_BEATS,
     parameter int unsigned REORDER_IDX_W = $clog2(REORDER_BEATS),
-    parameter int unsigned STREAM_W = $clog2(STREAMS > 1 ? STREAMS : 2)
+    parameter int unsigned STREAM_W = $clog2(STREAMS > 1 ? STREAMS : 2),
+    parameter int unsigned ISSUE_LANES = 1,
+    parameter int unsigned FILL_RESERVE = 0
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -29,13 +31,13 @@ module bsk_ar_issue
     output logic       direct_ready,
     input  fetch_req_t direct_req,
 
-    // Translated key and value bursts
-    input  logic         xlated_valid,
-    output logic         xlated_ready,
-    input  fetch_req_t   xlated_req,
+    // Translated key and value bursts, one lane each per stream
+    input  logic         [ISSUE_LANES-1:0] xlated_valid,
+    output logic         [ISSUE_LANES-1:0] xlated_ready,
+    input  fetch_req_t   [ISSUE_LANES-1:0] xlated_req,
     // verilator lint_off UNUSEDSIGNAL
     // The page number is already part of the burst address.
-    input  burst_xlate_t xlated_xlate,
+    input  burst_xlate_t [ISSUE_LANES-1:0] xlated_xlate,
     // verilator lint_on UNUSEDSIGNAL
 
     // AR channel
@@ -127,20 +129,51 @@ module bsk_ar_issue
   // Selection: fills first, then direct and translated bursts in turn
   // ==========================================================================
 
-  logic                      ar_free;
-  logic                      ar_pending;
-  logic                      prefer_xlated;
-  fetch_req_t                fill_req;
-  fetch_req_t                pick_req;
-  logic                      pick_translated;
-  logic                      pick_epoch;
-  logic                      pick_valid;
-  logic       [STREAM_W-1:0] pick_stream;
-  logic                      pick_fits;
-  logic                      take;
-  logic                      take_fill;
-  logic                      take_direct;
-  logic                      take_xlated;
+  // Each translated lane is offered only when its own stream has reorder
+  // space, so a full stream never holds back another. Stream 0 of the fill
+  // port keeps FILL_RESERVE beats that only fills may take.
+  localparam int unsigned LANE_W = (ISSUE_LANES > 1) ? $clog2(ISSUE_LANES) : 1;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [STREAM_W-1:0] stream_of(input logic [CLUSTER_W-1:0] cluster);
+    return (STREAMS > 1) ? STREAM_W'(cluster >> PORT_SHIFT) : '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic fits(input fetch_req_t req, input logic fill,
+                                input logic [STREAMS-1:0][REORDER_IDX_W:0] free);
+    logic [STREAM_W-1:0] stream;
+    logic [REORDER_IDX_W+1:0] need;
+    stream = stream_of(req.cluster);
+    need   = (REORDER_IDX_W + 2)'(req.beats);
+    if (!fill && (stream == '0)) begin
+      need = need + (REORDER_IDX_W + 2)'(FILL_RESERVE);
+    end
+    return (REORDER_IDX_W + 2)'(free[stream_index(stream)]) >= need;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic                         ar_free;
+  logic                         ar_pending;
+  logic                         prefer_xlated;
+  logic       [ISSUE_LANES-1:0] lane_fits;
+  logic       [ISSUE_LANES-1:0] lane_ready;
+  logic       [     LANE_W-1:0] lane_pointer;
+  logic       [     LANE_W-1:0] lane_pick;
+  logic                         lane_any;
+  logic                         direct_fits;
+  logic                         fill_fits;
+  fetch_req_t                   fill_req;
+  fetch_req_t                   pick_req;
+  logic                         pick_translated;
+  logic                         pick_epoch;
+  logic                         pick_valid;
+  logic       [   STREAM_W-1:0] pick_stream;
+  logic                         take;
+  logic                         take_fill;
+  logic                         take_direct;
+  logic                         take_xlated;
 
   always_comb begin
     fill_req       = '0;
@@ -151,6 +184,36 @@ module bsk_ar_issue
     fill_req.last  = 1'b1;
   end
 
+  assign fill_fits   = fits(fill_req, 1'b1, rob_free);
+  assign direct_fits = fits(direct_req, 1'b0, rob_free);
+
+  for (genvar j = 0; j < ISSUE_LANES; j++) begin : g_lane_fits
+    assign lane_fits[j]  = fits(xlated_req[j], 1'b0, rob_free);
+    assign lane_ready[j] = xlated_valid[j] && lane_fits[j];
+  end
+
+  // First ready lane at or after the pointer, else the first one overall
+  always_comb begin
+    logic found_upper;
+    logic [LANE_W-1:0] upper;
+    logic [LANE_W-1:0] lowest;
+    found_upper = 1'b0;
+    lane_any    = 1'b0;
+    upper       = '0;
+    lowest      = '0;
+    for (int j = ISSUE_LANES - 1; j >= 0; j--) begin
+      if (lane_ready[j]) begin
+        lane_any = 1'b1;
+        lowest   = LANE_W'(j);
+        if (LANE_W'(j) >= lane_pointer) begin
+          found_upper = 1'b1;
+          upper       = LANE_W'(j);
+        end
+      end
+    end
+    lane_pick = found_upper ? upper : lowest;
+  end
+
   always_comb begin
     take_fill       = 1'b0;
     take_direct     = 1'b0;
@@ -159,36 +222,33 @@ module bsk_ar_issue
     pick_translated = 1'b0;
     pick_epoch      = 1'b0;
     pick_valid      = 1'b0;
-    if (fill_valid) begin
+    if (fill_valid && fill_fits) begin
       pick_valid = 1'b1;
       take_fill  = 1'b1;
-    end else if (xlated_valid && (prefer_xlated || !direct_valid)) begin
+    end else if (lane_any && (prefer_xlated || !direct_valid || !direct_fits)) begin
       pick_valid      = 1'b1;
       take_xlated     = 1'b1;
-      pick_req        = xlated_req;
-      pick_translated = xlated_xlate.translated;
-      pick_epoch      = xlated_xlate.epoch;
-    end else if (direct_valid) begin
+      pick_req        = xlated_req[lane_pick];
+      pick_translated = xlated_xlate[lane_pick].translated;
+      pick_epoch      = xlated_xlate[lane_pick].epoch;
+    end else if (direct_valid && direct_fits) begin
       pick_valid  = 1'b1;
       take_direct = 1'b1;
       pick_req    = direct_req;
     end
-    if (STREAMS > 1) begin
-      pick_stream = STREAM_W'(pick_req.cluster >> PORT_SHIFT);
-    end else begin
-      pick_stream = '0;
-    end
+    pick_stream = stream_of(pick_req.cluster);
   end
 
-  assign pick_fits = (rob_free[stream_index(pick_stream)] >= (REORDER_IDX_W + 1)'(pick_req.beats));
-  assign take = rst_n && pick_valid && ar_free && id_found && (ids_free != '0) && pick_fits;
+  assign take = rst_n && pick_valid && ar_free && id_found && (ids_free != '0);
 
   assign ids_full = !id_found || (ids_free == '0);
-  assign rob_wait = pick_valid && !pick_fits;
+  assign rob_wait = !pick_valid && ((xlated_valid != '0) || direct_valid || fill_valid);
 
   assign fill_ready = take && take_fill;
   assign direct_ready = take && take_direct;
-  assign xlated_ready = take && take_xlated;
+  for (genvar j = 0; j < ISSUE_LANES; j++) begin : g_lane_ready
+    assign xlated_ready[j] = take && take_xlated && (lane_pick == LANE_W'(j));
+  end
 
   // ==========================================================================
   // Reorder space per stream
@@ -200,6 +260,7 @@ module bsk_ar_issue
     if (!rst_n) begin
       rob_tail      <= '0;
       prefer_xlated <= 1'b0;
+      lane_pointer  <= '0;
       id_busy       <= '0;
       ids_used      <= '0;
       for (int s = 0; s < STREAMS; s++) begin
@@ -208,6 +269,9 @@ module bsk_ar_issue
     end else begin
       if (take && (take_direct || take_xlated)) begin
         prefer_xlated <= take_direct;
+      end
+      if (take && take_xlated) begin
+        lane_pointer <= (32'(lane_pick) == ISSUE_LANES - 1) ? '0 : lane_pick + LANE_W'(1);
       end
       for (int s = 0; s < STREAMS; s++) begin
         rob_free[s] <= rob_free[s]

@@ -7,8 +7,10 @@ module bsk_burst_xlate
   import bsk_fetch_pkg::*;
 #(
     parameter int unsigned CLUSTERS = 1,
+    parameter int unsigned RD_PORTS = 1,
     parameter int unsigned ENTRIES  = 8,
-    parameter int unsigned DEPTH    = 8
+    parameter int unsigned DEPTH    = 8,
+    parameter int unsigned ISSUE_LANES    = 2 * CLUSTERS / RD_PORTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,11 +57,11 @@ module bsk_burst_xlate
     input logic [ENTRIES-1:0][ PPN_W-1:0] at_ppn,
     input logic [ENTRIES-1:0][       3:0] at_sector,
 
-    // Translated bursts towards AR issue
-    output logic         out_valid,
-    input  logic         out_ready,
-    output fetch_req_t   out_req,
-    output burst_xlate_t out_xlate,
+    // Translated bursts towards AR issue, key and value lanes per stream
+    output logic         [ISSUE_LANES-1:0] out_valid,
+    input  logic         [ISSUE_LANES-1:0] out_ready,
+    output fetch_req_t   [ISSUE_LANES-1:0] out_req,
+    output burst_xlate_t [ISSUE_LANES-1:0] out_xlate,
 
     // Accesses that ended after the reorder buffer
     input logic beat_release_valid,
@@ -90,6 +92,17 @@ module bsk_burst_xlate
   localparam int unsigned REPLAYS = 8;
   localparam int unsigned RQ_PTR_W = $clog2(REPLAYS);
   localparam int unsigned RETRY_WAIT = 15;
+  localparam int unsigned LANE_W = (ISSUE_LANES > 1) ? $clog2(ISSUE_LANES) : 1;
+  localparam int unsigned PORT_SHIFT = $clog2(RD_PORTS);
+
+  // Key bursts take the even lane of their stream and value bursts the odd one
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [LANE_W-1:0] lane_of(input fetch_req_t req);
+    logic [CLUSTER_W-1:0] stream;
+    stream = req.cluster >> PORT_SHIFT;
+    return LANE_W'({stream, req.kind == CL_VALUE});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Replay queue of held bursts
@@ -116,33 +129,35 @@ module bsk_burst_xlate
   // Lookup requests
   // ==========================================================================
 
-  fetch_req_t             lookup_req;
-  logic                   lookup_valid;
-  logic                   hold;
-  logic                   room;
-  logic                   replay_ready;
-  logic                   replay_room;
-  logic                   s2_valid;
-  logic                   s3_valid;
-  logic                   out_full;
-  logic                   lookup_held;
-  logic                   held_replay;
-  logic                   from_replay;
-  logic                   lookup_take;
+  fetch_req_t                   lookup_req;
+  logic                         lookup_valid;
+  logic                         hold;
+  logic                         room;
+  logic                         replay_ready;
+  logic                         replay_room;
+  logic                         s2_valid;
+  logic                         s3_valid;
+  logic       [ISSUE_LANES-1:0] out_full;
+  logic                         lookup_held;
+  logic                         held_replay;
+  logic                         from_replay;
+  logic                         lookup_take;
 
-  fetch_req_t [DEPTH-1:0] wait_req;
-  logic       [DEPTH-1:0] wait_replay;
-  logic       [PTR_W-1:0] wait_wr_ptr;
-  logic       [PTR_W-1:0] wait_rd_ptr;
-  logic       [  PTR_W:0] wait_count;
-  logic                   wait_pop;
+  fetch_req_t [      DEPTH-1:0] wait_req;
+  logic       [      DEPTH-1:0] wait_replay;
+  logic       [      PTR_W-1:0] wait_wr_ptr;
+  logic       [      PTR_W-1:0] wait_rd_ptr;
+  logic       [        PTR_W:0] wait_count;
+  logic                         wait_pop;
 
   assign hold = |(at_valid & ~at_translated);
   // New lookups leave room in the replay queue for every burst that could
   // still be held, so a held burst never stalls the responses behind it.
   assign room = (wait_count < (PTR_W + 1)'(DEPTH))
              && (32'(rq_count) + 32'(wait_count) + 32'(s2_valid) + 32'(s3_valid)
-                 + 32'(out_full) < REPLAYS);
+                 + 32'($countones(
+      out_full
+  )) < REPLAYS);
   assign replay_ready = (rq_count != '0) && !rq_outstanding && (rq_wait == '0);
 
   // A request once shown is held, with its source, until it is taken
@@ -199,34 +214,57 @@ module bsk_burst_xlate
   // Responses and page base
   // ==========================================================================
 
-  logic                           advance;
-  fetch_req_t                     s2_req;
-  logic                           s2_replay;
-  logic                           s2_epoch;
-  logic       [        PPN_W-1:0] s2_ppn;
-  logic       [       PPN_W+14:0] s2_ppn_bytes;
+  logic                                            advance;
+  fetch_req_t                                      s2_req;
+  logic                                            s2_replay;
+  logic                                            s2_epoch;
+  logic       [      PPN_W-1:0]                    s2_ppn;
+  logic       [     PPN_W+14:0]                    s2_ppn_bytes;
 
-  fetch_req_t                     s3_req;
-  logic                           s3_replay;
-  logic                           s3_epoch;
-  logic       [        PPN_W-1:0] s3_ppn;
-  logic       [       ADDR_W-1:0] s3_page_base;
-  fetch_req_t                     head_req;
-  logic                           head_replay;
-  logic                           rsp_take;
-  logic                           rsp_drop;
+  fetch_req_t                                      s3_req;
+  logic                                            s3_replay;
+  logic                                            s3_epoch;
+  logic       [      PPN_W-1:0]                    s3_ppn;
+  logic       [     ADDR_W-1:0]                    s3_page_base;
+  fetch_req_t                                      head_req;
+  logic                                            head_replay;
+  logic                                            rsp_take;
+  logic                                            rsp_drop;
 
-  logic                           out_replay;
-  logic       [PAGE_OFFSET_W-1:0] out_offset;
-  logic                           out_hazard;
-  logic                           out_behind;
-  logic                           out_divert;
-  logic                           out_retry;
-  logic                           out_issue;
+  logic       [ISSUE_LANES-1:0]                    out_replay;
+  logic       [ISSUE_LANES-1:0][PAGE_OFFSET_W-1:0] out_offset;
+  logic       [ISSUE_LANES-1:0]                    out_hazard;
+  logic       [ISSUE_LANES-1:0]                    out_behind;
+  logic       [ISSUE_LANES-1:0]                    out_divert;
+  logic       [ISSUE_LANES-1:0]                    out_retry;
+  logic       [ISSUE_LANES-1:0]                    out_issue;
+  logic       [ISSUE_LANES-1:0]                    out_leave;
+  logic       [ISSUE_LANES-1:0]                    held_pick;
+  logic       [     LANE_W-1:0]                    held_lane;
+  logic                                            held_any;
+  logic       [     LANE_W-1:0]                    s3_lane;
 
-  assign head_req      = wait_req[wait_rd_ptr];
-  assign head_replay   = wait_replay[wait_rd_ptr];
-  assign advance       = !out_full || out_issue || out_divert || out_retry;
+  assign head_req    = wait_req[wait_rd_ptr];
+  assign head_replay = wait_replay[wait_rd_ptr];
+  // A lane leaves its register on issue, or on a divert or retry, of which
+  // one lane a cycle is taken. The pipeline waits only while the lane of its
+  // oldest burst is full.
+  always_comb begin
+    held_pick = '0;
+    held_any  = 1'b0;
+    held_lane = '0;
+    for (int j = 0; j < ISSUE_LANES; j++) begin
+      if (!held_any && (out_divert[j] || out_retry[j])) begin
+        held_any     = 1'b1;
+        held_lane    = LANE_W'(j);
+        held_pick[j] = 1'b1;
+      end
+    end
+  end
+
+  assign out_leave     = out_issue | held_pick;
+  assign s3_lane       = (ISSUE_LANES > 1) ? lane_of(s3_req) : '0;
+  assign advance       = !s3_valid || !out_full[s3_lane] || out_leave[s3_lane];
   assign xl_rsp_ready  = rst_n && advance;
   assign rsp_take      = xl_rsp_valid && xl_rsp_ready;
   assign wait_pop      = rsp_take;
@@ -251,15 +289,13 @@ module bsk_burst_xlate
       s3_epoch     <= 1'b0;
       s3_ppn       <= '0;
       s3_page_base <= '0;
-      out_full     <= 1'b0;
-      out_replay   <= 1'b0;
+      out_full     <= '0;
+      out_replay   <= '0;
       out_offset   <= '0;
       out_req      <= '0;
       out_xlate    <= '0;
     end else begin
-      if (out_issue || out_divert || out_retry) begin
-        out_full <= 1'b0;
-      end
+      out_full <= out_full & ~out_leave;
       if (advance) begin
         s2_valid  <= rsp_take && !rsp_drop;
         s2_req    <= head_req;
@@ -280,14 +316,14 @@ module bsk_burst_xlate
         s3_page_base <= job_kv_base[cluster_index(s2_req.cluster)] + ADDR_W'(s2_ppn_bytes);
 
         if (s3_valid) begin
-          out_full             <= 1'b1;
-          out_replay           <= s3_replay;
-          out_offset           <= PAGE_OFFSET_W'(s3_req.addr);
-          out_req              <= s3_req;
-          out_req.addr         <= s3_page_base + s3_req.addr;
-          out_xlate.translated <= 1'b1;
-          out_xlate.epoch      <= s3_epoch;
-          out_xlate.ppn        <= s3_ppn;
+          out_full[s3_lane]             <= 1'b1;
+          out_replay[s3_lane]           <= s3_replay;
+          out_offset[s3_lane]           <= PAGE_OFFSET_W'(s3_req.addr);
+          out_req[s3_lane]              <= s3_req;
+          out_req[s3_lane].addr         <= s3_page_base + s3_req.addr;
+          out_xlate[s3_lane].translated <= 1'b1;
+          out_xlate[s3_lane].epoch      <= s3_epoch;
+          out_xlate[s3_lane].ppn        <= s3_ppn;
         end
       end
     end
@@ -300,45 +336,50 @@ module bsk_burst_xlate
   // The table is compared in the cycle the burst is offered to AR issue, so a
   // packet registered while the burst waits for a read ID still holds it.
   always_comb begin
-    logic [3:0] span_last;
-    logic [4:0] span_end;
-    span_end   = 5'(out_req.sector) + ((out_req.kind == CL_KEY) ? 5'(out_req.beats) - 5'd1 : 5'd2);
-    span_last  = (span_end > 5'd15) ? 4'd15 : 4'(span_end);
-    out_hazard = at_offered;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (at_valid[e] && !at_translated[e]) begin
-        out_hazard = 1'b1;
-      end
-      if (at_valid[e] && at_translated[e] && (at_kv_base[e] == job_kv_base[cluster_index(
-              out_req.cluster
-          )]) && (at_ppn[e] == out_xlate.ppn) && (at_sector[e] >= out_req.sector) &&
-              (at_sector[e] <= span_last)) begin
-        out_hazard = 1'b1;
+    for (int j = 0; j < ISSUE_LANES; j++) begin
+      logic [3:0] span_last;
+      logic [4:0] span_end;
+      span_end = 5'(out_req[j].sector)
+               + ((out_req[j].kind == CL_KEY) ? 5'(out_req[j].beats) - 5'd1 : 5'd2);
+      span_last = (span_end > 5'd15) ? 4'd15 : 4'(span_end);
+      out_hazard[j] = at_offered;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (at_valid[e] && !at_translated[e]) begin
+          out_hazard[j] = 1'b1;
+        end
+        if (at_valid[e] && at_translated[e] && (at_kv_base[e] == job_kv_base[cluster_index(
+                out_req[j].cluster
+            )]) && (at_ppn[e] == out_xlate[j].ppn) && (at_sector[e] >= out_req[j].sector) &&
+                (at_sector[e] <= span_last)) begin
+          out_hazard[j] = 1'b1;
+        end
       end
     end
   end
 
   // Value bursts of a cluster with a held value burst queue up behind it
-  assign out_behind = (out_req.kind == CL_VALUE) && !out_replay && (rq_values[cluster_index(
-      out_req.cluster
-  )] != '0);
-
-  assign out_valid = out_full && !out_hazard && !out_behind;
-  assign out_issue = out_valid && out_ready;
-  assign out_divert = out_full && !out_replay && (out_hazard || out_behind);
-  assign out_retry = out_full && out_replay && out_hazard;
+  for (genvar j = 0; j < ISSUE_LANES; j++) begin : g_lane
+    assign out_behind[j] = (out_req[j].kind == CL_VALUE) && !out_replay[j]
+                        && (rq_values[cluster_index(
+        out_req[j].cluster
+    )] != '0);
+    assign out_valid[j] = out_full[j] && !out_hazard[j] && !out_behind[j];
+    assign out_issue[j] = out_valid[j] && out_ready[j];
+    assign out_divert[j] = out_full[j] && !out_replay[j] && (out_hazard[j] || out_behind[j]);
+    assign out_retry[j] = out_full[j] && out_replay[j] && out_hazard[j];
+  end
 
   // ==========================================================================
   // Replay queue updates
   // ==========================================================================
 
-  assign rq_push = out_divert;
+  assign rq_push = held_any && out_divert[held_lane];
   // A held burst goes back with its page offset, as it came from the splitter
   always_comb begin
-    rq_push_req      = out_req;
-    rq_push_req.addr = ADDR_W'(out_offset);
+    rq_push_req      = out_req[held_lane];
+    rq_push_req.addr = ADDR_W'(out_offset[held_lane]);
   end
-  assign rq_pop = (out_issue && out_replay) || (rsp_drop && head_replay);
+  assign rq_pop = (|(out_issue & out_replay)) || (rsp_drop && head_replay);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -355,7 +396,7 @@ module bsk_burst_xlate
       if (lookup_take && from_replay) begin
         rq_outstanding <= 1'b1;
       end
-      if (out_retry) begin
+      if (held_any && out_retry[held_lane]) begin
         rq_outstanding <= 1'b0;
         rq_wait        <= 4'(RETRY_WAIT);
       end
@@ -385,7 +426,7 @@ module bsk_burst_xlate
 
   assign lookup_busy = in_valid || lookup_held || (wait_count != '0) || s2_valid || s3_valid
                      || (rq_count != '0);
-  assign occupied = lookup_busy || out_full;
+  assign occupied = lookup_busy || (out_full != '0);
 
   // ==========================================================================
   // Epoch releases, one a cycle to the translator
@@ -395,7 +436,7 @@ module bsk_burst_xlate
   logic                      release_pick;
   logic                      release_hazard;
 
-  assign release_hazard   = out_divert || out_retry;
+  assign release_hazard   = held_any;
   assign release_pick     = (release_owed[0] == '0);
   assign xl_release_valid = (release_owed[0] != '0) || (release_owed[1] != '0);
   assign xl_release_epoch = release_pick;
@@ -407,7 +448,7 @@ module bsk_burst_xlate
       for (int e = 0; e < 2; e++) begin
         release_owed[e] <= release_owed[e]
                          + RELEASE_W'(rsp_drop && (xl_rsp_epoch == e[0]))
-                         + RELEASE_W'(release_hazard && (out_xlate.epoch == e[0]))
+                         + RELEASE_W'(release_hazard && (out_xlate[held_lane].epoch == e[0]))
                          + RELEASE_W'(beat_release_valid && (beat_release_epoch == e[0]))
                          - RELEASE_W'(xl_release_valid && (release_pick == e[0]));
       end

@@ -22,6 +22,10 @@ package bsk_fetch_pkg;
   localparam int unsigned XLATE_TAG_W = 8;
   localparam int unsigned ID_COUNT_W = 7;
 
+  // Reorder beats of port 0's first stream kept for block-table fills, one
+  // for each fill the translator can have in flight
+  localparam int unsigned FILL_BEATS = 4;
+
   // ==========================================================================
   // Read clients
   // ==========================================================================

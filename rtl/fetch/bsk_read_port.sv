@@ -160,18 +160,22 @@ module bsk_read_port
   // Translation
   // ==========================================================================
 
-  logic         xlated_valid;
-  logic         xlated_ready;
-  fetch_req_t   xlated_req;
-  burst_xlate_t xlated_xlate;
-  logic         epoch_release_valid;
-  logic         epoch_release_epoch;
-  logic         xl_lookup_busy;
-  logic         xl_occupied;
+  localparam int unsigned ISSUE_LANES = 2 * STREAMS;
+
+  logic         [ISSUE_LANES-1:0] xlated_valid;
+  logic         [ISSUE_LANES-1:0] xlated_ready;
+  fetch_req_t   [ISSUE_LANES-1:0] xlated_req;
+  burst_xlate_t [ISSUE_LANES-1:0] xlated_xlate;
+  logic                           epoch_release_valid;
+  logic                           epoch_release_epoch;
+  logic                           xl_lookup_busy;
+  logic                           xl_occupied;
 
   bsk_burst_xlate #(
       .CLUSTERS(CLUSTERS),
-      .ENTRIES (AT_ENTRIES)
+      .RD_PORTS(RD_PORTS),
+      .ENTRIES(AT_ENTRIES),
+      .ISSUE_LANES(ISSUE_LANES)
   ) u_xlate (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -241,8 +245,10 @@ module bsk_read_port
   logic                       rob_wait;
 
   bsk_ar_issue #(
-      .RD_PORTS(RD_PORTS),
-      .STREAMS (STREAMS)
+      .RD_PORTS    (RD_PORTS),
+      .STREAMS     (STREAMS),
+      .ISSUE_LANES (ISSUE_LANES),
+      .FILL_RESERVE((PORT == 0) ? FILL_BEATS : 0)
   ) u_issue (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -246,8 +246,8 @@ module tb_fetch_env
   bit          late_active;
 
   always @(posedge clk) begin
-    if (rst_n && late_active && u_dut.g_port[0].u_port.u_xlate.out_full
-        && !u_dut.g_port[0].u_port.u_xlate.out_valid) begin
+    if (rst_n && late_active && ((u_dut.g_port[0].u_port.u_xlate.out_full
+        & ~u_dut.g_port[0].u_port.u_xlate.out_valid) != '0)) begin
       late_holds++;
     end
   end
@@ -525,9 +525,9 @@ module tb_fetch_env
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_epoch_check
     always @(posedge clk) begin
       if (rst_n && u_dut.g_port[p].u_port.u_issue.take && u_dut.g_port[p].u_port.u_issue.take_xlated) begin
-        if (epoch_count[u_dut.g_port[p].u_port.u_issue.xlated_xlate.epoch] == 0) begin
+        if (epoch_count[u_dut.g_port[p].u_port.u_issue.pick_epoch] == 0) begin
           $error("build %0d: port %0d issues a burst of epoch %0d, which counts nothing", BUILD, p,
-                 u_dut.g_port[p].u_port.u_issue.xlated_xlate.epoch);
+                 u_dut.g_port[p].u_port.u_issue.pick_epoch);
         end
       end
     end
