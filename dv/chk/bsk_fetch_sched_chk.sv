@@ -216,13 +216,13 @@ module bsk_fetch_sched_chk
 
     // Tail lookahead and the slot gate
     int unsigned gate_holds;
-    int unsigned tail_lookaheads;
+    int unsigned deep_lookaheads;
     int unsigned discards;
 
     always @(posedge clk) begin
       if (!rst_n) begin
         gate_holds      = 0;
-        tail_lookaheads = 0;
+        deep_lookaheads = 0;
         discards        = 0;
       end else begin
         if (g_engine[c].u_engine.discard_valid) begin
@@ -232,15 +232,15 @@ module bsk_fetch_sched_chk
           gate_holds++;
         end
         if (g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
-            && g_engine[c].u_engine.run_lookahead[g_engine[c].u_engine.la_cand]) begin
-          tail_lookaheads++;
+            && (g_engine[c].u_engine.run_depth[g_engine[c].u_engine.la_cand] != '0)) begin
+          deep_lookaheads++;
         end
       end
     end
 
     final begin
-      $display("%m: covers tail_lookaheads %0d gate_holds %0d discarded_beats %0d",
-               tail_lookaheads, gate_holds, discards);
+      $display("%m: covers deep_lookaheads %0d gate_holds %0d discarded_beats %0d",
+               deep_lookaheads, gate_holds, discards);
     end
 
     a_idle_quiet :
@@ -297,6 +297,25 @@ module bsk_fetch_sched_chk
     a_page_reserve_open :
     assert property (@(posedge clk) disable iff (!checking)
       g_engine[c].u_engine.u_tiles.page_reserve |-> !g_engine[c].u_engine.u_tiles.open_go);
+
+    // A lookahead run follows an issued run of the same sectors, within the
+    // depth its plane allows
+    a_lookahead_parent :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
+        |-> g_engine[c].u_engine.run_issued[g_engine[c].u_engine.la_cand]
+          && (g_engine[c].u_engine.run_pending[g_engine[c].u_engine.la_cand] != '0)
+          && (g_engine[c].u_engine.load_info.plane
+              == g_engine[c].u_engine.run_info[g_engine[c].u_engine.la_cand].plane + PLANE_W'(1))
+          && (32'(g_engine[c].u_engine.run_depth[g_engine[c].u_engine.la_cand]) + 1
+              <= 32'(LOOKAHEAD_DEPTH[g_engine[c].u_engine.load_info.plane])));
+
+    // Every run has completed when the job's last tile retires
+    a_runs_empty_at_end :
+    assert property (@(posedge clk) disable iff (!checking)
+      $fell(g_engine[c].u_engine.job_active) && !$past(job_stop[c])
+        |-> (g_engine[c].u_engine.run_valid == '0) && (g_engine[c].u_engine.done_count == '0)
+          && !g_engine[c].u_engine.done_valid);
 
     // Results name a run in flight at its plane
     a_result_run :

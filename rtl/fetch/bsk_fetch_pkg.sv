@@ -26,6 +26,29 @@ package bsk_fetch_pkg;
   // for each fill the translator can have in flight
   localparam int unsigned FILL_BEATS = 4;
 
+  // Planes a key request may run ahead of its sector's last scored plane,
+  // by the plane requested. Chosen with the schedule model so that
+  // discarded beats stay under 5% of the job's key beats.
+  localparam int unsigned LOOKAHEAD_W = 2;
+  localparam logic [15:0][LOOKAHEAD_W-1:0] LOOKAHEAD_DEPTH = {
+    2'd0,
+    2'd0,
+    2'd0,
+    2'd0,  // planes 15 to 12, not used
+    2'd2,
+    2'd2,
+    2'd2,
+    2'd2,  // planes 11 to 8
+    2'd1,
+    2'd1,
+    2'd1,
+    2'd0,  // planes 7 to 4
+    2'd0,
+    2'd0,
+    2'd0,
+    2'd0  // planes 3 to 0
+  };
+
   // ==========================================================================
   // Read clients
   // ==========================================================================

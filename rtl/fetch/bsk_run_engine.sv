@@ -6,8 +6,9 @@ module bsk_run_engine
   import bsk_pkg::*;
   import bsk_fetch_pkg::*;
 #(
-    parameter int unsigned CLUSTER = 0,
-    parameter int unsigned GROUP   = 8
+    parameter int unsigned                         CLUSTER     = 0,
+    parameter int unsigned                         GROUP       = 8,
+    parameter logic        [15:0][LOOKAHEAD_W-1:0] DEPTH_TABLE = LOOKAHEAD_DEPTH
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -104,7 +105,6 @@ module bsk_run_engine
   logic                                         gen_push;
   logic                                         split_push;
   logic                                         release_room;
-  logic                                         all_opened;
 
   assign flush     = job_stop;
   assign burst_cap = burst_cap_beats(burst_cap_setting);
@@ -170,8 +170,7 @@ module bsk_run_engine
       .job_active        (job_active),
       .tile_head         (tile_head),
       .tile_number       (tile_number),
-      .walks_busy        (walks_busy),
-      .all_opened        (all_opened)
+      .walks_busy        (walks_busy)
   );
 
   // ==========================================================================
@@ -211,7 +210,7 @@ module bsk_run_engine
   logic       [ RUNS-1:0]                            run_valid;
   logic       [ RUNS-1:0]                            run_issued;
   logic       [ RUNS-1:0]                            run_has_child;
-  logic       [ RUNS-1:0]                            run_lookahead;
+  logic       [ RUNS-1:0][          LOOKAHEAD_W-1:0] run_depth;
   ready_run_t [ RUNS-1:0]                            run_info;
   logic       [ RUNS-1:0][            PENDING_W-1:0] run_pending;
   logic       [ RUNS-1:0][SECTORS_PER_PLANE_MAX-1:0] run_live;
@@ -240,10 +239,9 @@ module bsk_run_engine
     end
   end
 
-  // Lookahead candidate, found one cycle ahead and checked again at load.
-  // Once every tile of the job is open, a lookahead run may have a lookahead
-  // of its own, because only the chains of the last tiles remain to fill the
-  // port.
+  // Lookahead candidate, found one cycle ahead and checked again at load. A
+  // run may have a lookahead child while the child's plane allows one more
+  // plane in flight than the run itself has.
   logic [ RUNS-1:0] la_eligible;
   logic             la_found;
   logic [RUN_W-1:0] la_index;
@@ -254,8 +252,9 @@ module bsk_run_engine
   always_comb begin
     for (int i = 0; i < RUNS; i++) begin
       la_eligible[i] = run_valid[i] && run_issued[i] && !run_has_child[i]
-                    && (!run_lookahead[i] || all_opened) && (run_pending[i] != '0)
-                    && (run_info[i].plane != PLANE_W'(PLANES - 1));
+                    && (run_pending[i] != '0)
+                    && (run_info[i].plane != PLANE_W'(PLANES - 1))
+                    && (run_depth[i] < DEPTH_TABLE[run_info[i].plane+PLANE_W'(1)]);
     end
     la_found = 1'b0;
     la_index = '0;
@@ -338,7 +337,7 @@ module bsk_run_engine
       run_valid     <= '0;
       run_issued    <= '0;
       run_has_child <= '0;
-      run_lookahead <= '0;
+      run_depth     <= '0;
     end else begin
       if (key_issued_valid) begin
         run_issued[key_issued_run] <= 1'b1;
@@ -352,7 +351,7 @@ module bsk_run_engine
         run_valid[load_run]     <= 1'b1;
         run_issued[load_run]    <= 1'b0;
         run_has_child[load_run] <= 1'b0;
-        run_lookahead[load_run] <= load_lookahead;
+        run_depth[load_run]     <= load_lookahead ? run_depth[la_cand] + LOOKAHEAD_W'(1) : '0;
         if (load_lookahead) begin
           run_has_child[la_cand] <= 1'b1;
         end

@@ -68,8 +68,7 @@ module bsk_tile_ring
     output logic                                   job_active,
     output logic [OPEN_TILE_W-1:0]                 tile_head,
     output logic [ OPEN_TILES-1:0][TILE_NUM_W-1:0] tile_number,
-    output logic                                   walks_busy,
-    output logic                                   all_opened
+    output logic                                   walks_busy
 );
 
   localparam int unsigned TILE_SEC_W = 6;
@@ -533,16 +532,6 @@ module bsk_tile_ring
       end else if (retire_tile_done && tile_last[tile_head]) begin
         job_active <= 1'b0;
       end
-    end
-  end
-
-  // Registered, because it qualifies every run of the lookahead search. A
-  // cycle of lag only delays the first lookahead of a lookahead run.
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      all_opened <= 1'b0;
-    end else begin
-      all_opened <= job_active && (next_tile == tile_total);
     end
   end
 

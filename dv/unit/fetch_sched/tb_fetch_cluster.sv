@@ -570,13 +570,15 @@ module tb_fetch_cluster
       end
       if (key_beat.lookahead) begin
         if (!settings.lookahead) $error("cluster %0d: lookahead beat with lookahead off", CLUSTER);
-        // Once every tile of the job is open a lookahead may run several
-        // planes ahead of the last run requested after a scored plane
-        if (tiles_opened * 256 >= cfg_visible) begin
+        // A lookahead runs at most the depth of its plane ahead of the last
+        // run requested after a scored plane
+        if (plane - root_plane[tb] > int'(bsk_fetch_pkg::LOOKAHEAD_DEPTH[plane])) begin
+          $error("cluster %0d: plane %0d of token %0d requested %0d planes ahead, depth %0d",
+                 CLUSTER, plane, tb, plane - root_plane[tb],
+                 bsk_fetch_pkg::LOOKAHEAD_DEPTH[plane]);
+        end
+        if (plane - root_plane[tb] >= 2) begin
           tail_ahead[tb] = 1'b1;
-        end else if (plane - root_plane[tb] >= 2) begin
-          $error("cluster %0d: plane %0d of token %0d requested %0d planes ahead before the tail",
-                 CLUSTER, plane, tb, plane - root_plane[tb]);
         end
         if (!tail_ahead.exists(tb) && plane >= 2 && !live_after(tb, plane - 2)) begin
           $error("cluster %0d: lookahead plane %0d of token %0d dead after plane %0d", CLUSTER,
@@ -753,6 +755,13 @@ module tb_fetch_cluster
     if (job_mode == MODE_LANE_HOLD) begin
       cfg_survival = 100;
     end
+    // Two tiles of sectors that reach the deep planes, where lookahead runs
+    // more than one plane ahead
+    if (job_mode == MODE_DEEP_SCARCE || job_mode == MODE_DIE_AHEAD) begin
+      cfg_h128     = 1'b1;
+      cfg_visible  = 512;
+      cfg_survival = 100;
+    end
     if (job_mode == MODE_PERF) begin
       cfg_h128     = 1'b1;
       cfg_visible  = 4096;
@@ -785,6 +794,8 @@ module tb_fetch_cluster
       // Survival may rise with the plane, as when most tokens fall early
       while (plane < 12 && $urandom_range(99, 0) < cfg_survival + cfg_slope * plane) plane++;
       die_plane[tb] = plane;
+      // Sectors die at planes 6 to 10, under their lookahead runs
+      if (job_mode == MODE_DIE_AHEAD) die_plane[tb] = $urandom_range(10, 6);
     end
     err_inject_valid   = 1'b0;
     bad_entry_valid    = 1'b0;
@@ -949,7 +960,7 @@ module tb_fetch_cluster
     $display("cluster %0d job %0d %s: %0d tokens, h128 %0d, survival %0d", CLUSTER, job_tag,
              job_mode.name(), cfg_visible, cfg_h128, cfg_survival);
     case (job_mode)
-      MODE_NORMAL, MODE_PERF, MODE_LANE_HOLD: begin
+      MODE_NORMAL, MODE_PERF, MODE_LANE_HOLD, MODE_DEEP_SCARCE, MODE_DIE_AHEAD: begin
         while (!(job_last_seen && vrun_queue.size() == 0 && vbeat_expect.size() == 0
                  && !vrun.req_valid)) begin
           @(posedge clk);

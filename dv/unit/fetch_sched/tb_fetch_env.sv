@@ -826,8 +826,8 @@ module tb_fetch_env
   // Slot gate holds in the lane hold round
   // ==========================================================================
 
-  // The last round scores slowly and runs lookahead chains three planes deep
-  // on one cluster, which must see its slot gate hold a beat
+  // The last round scores slowly and runs lookahead chains on every
+  // cluster, each of which must see its slot gate hold a beat
   bit          hold_round;
   int unsigned gate_holds[CLUSTERS];
 
@@ -845,12 +845,50 @@ module tb_fetch_env
     end
   end
 
-  task automatic check_gate_holds();
-    if (gate_holds[CLUSTERS-1] == 0) begin
-      $error("cluster %0d: the slot gate held no beat in the lane hold round", CLUSTERS - 1);
+  // Lookahead rounds: depth above one with scarce read IDs, and sectors that
+  // die under their lookahead runs
+  bit          deep_round;
+  bit          die_round;
+  int unsigned deep_loads[CLUSTERS];
+  int unsigned die_discards[CLUSTERS];
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_lookahead_rounds
+    always @(posedge clk) begin
+      if (!deep_round && !die_round) begin
+        deep_loads[c]   = 0;
+        die_discards[c] = 0;
+      end else begin
+        if (u_dut.g_engine[c].u_engine.load && u_dut.g_engine[c].u_engine.load_lookahead
+            && (u_dut.g_engine[c].u_engine.run_depth[u_dut.g_engine[c].u_engine.la_cand] != '0)) begin
+          deep_loads[c]++;
+        end
+        if (u_dut.g_engine[c].u_engine.discard_valid) begin
+          die_discards[c] += u_dut.g_engine[c].u_engine.discard_count;
+        end
+      end
     end
-    $display("cluster %0d: slot gate held beats for %0d cycles", CLUSTERS - 1,
-             gate_holds[CLUSTERS-1]);
+  end
+
+  task automatic check_lookahead_round();
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (deep_round && deep_loads[c] == 0) begin
+        $error("cluster %0d: no lookahead ran two planes ahead with scarce read IDs", c);
+      end
+      if (die_round && die_discards[c] == 0) begin
+        $error("cluster %0d: no sector died under a lookahead run", c);
+      end
+      $display("cluster %0d: %0d lookahead runs two planes ahead, %0d beats discarded", c,
+               deep_loads[c], die_discards[c]);
+    end
+  endtask
+
+  task automatic check_gate_holds();
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (gate_holds[c] == 0) begin
+        $error("cluster %0d: the slot gate held no beat in the lane hold round", c);
+      end
+      $display("cluster %0d: slot gate held beats for %0d cycles", c, gate_holds[c]);
+    end
   endtask
 
   task automatic run_round(int round);
@@ -874,6 +912,20 @@ module tb_fetch_env
     append_enable = !perf_mode && (round % 3 != 2);
     inv_enable    = !perf_mode && (round % 2 == 1);
     hold_round    = !perf_mode && (round == int'(ROUNDS));
+    deep_round    = !perf_mode && (round == int'(ROUNDS) + 1);
+    die_round     = !perf_mode && (round == int'(ROUNDS) + 2);
+    if (deep_round || die_round) begin
+      settings.lookahead   = 1'b1;
+      settings.burst_cap   = 5'd16;
+      settings.rd_id_limit = deep_round ? 7'(3 * CLUSTERS / RD_PORTS) : 7'd64;
+      latency_min          = 40;
+      latency_max          = 80;
+      append_enable        = 1'b0;
+      inv_enable           = 1'b0;
+      for (int c = 0; c < CLUSTERS; c++) begin
+        round_mode[c] = deep_round ? MODE_DEEP_SCARCE : MODE_DIE_AHEAD;
+      end
+    end
     if (hold_round) begin
       settings.lookahead   = 1'b1;
       settings.burst_cap   = 5'd16;
@@ -882,12 +934,8 @@ module tb_fetch_env
       latency_max          = 20;
       append_enable        = 1'b0;
       inv_enable           = 1'b0;
-      // Only the last cluster holds beats. In the large build its stream is
-      // not the one that carries the block-table fills, and a stream whose
-      // reorder space waits on the gate holds back the translated bursts of
-      // its whole port.
       for (int c = 0; c < CLUSTERS; c++) begin
-        round_mode[c] = (c == CLUSTERS - 1) ? MODE_LANE_HOLD : MODE_NORMAL;
+        round_mode[c] = MODE_LANE_HOLD;
       end
     end
     if (perf_mode) begin
@@ -920,7 +968,10 @@ module tb_fetch_env
     repeat (4) @(posedge clk);
     if (!reset_round) check_windows(round);
     if (hold_round) check_gate_holds();
+    if (deep_round || die_round) check_lookahead_round();
     hold_round    = 1'b0;
+    deep_round    = 1'b0;
+    die_round     = 1'b0;
     traffic       = 1'b0;
     append_enable = 1'b0;
     inv_enable    = 1'b0;
@@ -965,6 +1016,8 @@ module tb_fetch_env
     traffic           = 1'b0;
     perf_mode         = 1'b0;
     hold_round        = 1'b0;
+    deep_round        = 1'b0;
+    die_round         = 1'b0;
     append_enable     = 1'b0;
     inv_enable        = 1'b0;
     perf_survival     = 80;
@@ -990,7 +1043,7 @@ module tb_fetch_env
                  (perf_beat_cycles * 1000 / perf_phase_cycles) % 10, perf_survival);
       end
     end else begin
-      for (int round = 0; round <= int'(ROUNDS); round++) begin
+      for (int round = 0; round <= int'(ROUNDS) + 2; round++) begin
         run_round(round);
       end
     end

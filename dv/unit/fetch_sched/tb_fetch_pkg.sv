@@ -37,7 +37,9 @@ package tb_fetch_pkg;
     MODE_STOP,
     MODE_RESET,
     MODE_PERF,
-    MODE_LANE_HOLD
+    MODE_LANE_HOLD,
+    MODE_DEEP_SCARCE,
+    MODE_DIE_AHEAD
   } mode_e;
 
   // ==========================================================================
