@@ -80,7 +80,9 @@ module bsk_ar_issue
 
     // Issue held by read IDs or reorder space
     output logic ids_full,
-    output logic rob_wait
+    output logic rob_wait,
+
+    output logic [READ_IDS-1:0] ids_busy
 );
 
   localparam int unsigned STREAM_BEATS = REORDER_BEATS / STREAMS;
@@ -241,6 +243,7 @@ module bsk_ar_issue
 
   assign take = rst_n && pick_valid && ar_free && id_found && (ids_free != '0);
 
+  assign ids_busy = id_busy;
   assign ids_full = !id_found || (ids_free == '0);
   assign rob_wait = !pick_valid && ((xlated_valid != '0) || direct_valid || fill_valid);
 

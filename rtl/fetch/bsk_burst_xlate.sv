@@ -22,6 +22,12 @@ module bsk_burst_xlate
     input logic [CLUSTERS-1:0][ADDR_W-1:0] job_kv_base,
     input logic [CLUSTERS-1:0]             halted,
 
+    // Kept translations: translator epoch, streams that drop theirs, and the
+    // read IDs in use for the release of dropped ones
+    input logic                     epoch_now,
+    input logic [ISSUE_LANES/2-1:0] kept_clear,
+    input logic [       RD_IDS-1:0] ids_busy,
+
     // Bursts from the splitter
     input  logic       in_valid,
     output logic       in_ready,
@@ -94,6 +100,17 @@ module bsk_burst_xlate
   localparam int unsigned RETRY_WAIT = 15;
   localparam int unsigned LANE_W = (ISSUE_LANES > 1) ? $clog2(ISSUE_LANES) : 1;
   localparam int unsigned PORT_SHIFT = $clog2(RD_PORTS);
+  localparam int unsigned STREAMS = ISSUE_LANES / 2;
+  localparam int unsigned KEPT = OPEN_TILES * PAGES_PER_TILE;
+  localparam int unsigned KEPT_W = $clog2(KEPT);
+  localparam int unsigned KEPT_TAG_W = LPAGE_W - KEPT_W;
+  localparam int unsigned KEPT_COUNT_W = KEPT_W + 1;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic int unsigned stream_of(input logic [CLUSTER_W-1:0] cluster);
+    return (STREAMS > 1) ? 32'(cluster >> PORT_SHIFT) : 0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Key bursts take the even lane of their stream and value bursts the odd one
   // verilator lint_off UNUSEDSIGNAL
@@ -129,26 +146,33 @@ module bsk_burst_xlate
   // Lookup requests
   // ==========================================================================
 
-  fetch_req_t                   lookup_req;
-  logic                         lookup_valid;
-  logic                         hold;
-  logic                         room;
-  logic                         replay_ready;
-  logic                         replay_room;
-  logic                         s2_valid;
-  logic                         s3_valid;
-  logic       [ISSUE_LANES-1:0] out_full;
-  logic                         lookup_held;
-  logic                         held_replay;
-  logic                         from_replay;
-  logic                         lookup_take;
+  fetch_req_t                              lookup_req;
+  logic                                    lookup_valid;
+  logic                                    hold;
+  logic                                    room;
+  logic                                    replay_ready;
+  logic                                    replay_room;
+  logic                                    s2_valid;
+  logic                                    s3_valid;
+  logic       [ISSUE_LANES-1:0]            out_full;
+  logic                                    lookup_held;
+  logic                                    held_replay;
+  logic                                    from_replay;
+  logic                                    lookup_take;
 
-  fetch_req_t [      DEPTH-1:0] wait_req;
-  logic       [      DEPTH-1:0] wait_replay;
-  logic       [      PTR_W-1:0] wait_wr_ptr;
-  logic       [      PTR_W-1:0] wait_rd_ptr;
-  logic       [        PTR_W:0] wait_count;
-  logic                         wait_pop;
+  fetch_req_t [      DEPTH-1:0]            wait_req;
+  logic       [      DEPTH-1:0]            wait_replay;
+  logic       [      DEPTH-1:0]            wait_kept;
+  logic       [      DEPTH-1:0]            wait_kept_epoch;
+  logic       [      DEPTH-1:0][PPN_W-1:0] wait_kept_ppn;
+  logic                                    in_kept;
+  logic                                    kept_push;
+  logic                                    kept_hit_epoch;
+  logic       [      PPN_W-1:0]            kept_hit_ppn;
+  logic       [      PTR_W-1:0]            wait_wr_ptr;
+  logic       [      PTR_W-1:0]            wait_rd_ptr;
+  logic       [        PTR_W:0]            wait_count;
+  logic                                    wait_pop;
 
   assign hold = |(at_valid & ~at_translated);
   // New lookups leave room in the replay queue for every burst that could
@@ -163,10 +187,15 @@ module bsk_burst_xlate
   // A request once shown is held, with its source, until it is taken
   assign from_replay = lookup_held ? held_replay : replay_ready;
   assign lookup_req = from_replay ? rq_head : in_req;
+  // A key burst of a page whose translation its stream keeps skips the
+  // lookup and waits in order with the others. A request already shown to
+  // the translator stays there until taken.
   assign lookup_valid = lookup_held || (replay_ready && !hold && replay_room)
-                       || (in_valid && !hold && room);
+                       || (in_valid && !in_kept && !hold && room);
   assign lookup_take = lookup_valid && xl_req_ready;
-  assign in_ready = !from_replay && xl_req_ready && (lookup_held || (!hold && room));
+  assign kept_push = in_valid && in_kept && !replay_ready && !hold && room;
+  assign in_ready = kept_push
+                 || (!from_replay && !in_kept && xl_req_ready && (lookup_held || (!hold && room)));
   assign replay_room = (wait_count < (PTR_W + 1)'(DEPTH));
 
   assign xl_req_valid = lookup_valid;
@@ -193,20 +222,23 @@ module bsk_burst_xlate
       wait_rd_ptr <= '0;
       wait_count  <= '0;
     end else begin
-      if (lookup_take) begin
+      if (lookup_take || kept_push) begin
         wait_wr_ptr <= wait_wr_ptr + 1'b1;
       end
       if (wait_pop) begin
         wait_rd_ptr <= wait_rd_ptr + 1'b1;
       end
-      wait_count <= wait_count + (PTR_W + 1)'(lookup_take) - (PTR_W + 1)'(wait_pop);
+      wait_count <= wait_count + (PTR_W + 1)'(lookup_take || kept_push) - (PTR_W + 1)'(wait_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lookup_take) begin
-      wait_req[wait_wr_ptr]    <= lookup_req;
-      wait_replay[wait_wr_ptr] <= from_replay;
+    if (lookup_take || kept_push) begin
+      wait_req[wait_wr_ptr]        <= lookup_req;
+      wait_replay[wait_wr_ptr]     <= from_replay && !kept_push;
+      wait_kept[wait_wr_ptr]       <= kept_push;
+      wait_kept_epoch[wait_wr_ptr] <= kept_hit_epoch;
+      wait_kept_ppn[wait_wr_ptr]   <= kept_hit_ppn;
     end
   end
 
@@ -228,6 +260,14 @@ module bsk_burst_xlate
   logic       [     ADDR_W-1:0]                    s3_page_base;
   fetch_req_t                                      head_req;
   logic                                            head_replay;
+  logic                                            head_kept;
+  logic                                            kept_pop;
+  logic                                            kept_drop;
+  logic                                            head_epoch;
+  logic       [      PPN_W-1:0]                    head_ppn;
+  logic                                            head_owned;
+  logic                                            s2_owned;
+  logic                                            s3_owned;
   logic                                            rsp_take;
   logic                                            rsp_drop;
 
@@ -246,6 +286,7 @@ module bsk_burst_xlate
 
   assign head_req    = wait_req[wait_rd_ptr];
   assign head_replay = wait_replay[wait_rd_ptr];
+  assign head_kept   = (wait_count != '0) && wait_kept[wait_rd_ptr];
   // A lane leaves its register on issue, or on a divert or retry, of which
   // one lane a cycle is taken. The pipeline waits only while the lane of its
   // oldest burst is full.
@@ -265,12 +306,16 @@ module bsk_burst_xlate
   assign out_leave     = out_issue | held_pick;
   assign s3_lane       = (ISSUE_LANES > 1) ? lane_of(s3_req) : '0;
   assign advance       = !s3_valid || !out_full[s3_lane] || out_leave[s3_lane];
-  assign xl_rsp_ready  = rst_n && advance;
+  assign xl_rsp_ready  = rst_n && advance && !head_kept;
   assign rsp_take      = xl_rsp_valid && xl_rsp_ready;
-  assign wait_pop      = rsp_take;
+  assign kept_pop      = rst_n && advance && head_kept;
+  assign wait_pop      = rsp_take || kept_pop;
   assign rsp_drop      = rsp_take && (xl_rsp_fault || halted[cluster_index(head_req.cluster)]);
+  assign kept_drop     = kept_pop && halted[cluster_index(head_req.cluster)];
+  assign head_epoch    = head_kept ? wait_kept_epoch[wait_rd_ptr] : xl_rsp_epoch;
+  assign head_ppn      = head_kept ? wait_kept_ppn[wait_rd_ptr] : xl_rsp_ppn;
 
-  assign drop_valid    = rsp_drop;
+  assign drop_valid    = rsp_drop || kept_drop;
   assign drop_cluster  = head_req.cluster;
   assign fault_valid   = rsp_take && xl_rsp_fault && (xl_rsp_cause != FC_NONE);
   assign fault_cluster = head_req.cluster;
@@ -281,12 +326,14 @@ module bsk_burst_xlate
       s2_req       <= '0;
       s2_replay    <= 1'b0;
       s2_epoch     <= 1'b0;
+      s2_owned     <= 1'b0;
       s2_ppn       <= '0;
       s2_ppn_bytes <= '0;
       s3_valid     <= 1'b0;
       s3_req       <= '0;
       s3_replay    <= 1'b0;
       s3_epoch     <= 1'b0;
+      s3_owned     <= 1'b0;
       s3_ppn       <= '0;
       s3_page_base <= '0;
       out_full     <= '0;
@@ -297,21 +344,23 @@ module bsk_burst_xlate
     end else begin
       out_full <= out_full & ~out_leave;
       if (advance) begin
-        s2_valid  <= rsp_take && !rsp_drop;
+        s2_valid  <= (rsp_take && !rsp_drop) || (kept_pop && !kept_drop);
         s2_req    <= head_req;
         s2_replay <= head_replay;
-        s2_epoch  <= xl_rsp_epoch;
-        s2_ppn    <= xl_rsp_ppn;
+        s2_epoch  <= head_epoch;
+        s2_owned  <= head_owned;
+        s2_ppn    <= head_ppn;
         if (head_req.h128) begin
-          s2_ppn_bytes <= ({15'd0, xl_rsp_ppn} << 14) + ({15'd0, xl_rsp_ppn} << 13);
+          s2_ppn_bytes <= ({15'd0, head_ppn} << 14) + ({15'd0, head_ppn} << 13);
         end else begin
-          s2_ppn_bytes <= ({15'd0, xl_rsp_ppn} << 13) + ({15'd0, xl_rsp_ppn} << 12);
+          s2_ppn_bytes <= ({15'd0, head_ppn} << 13) + ({15'd0, head_ppn} << 12);
         end
 
         s3_valid     <= s2_valid;
         s3_req       <= s2_req;
         s3_replay    <= s2_replay;
         s3_epoch     <= s2_epoch;
+        s3_owned     <= s2_owned;
         s3_ppn       <= s2_ppn;
         s3_page_base <= job_kv_base[cluster_index(s2_req.cluster)] + ADDR_W'(s2_ppn_bytes);
 
@@ -321,11 +370,135 @@ module bsk_burst_xlate
           out_offset[s3_lane]           <= PAGE_OFFSET_W'(s3_req.addr);
           out_req[s3_lane]              <= s3_req;
           out_req[s3_lane].addr         <= s3_page_base + s3_req.addr;
-          out_xlate[s3_lane].translated <= 1'b1;
+          out_xlate[s3_lane].translated <= s3_owned;
           out_xlate[s3_lane].epoch      <= s3_epoch;
           out_xlate[s3_lane].ppn        <= s3_ppn;
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // Kept translations
+  // ==========================================================================
+
+  // Each stream keeps the translation of every page of its open tiles,
+  // indexed by the page's place in the tile ring and tagged with the rest of
+  // its number. An entry holds the count of its lookup's epoch, so a read
+  // that uses it needs no count of its own.
+  logic [STREAMS-1:0][     KEPT-1:0]                   kept_valid;
+  logic [STREAMS-1:0][     KEPT-1:0]                   kept_epoch;
+  logic [STREAMS-1:0][     KEPT-1:0][       PPN_W-1:0] kept_ppn;
+  logic [STREAMS-1:0][     KEPT-1:0][  KEPT_TAG_W-1:0] kept_tag;
+  logic [STREAMS-1:0][          1:0][KEPT_COUNT_W-1:0] kept_count;
+
+  logic                                                epoch_last;
+  logic                                                flip;
+  logic                                                install;
+  logic                                                install_new;
+  logic [ KEPT_W-1:0]                                  install_index;
+  logic                                                replace_valid;
+  logic                                                replace_epoch;
+  logic                                                drop_event;
+  logic [        1:0][RELEASE_W-1:0]                   drop_owed;
+  logic [        1:0][RELEASE_W-1:0]                   pending;
+  logic [ RD_IDS-1:0]                                  pending_ids;
+  logic                                                pending_flush;
+
+  always_comb begin
+    int unsigned stream;
+    logic [KEPT_W-1:0] index;
+    stream = stream_of(in_req.cluster);
+    index = in_req.lpage[KEPT_W-1:0];
+    kept_hit_epoch = kept_epoch[stream][index];
+    kept_hit_ppn = kept_ppn[stream][index];
+    in_kept = (in_req.kind == CL_KEY) && !lookup_held && kept_valid[stream][index]
+           && (kept_tag[stream][index] == in_req.lpage[LPAGE_W-1:KEPT_W])
+           && (kept_epoch[stream][index] == epoch_now) && !kept_clear[stream];
+  end
+
+  // A key lookup installs its translation when its page has none in the
+  // current epoch. The entry then holds the lookup's count. An entry it
+  // replaces belongs to a tile that has retired, whose reads have all
+  // returned, so that count is given back at once.
+  always_comb begin
+    int unsigned stream;
+    stream = stream_of(head_req.cluster);
+    install_index = head_req.lpage[KEPT_W-1:0];
+    install = rsp_take && !rsp_drop && (head_req.kind == CL_KEY) && (xl_rsp_epoch == epoch_now)
+           && !kept_clear[stream] && !flip;
+    install_new = install && !(kept_valid[stream][install_index]
+                              && (kept_tag[stream][install_index]
+                                  == head_req.lpage[LPAGE_W-1:KEPT_W])
+                              && (kept_epoch[stream][install_index] == xl_rsp_epoch));
+    replace_valid = install_new && kept_valid[stream][install_index];
+    replace_epoch = kept_epoch[stream][install_index];
+  end
+
+  assign head_owned = !head_kept && !install_new;
+
+  // A flip drops every entry of the old epoch, and a stream that ends or
+  // stops its job drops all of its own. Their counts are given back once
+  // every read in flight at the drop has returned, because such a read may
+  // use one of them.
+  assign flip = (epoch_now != epoch_last);
+
+  always_comb begin
+    drop_owed  = '0;
+    drop_event = flip;
+    for (int t = 0; t < STREAMS; t++) begin
+      for (int e = 0; e < 2; e++) begin
+        if (kept_clear[t] || (flip && (e[0] == epoch_last))) begin
+          drop_owed[e] = drop_owed[e] + RELEASE_W'(kept_count[t][e]);
+        end
+      end
+      if (kept_clear[t] && (kept_valid[t] != '0)) begin
+        drop_event = 1'b1;
+      end
+    end
+  end
+
+  assign pending_flush = (pending_ids == '0) && (pending != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_last  <= 1'b0;
+      kept_valid  <= '0;
+      kept_count  <= '0;
+      pending     <= '0;
+      pending_ids <= '0;
+    end else begin
+      epoch_last  <= epoch_now;
+      pending_ids <= drop_event ? ids_busy : (pending_ids & ids_busy);
+      for (int e = 0; e < 2; e++) begin
+        pending[e] <= (pending_flush ? '0 : pending[e]) + drop_owed[e];
+      end
+      for (int t = 0; t < STREAMS; t++) begin
+        if (install_new && (stream_of(head_req.cluster) == t)) begin
+          kept_valid[t][install_index] <= 1'b1;
+          kept_count[t][xl_rsp_epoch] <= kept_count[t][xl_rsp_epoch] + KEPT_COUNT_W'(1)
+              - KEPT_COUNT_W'(replace_valid && (replace_epoch == xl_rsp_epoch));
+          if (replace_valid && (replace_epoch != xl_rsp_epoch)) begin
+            kept_count[t][replace_epoch] <= kept_count[t][replace_epoch] - KEPT_COUNT_W'(1);
+          end
+        end
+        if (flip) begin
+          kept_valid[t] <= kept_valid[t] & (epoch_last ? ~kept_epoch[t] : kept_epoch[t]);
+          kept_count[t][epoch_last] <= '0;
+        end
+        if (kept_clear[t]) begin
+          kept_valid[t] <= '0;
+          kept_count[t] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (install_new) begin
+      kept_epoch[stream_of(head_req.cluster)][install_index] <= xl_rsp_epoch;
+      kept_ppn[stream_of(head_req.cluster)][install_index]   <= xl_rsp_ppn;
+      kept_tag[stream_of(head_req.cluster)][install_index]   <= head_req.lpage[LPAGE_W-1:KEPT_W];
     end
   end
 
@@ -357,16 +530,25 @@ module bsk_burst_xlate
     end
   end
 
-  // Value bursts of a cluster with a held value burst queue up behind it
+  // Value bursts of a cluster with a held value burst queue up behind it. A
+  // burst that uses a kept translation of an earlier epoch, or of a stream
+  // that has dropped its own, goes back for a lookup of its own.
   for (genvar j = 0; j < ISSUE_LANES; j++) begin : g_lane
+    logic stale;
+    assign stale = (out_req[j].kind == CL_KEY) && !out_xlate[j].translated
+                && ((out_xlate[j].epoch != epoch_now)
+                    || kept_clear[stream_of(
+        out_req[j].cluster
+    )]);
     assign out_behind[j] = (out_req[j].kind == CL_VALUE) && !out_replay[j]
                         && (rq_values[cluster_index(
         out_req[j].cluster
     )] != '0);
-    assign out_valid[j] = out_full[j] && !out_hazard[j] && !out_behind[j];
+    assign out_valid[j] = out_full[j] && !out_hazard[j] && !out_behind[j] && !stale;
     assign out_issue[j] = out_valid[j] && out_ready[j];
-    assign out_divert[j] = out_full[j] && !out_replay[j] && (out_hazard[j] || out_behind[j]);
-    assign out_retry[j] = out_full[j] && out_replay[j] && out_hazard[j];
+    assign out_divert[j] = out_full[j] && !out_replay[j]
+                        && (out_hazard[j] || out_behind[j] || stale);
+    assign out_retry[j] = out_full[j] && out_replay[j] && (out_hazard[j] || stale);
   end
 
   // ==========================================================================
@@ -436,7 +618,7 @@ module bsk_burst_xlate
   logic                      release_pick;
   logic                      release_hazard;
 
-  assign release_hazard   = held_any;
+  assign release_hazard   = held_any && out_xlate[held_lane].translated;
   assign release_pick     = (release_owed[0] == '0);
   assign xl_release_valid = (release_owed[0] != '0) || (release_owed[1] != '0);
   assign xl_release_epoch = release_pick;
@@ -450,6 +632,8 @@ module bsk_burst_xlate
                          + RELEASE_W'(rsp_drop && (xl_rsp_epoch == e[0]))
                          + RELEASE_W'(release_hazard && (out_xlate[held_lane].epoch == e[0]))
                          + RELEASE_W'(beat_release_valid && (beat_release_epoch == e[0]))
+                         + RELEASE_W'(replace_valid && (replace_epoch == e[0]))
+                         + (pending_flush ? pending[e] : '0)
                          - RELEASE_W'(xl_release_valid && (release_pick == e[0]));
       end
     end

@@ -66,18 +66,19 @@ module bsk_fetch_sched
     bsk_job_err_if.src        job_err,
     bsk_fault_if.src          fault,
 
-    output logic [CLUSTERS-1:0]       idle,
-    output logic [CLUSTERS-1:0][31:0] key_beats,
-    output logic [CLUSTERS-1:0][31:0] value_beats,
-    input  logic                      perf_clear,
-    output logic [RD_PORTS-1:0][31:0] perf_key_cycles,
-    output logic [RD_PORTS-1:0][31:0] perf_key_beats,
+    output logic [CLUSTERS-1:0]                        idle,
+    output logic [CLUSTERS-1:0][           31:0]       key_beats,
+    output logic [CLUSTERS-1:0][           31:0]       value_beats,
+    input  logic                                       xlate_epoch,
+    input  logic                                       perf_clear,
+    output logic [RD_PORTS-1:0][           31:0]       perf_key_cycles,
+    output logic [RD_PORTS-1:0][           31:0]       perf_key_beats,
     output logic [RD_PORTS-1:0][IDLE_CAUSES-1:0][31:0] perf_key_idle,
-    output logic [ CLUSTER_W:0]       perf_key_beat,
-    output logic [ CLUSTER_W:0]       perf_value_beat,
-    output logic [         6:0]       perf_discard_beats,
-    output logic [CLUSTERS-1:0]       perf_read_beats,
-    output logic [CLUSTERS-1:0]       perf_stopping
+    output logic [ CLUSTER_W:0]                        perf_key_beat,
+    output logic [ CLUSTER_W:0]                        perf_value_beat,
+    output logic [         6:0]                        perf_discard_beats,
+    output logic [CLUSTERS-1:0]                        perf_read_beats,
+    output logic [CLUSTERS-1:0]                        perf_stopping
 );
 
   localparam int unsigned STREAMS = CLUSTERS / RD_PORTS;
@@ -296,6 +297,7 @@ module bsk_fetch_sched
     fetch_req_t [SOURCES-1:0]                  source_req;
     logic                                      fill_valid;
     logic       [STREAMS-1:0]                  stream_job_start;
+    logic       [STREAMS-1:0]                  kept_clear;
     logic       [STREAMS-1:0]                  out_valid;
     logic       [STREAMS-1:0]                  out_ready;
     beat_meta_t [STREAMS-1:0]                  out_meta;
@@ -332,6 +334,7 @@ module bsk_fetch_sched
       assign source_req[3+3*s]   = value_req[C];
       assign value_req_ready[C]  = source_ready[3+3*s];
       assign stream_job_start[s] = job_start[C];
+      assign kept_clear[s]       = job_start[C] || halted[C] || idle[C];
     end
 
     bsk_read_port #(
@@ -361,6 +364,8 @@ module bsk_fetch_sched
         .job_kv_base       (job_kv_base),
         .halted            (halted),
         .stream_job_start  (stream_job_start),
+        .epoch_now         (xlate_epoch),
+        .kept_clear        (kept_clear),
         .xlate             (xlate[p]),
         .append_table      (append_table),
         .m_axi_arvalid     (m_axi_arvalid[p]),

@@ -38,6 +38,8 @@ module bsk_read_port
     input logic [CLUSTERS-1:0][ADDR_W-1:0] job_kv_base,
     input logic [CLUSTERS-1:0]             halted,
     input logic [ STREAMS-1:0]             stream_job_start,
+    input logic                            epoch_now,
+    input logic [ STREAMS-1:0]             kept_clear,
 
     bsk_xlate_if.sched        xlate,
     bsk_append_table_if.sched append_table,
@@ -169,6 +171,7 @@ module bsk_read_port
   logic                           epoch_release_valid;
   logic                           epoch_release_epoch;
   logic                           xl_lookup_busy;
+  logic         [     RD_IDS-1:0] ids_busy;
   logic                           xl_occupied;
 
   bsk_burst_xlate #(
@@ -184,6 +187,9 @@ module bsk_read_port
       .job_tenant        (job_tenant),
       .job_kv_base       (job_kv_base),
       .halted            (halted),
+      .epoch_now         (epoch_now),
+      .kept_clear        (kept_clear),
+      .ids_busy          (ids_busy),
       .in_valid          (burst_valid && burst_xlate),
       .in_ready          (xl_in_ready),
       .in_req            (burst_req),
@@ -292,7 +298,8 @@ module bsk_read_port
       .ids_free          (ids_free),
       .rob_free          (rob_free),
       .ids_full          (ids_full),
-      .rob_wait          (rob_wait)
+      .rob_wait          (rob_wait),
+      .ids_busy          (ids_busy)
   );
 
   // ==========================================================================

@@ -333,6 +333,7 @@ module bsk_attn_top
     .idle           (fetch_idle),
     .key_beats      (key_beats),
     .value_beats    (value_beats),
+    .xlate_epoch    (epoch),
     .perf_clear     (perf_clear),
     .perf_key_cycles(perf_key_cycles),
     .perf_key_beats (perf_key_beats),

@@ -113,6 +113,7 @@ module tb_fetch_env
       .idle           (idle),
       .key_beats      (key_beats),
       .value_beats    (value_beats),
+      .xlate_epoch    (epoch),
       .perf_clear     (perf_clear),
       .perf_key_cycles(perf_key_cycles),
       .perf_key_beats (perf_key_beats),
