@@ -255,8 +255,8 @@ module bsk_fetch_sched
   logic         [RD_PORTS-1:0]                              split_take;
   logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              split_take_cluster;
   logic         [RD_PORTS-1:0]                              split_final;
-  logic         [RD_PORTS-1:0]                              arb_take;
-  logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              arb_take_cluster;
+  logic         [RD_PORTS-1:0][   STREAMS-1:0][        1:0] port_request_take;
+  logic         [CLUSTERS-1:0][           1:0]              request_take;
   logic         [RD_PORTS-1:0]                              xl_drop_valid;
   logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              xl_drop_cluster;
   logic         [RD_PORTS-1:0]                              xl_fault_valid;
@@ -324,6 +324,7 @@ module bsk_fetch_sched
 
     for (genvar s = 0; s < STREAMS; s++) begin : g_source
       localparam int unsigned C = s * RD_PORTS + p;
+      assign request_take[C]     = port_request_take[p][s];
       assign source_valid[1+3*s] = query_req_valid[C];
       assign source_req[1+3*s]   = query_req[C];
       assign query_req_ready[C]  = source_ready[1+3*s];
@@ -382,8 +383,7 @@ module bsk_fetch_sched
         .m_axi_rid         (m_axi_rid[p]),
         .m_axi_rdata       (m_axi_rdata[p]),
         .m_axi_rresp       (m_axi_rresp[p]),
-        .arb_take          (arb_take[p]),
-        .arb_take_cluster  (arb_take_cluster[p]),
+        .request_take      (port_request_take[p]),
         .split_take        (split_take[p]),
         .split_take_cluster(split_take_cluster[p]),
         .split_final       (split_final[p]),
@@ -560,8 +560,7 @@ module bsk_fetch_sched
       .job_start         (job_start),
       .job_stop          (job_stop),
       .job_ctx           (job_ctx),
-      .arb_take          (arb_take),
-      .arb_take_cluster  (arb_take_cluster),
+      .request_take      (request_take),
       .split_take        (split_take),
       .split_take_cluster(split_take_cluster),
       .split_final       (split_final),

@@ -18,8 +18,7 @@ module bsk_fetch_status
     input job_t [CLUSTERS-1:0] job_ctx,
 
     // Requests and bursts taken and ended per port
-    input logic [RD_PORTS-1:0]                arb_take,
-    input logic [RD_PORTS-1:0][CLUSTER_W-1:0] arb_take_cluster,
+    input logic [CLUSTERS-1:0][          1:0] request_take,
     input logic [RD_PORTS-1:0]                split_take,
     input logic [RD_PORTS-1:0][CLUSTER_W-1:0] split_take_cluster,
     input logic [RD_PORTS-1:0]                split_final,
@@ -86,12 +85,9 @@ module bsk_fetch_status
       for (int c = 0; c < CLUSTERS; c++) begin
         logic [COUNT_W-1:0] requests;
         logic [COUNT_W-1:0] bursts;
-        requests = request_count[c];
+        requests = request_count[c] + COUNT_W'(request_take[c]);
         bursts   = burst_count[c];
         for (int p = 0; p < RD_PORTS; p++) begin
-          if (arb_take[p] && (arb_take_cluster[p] == CLUSTER_W'(c))) begin
-            requests = requests + COUNT_W'(1);
-          end
           if (split_take[p] && (split_take_cluster[p] == CLUSTER_W'(c))) begin
             bursts = bursts + COUNT_W'(1);
             if (split_final[p]) begin

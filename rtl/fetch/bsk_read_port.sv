@@ -61,15 +61,14 @@ module bsk_read_port
     input  logic [        1:0] m_axi_rresp,
 
     // Request and burst accounting
-    output logic                 arb_take,
-    output logic [CLUSTER_W-1:0] arb_take_cluster,
-    output logic                 split_take,
-    output logic [CLUSTER_W-1:0] split_take_cluster,
-    output logic                 split_final,
-    output logic                 xl_drop_valid,
-    output logic [CLUSTER_W-1:0] xl_drop_cluster,
-    output logic                 xl_fault_valid,
-    output logic [CLUSTER_W-1:0] xl_fault_cluster,
+    output logic [  STREAMS-1:0][1:0] request_take,
+    output logic                      split_take,
+    output logic [CLUSTER_W-1:0]      split_take_cluster,
+    output logic                      split_final,
+    output logic                      xl_drop_valid,
+    output logic [CLUSTER_W-1:0]      xl_drop_cluster,
+    output logic                      xl_fault_valid,
+    output logic [CLUSTER_W-1:0]      xl_fault_cluster,
 
     // Issue state for the run engines
     output logic                               key_issued_valid,
@@ -101,32 +100,45 @@ module bsk_read_port
   // Client arbitration
   // ==========================================================================
 
-  logic       arb_valid;
-  logic       arb_ready;
-  fetch_req_t arb_req;
+  logic                     arb_valid;
+  logic                     arb_ready;
+  fetch_req_t               arb_req;
+
+  // Each client meets a skid entry pair, so its ready comes from a register
+  // and not from AR issue through the arbiter
+  logic       [SOURCES-1:0] skid_valid;
+  logic       [SOURCES-1:0] skid_ready;
+  fetch_req_t [SOURCES-1:0] skid_req;
+
+  for (genvar i = 0; i < SOURCES; i++) begin : g_skid
+    bsk_req_skid u_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (source_valid[i]),
+        .in_ready (source_ready[i]),
+        .in_req   (source_req[i]),
+        .out_valid(skid_valid[i]),
+        .out_ready(skid_ready[i]),
+        .out_req  (skid_req[i])
+    );
+  end
 
   bsk_rd_arbiter #(
       .SOURCES(SOURCES)
   ) u_arbiter (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (source_valid),
-      .in_ready (source_ready),
-      .in_req   (source_req),
+      .in_valid (skid_valid),
+      .in_ready (skid_ready),
+      .in_req   (skid_req),
       .out_valid(arb_valid),
       .out_ready(arb_ready),
       .out_req  (arb_req)
   );
 
-  always_comb begin
-    arb_take         = 1'b0;
-    arb_take_cluster = '0;
-    for (int s = 0; s < STREAMS; s++) begin
-      if (|(source_valid[3*s+1+:3] & source_ready[3*s+1+:3])) begin
-        arb_take         = 1'b1;
-        arb_take_cluster = CLUSTER_W'(s * RD_PORTS + PORT);
-      end
-    end
+  // Requests taken from each stream's clients, up to three in a cycle
+  for (genvar s = 0; s < STREAMS; s++) begin : g_take
+    assign request_take[s] = 2'($countones(source_valid[3*s+1+:3] & source_ready[3*s+1+:3]));
   end
 
   // ==========================================================================
@@ -378,7 +390,7 @@ module bsk_read_port
     end
   end
 
-  assign path_busy = (|source_valid) || arb_valid || burst_valid || xl_occupied || fill_valid;
+  assign path_busy = (|skid_valid) || arb_valid || burst_valid || xl_occupied || fill_valid;
 
   always_comb begin
     held             = '0;

@@ -28,14 +28,16 @@ module bsk_slot_gate
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
-  logic [SB_SLOTS-1:0][          1:0] inflight;
-  logic [     PTR_W:0]                pending;
-  logic [   DEPTH-1:0][SB_SLOT_W-1:0] slot_fifo;
-  logic [   PTR_W-1:0]                wr_ptr;
-  logic [   PTR_W-1:0]                rd_ptr;
-  logic                               blocked;
-  logic                               take;
-  logic                               result_take;
+  logic [ SB_SLOTS-1:0][          1:0] inflight;
+  logic [      PTR_W:0]                pending;
+  logic [    DEPTH-1:0][SB_SLOT_W-1:0] slot_fifo;
+  logic [    PTR_W-1:0]                wr_ptr;
+  logic [    PTR_W-1:0]                rd_ptr;
+  logic                                blocked;
+  logic                                take;
+  logic                                result_take;
+  logic [SB_SLOT_W-1:0]                head_slot;
+  logic [    PTR_W-1:0]                rd_next;
 
   // A deep tail lookahead can bring a third plane of a sector while two are
   // still being scored, which the lanes do not forward. Such a beat waits.
@@ -64,8 +66,8 @@ module bsk_slot_gate
     end else begin
       next = inflight;
       if (result_take) begin
-        next[slot_fifo[rd_ptr]] = next[slot_fifo[rd_ptr]] - 2'd1;
-        rd_ptr <= rd_ptr + 1'b1;
+        next[head_slot] = next[head_slot] - 2'd1;
+        rd_ptr <= rd_next;
       end
       if (take) begin
         for (int n = 0; n < SLOTS_PER_BEAT_MAX; n++) begin
@@ -77,6 +79,22 @@ module bsk_slot_gate
       end
       inflight <= next;
       pending  <= pending + (take ? (PTR_W + 1)'(in_slot_count) : '0) - (PTR_W + 1)'(result_take);
+    end
+  end
+
+  // The slot at the read pointer is kept in a register, loaded a cycle
+  // ahead from the queue or from a slot written in that cycle, so the
+  // in-flight counts are decoded from a flip-flop
+  assign rd_next = result_take ? rd_ptr + 1'b1 : rd_ptr;
+
+  always_ff @(posedge clk) begin
+    head_slot <= slot_fifo[rd_next];
+    if (take) begin
+      for (int n = 0; n < SLOTS_PER_BEAT_MAX; n++) begin
+        if ((n < int'(in_slot_count)) && (wr_ptr + PTR_W'(n) == rd_next)) begin
+          head_slot <= in_slots[n*SB_SLOT_W+:SB_SLOT_W];
+        end
+      end
     end
   end
 

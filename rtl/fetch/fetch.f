@@ -2,6 +2,7 @@
 // fetch.f : plane fetch scheduler sources
 // ============================================================================
 rtl/fetch/bsk_fetch_pkg.sv
+rtl/fetch/bsk_req_skid.sv
 rtl/fetch/bsk_rd_arbiter.sv
 rtl/fetch/bsk_burst_split.sv
 rtl/fetch/bsk_burst_xlate.sv
