@@ -590,6 +590,15 @@ module tb_top #(
              ratio);
     $display("PERF block KEY_CYCLES_P0=%0d KEY_BEATS_P0=%0d ratio=%.4f", block_cycles,
              block_beats, real'(block_beats) / real'(block_cycles == 0 ? 1 : block_cycles));
+    begin
+      logic [31:0] discarded;
+      logic [31:0] key_data;
+      reg_read(12'h128, discarded, resp);
+      reg_read(12'h110, key_data, resp);
+      $display("PERF discarded beats=%0d of %0d key beats (%.4f) ratio_without=%.4f", discarded,
+               key_data, real'(discarded) / real'(key_data == 0 ? 1 : key_data),
+               real'(perf_beats_at_last_key - discarded) / real'(cycles));
+    end
     // the counters start and stop on registered events, so allow a few cycles
     if (longint'(block_cycles) > cycles + 4 || longint'(block_cycles) + 4 < cycles)
       fail($sformatf("PERF: KEY_CYCLES_P0 %0d, bus shows %0d", block_cycles, cycles));
