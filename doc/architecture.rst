@@ -119,8 +119,8 @@ Writeback                       bsk_writeback       shared      Reciprocal, norm
 The command processor is split into register file, queue control, arbiter,
 descriptor fetch, dispatch, fault ring and counter modules, and the fetch
 scheduler into run engine, run pool, tile ring, tile retirement, slot release,
-client request, burst translation, burst split, read arbiter and AR issue
-modules, and the translator into its lookup pipeline (bsk_xlate_lookup) and
+client request, client skid, burst translation, burst split, read arbiter and
+AR issue modules, and the translator into its lookup pipeline (bsk_xlate_lookup) and
 invalidate queue (bsk_xlate_inv), to keep each file within its size limit.
 Writeback keeps its normalizer (bsk_wb_normalize), its write ID and response
 logic (bsk_wb_resp) and the register slice of its data channel (bsk_wb_slice)
@@ -812,20 +812,34 @@ each live sector has at most one beat in flight and about 220 live sectors must
 be held in the scoreboard. That sets the 256 slots. A token that survives every
 plane needs 12 round trips, about 2,600 cycles, and tiles retire in order, so
 up to 16 tiles are open at once and sectors that die early free their slots for
-younger tiles. When no ready run is left, the lookahead setting, on by default,
-lets the scheduler request plane k + 1 of a run whose plane k is still in
-flight. The lane array discards that beat for pairs that plane k prunes.
+younger tiles. With the lookahead setting, on by default, the scheduler may
+request plane k + 1 of a run whose plane k is still in flight, when no ready
+run is waiting and the port has a free read ID and reorder room for a full
+burst. The lane array discards that beat for pairs that plane k prunes.
 
-Once every tile of the job has been opened, only the plane chains of the last
-tiles remain, and a read ID that is not used then is lost to the key phase.
-From that point a lookahead run can have a lookahead run of its own, so a
-sector can be requested several planes ahead. The lanes forward a slot's score
-between two beats only, so a slot gate in front of each cluster's lanes holds
-a key beat while two beats of one of its slots are still being scored. A slot
-therefore never has more than two beats in the lane pipeline, whatever the
-lookahead depth. Slots and runs are released only when the last run of a chain
-completes, so a beat of a chain never reaches a slot that has been given to
-another sector.
+A lookahead run covers exactly the sectors of its parent run and is made only
+after the parent has been issued, so a sector's planes are issued in plane
+order and each key stream releases them in that order. A lookahead run may
+have a lookahead run of its own while the plane it requests allows it. The
+depth by plane, the number of planes a request may run ahead of its sector's
+last scored plane, is given in the following table. It keeps the discarded
+beats under 5% of the job's key beats (``LOOKAHEAD_DEPTH`` in
+``bsk_fetch_pkg``).
+
+======== === === === === === === === === === === === ===
+Plane    0   1   2   3   4   5   6   7   8   9   10  11
+======== === === === === === === === === === === === ===
+Depth    0   0   0   0   0   1   1   1   2   2   2   2
+======== === === === === === === === === === === === ===
+
+The lanes forward a slot's score between two beats only, so a slot gate in
+front of each cluster's lanes holds a key beat while two beats of one of its
+slots are still being scored. A slot therefore never has more than two beats
+in the lane pipeline, whatever the lookahead depth. Slots and runs are
+released only when the last run of a chain completes, so a beat of a chain
+never reaches a slot that has been given to another sector, and a beat of a
+sector that died under a lookahead run still completes that run. The slots
+carry no generation for this reason.
 
 Values are stored sector-major, so one burst fetches all 12 planes of a run of
 surviving sectors rather than 12 single-beat reads per sector. With the offset
@@ -833,6 +847,41 @@ at its maximum every pair survives. A tile then needs 2,048 MAC cycles against
 1,536 port cycles of keys and values, and the required 128 MACs cap port use
 near 75%. The bandwidth target is therefore measured with the adaptive
 threshold pruning, and the figure at the maximum offset is reported beside it.
+
+Fetch Window
+============
+
+Each read port passes its client requests through a skid pair per client
+into the round-robin arbiter, so a client's ready comes from a register. A
+request passes straight through an empty pair and takes no extra cycle. The
+arbiter feeds the burst splitter and, for key and value bursts, the
+translation stage.
+
+The translation stage looks each page up in order. Every stream of the port
+keeps the translation of each page of its open tiles, indexed by the page's
+place in the tile ring (64 entries of 30 bits in flip-flops), so the later key
+bursts of a page skip the lookup and wait in order with the looked-up ones.
+An entry holds the epoch count of the lookup that installed it. A replaced
+entry returns its count at once, because the tile that used it has retired.
+An epoch flip drops every entry of the old epoch, and a stream whose job
+ends, stops or fails drops all of its entries. Their counts are returned when
+every read ID in use at the drop has been freed, and a burst that still
+carries a dropped translation goes back for a lookup of its own. Value bursts
+always look their page up.
+
+Translated bursts wait at AR issue in two lanes per stream, one for key runs
+and one for value runs, each with its own append hazard check. AR issue takes
+block-table fills first and then alternates between direct and translated
+bursts. Among the translated lanes it takes, in rotation, any lane whose
+stream has reorder room for the burst, so a stream whose reorder space is
+full never holds back another. The first stream of port 0 keeps four reorder
+beats that only block-table fills may take. Fills still leave the reorder
+buffer in that stream's order.
+
+Each port counts the idle slots of its key windows by cause in the counters
+KEY_IDLE_AR_P0 to KEY_IDLE_OTHER_P1 of the interface specification. The
+causes other than the AR stall are taken from the issue stage one cycle
+before the slot.
 
 Schedule Model
 ==============
@@ -902,21 +951,35 @@ full reorder buffer and 250 waiting for a translation.
 Measured Figures
 ================
 
-The figures measured with the adopted rule are given in the following table.
-The ratio counts every read beat in the key window, as KEY_BEATS_P0 does. The
-figure without discarded beats takes away the discarded lookahead beats that
-the scheduler checker counts over the job. The column for the scheduler's
-branch was measured before the testbench changes of the append, invalidate
-and large-build work were merged. The release column is the merged design
-and testbench, seed 1, and the known issues give the spread over seeds.
+The figures measured with the third round of the window are given in the
+following table, for seed 1 of each make target. The ratio counts every read
+beat in the key window, as KEY_BEATS_P0 does. The figure without discarded
+beats takes away DISCARD_BEATS, and the discarded fraction is DISCARD_BEATS
+over KEY_DATA_BEATS. The model column is the schedule model's own schedule
+with the same depth table (``make sched-model``). The known issues give
+seeds 2 and 3 and the figures of the second round.
 
-=============== ========== ================== ========== ========== ============== ================
-Profile         make perf  Without discarded  Branch     Target     Model          First build
-=============== ========== ================== ========== ========== ============== ================
-gqa             77.2%      71.6% (394 beats)  78.9%      90%        79.5%          73.5%
-scattered       87.6%      83.4% (300 beats)  91.9%      90%        89.3%          84.2%
-offset_max      73.4%      73.4% (0 beats)    73.7%      reported   not modelled   72.8%
-=============== ========== ================== ========== ========== ============== ================
+=============== ========== ================== ========== ========== ============
+Profile         make perf  Without discarded  Discarded  Target     Model
+=============== ========== ================== ========== ========== ============
+gqa             69.8%      69.0%              1.4%       90%        70.7%
+scattered       77.7%      74.5%              4.8%       90%        76.7%
+offset_max      73.1%      73.1%              0%         reported   not modelled
+=============== ========== ================== ========== ========== ============
+
+The idle slots of the same runs are given in the following table, by the
+counters KEY_IDLE_AR_P0 to KEY_IDLE_OTHER_P0.
+
+=============== ====== ====== ====== ====== ====== ====== ======
+Profile         Window AR     IDs    ROB    Xlate  No run Other
+=============== ====== ====== ====== ====== ====== ====== ======
+gqa             7,481  0      65     259    665    1,040  168
+scattered       8,059  0      0      318    349    948    98
+offset_max      30,208 0      0      35     2,745  4,385  876
+=============== ====== ====== ====== ====== ====== ====== ======
+
+In the large build (``make top-top_perf_ports_large``) the two ports carry
+41.7% and 45.7% of their key windows.
 
 =========
 Timing

@@ -166,34 +166,26 @@ failing the suite. Such tests are listed in section 3.
   the weaknesses below.
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
-  4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
-  decode profile with 73.9% (``top-top_perf_gqa``) on the merged release.
-  The scattered-survivor profile meets it with 90.6%
-  (``top-top_perf_scattered``), and the offset-maximum case gives 73.6%. On
-  the fetch scheduler's branch, before the lane array, scoreboard, threshold
-  and V unit register copies were merged, the grouped case gave 75.5% and the
-  same cases run by the simulator with seeds 2 and 3 gave 76.1% and 77.6%
-  (grouped) and 88.8% and 90.2% (scattered), so the figure moves by a few
-  points with the memory's return order, and the scattered profile misses
-  the target with seed 2. The seeds were not rerun on the merged release.
-  Before the reorder buffer's burst records moved into a RAM and the fetch
-  timing changes, the two make targets gave 77.2% and 87.6%, and seeds 2 and
-  3 gave 74.1% and 77.2% (grouped) and 86.8% and 88.9% (scattered). The
-  cause of the drop from 75.5% to 73.9% in the merge has not been analysed.
-  On the scheduler's own branch, before the testbench changes of the append,
-  invalidate and large-build work were merged, the same target gave 78.9%
-  and 91.9%. The read memory model's latency and return rules did not
-  change in that merge, and the cause of the difference has not been found.
-  Earlier figures were 71.9% and 76.9% (first build) and 73.5% and 84.2%
-  (second attempt, slot reservation). The revised window added the tail
-  lookahead. Its other rules (a reorder-beat cap for long runs, late runs of
-  every open tile by age, earlier tile opening, 192 to 512 slots, 8 open
-  tiles) lost in the closed-loop schedule model (``make sched-model``), so
-  they were not built. In the model's grouped job the idle cycles of the key
-  phase are about 700 with no ready run while the last tiles' chains run, 350
-  with a full reorder buffer, 250 waiting for a translation fill and 140 with
-  every read ID in use, in a window of about 7,000 cycles. The
-  offset-maximum figure is 73.4%. ``top-top_perf_gqa`` fails on this miss.
+  4,096 tokens, group 8, H = 128, 200-cycle memory), missed by both profiles.
+  With the lookahead depth by plane, the per-stream issue lanes and the kept
+  translations, ``top-top_perf_gqa`` gives 69.8% with seed 1 and 70.0% and
+  73.0% with seeds 2 and 3 (69.0%, 69.1% and 72.2% without discarded beats,
+  which are 1.4% to 1.6% of the job's key beats). ``top-top_perf_scattered``
+  gives 77.7%, 78.5% and 78.8% (74.5%, 75.2% and 75.5% without discarded
+  beats, 4.8% discarded). The offset-maximum case gives 73.1%. Before this
+  round the same targets gave 73.9% (gqa, seed 1, with 522 discarded beats,
+  9.3% of the window's beats) and 85.7% (scattered, with 544 discarded
+  beats). The drop comes from the depth table, which allows no lookahead
+  below plane 5 and so lengthens the last tiles' chains, but keeps the
+  discarded beats under 5%. Other tables tried on the same seeds either
+  discard more than 5% on the scattered profile or give the same figures
+  within two points. The idle slots of the gqa window with seed 1 are 1,040
+  with no request on the way to AR issue, 665 with a burst in translation,
+  259 waiting for reorder space, 65 with every read ID in use and 168 other.
+  The schedule model puts the bound of both profiles at about 97%, set by
+  the port, and its own schedule at 70.7% and 76.7% with the same depth
+  table, so no change of the window size was made. ``top-top_perf_gqa`` and
+  ``top-top_perf_scattered`` fail on this miss.
 
 - Large build timing (``make synth-large``): the layout estimate misses the
   2,604 ps clock. The last run, on this release's RTL, gave 2,834 ps, the
@@ -204,19 +196,26 @@ failing the suite. Such tests are listed in section 3.
   the latest path inside the fetch scheduler's run engine, and 2,933 ps,
   with it from ``m_axi_arready`` into the fetch scheduler. A register for
   the job signals at each cluster's border has not been tried. The ready of
-  the read clients still comes from AR issue in the same cycle. A register
-  slice at the read arbiter's output cut that path but lowered
-  ``top-top_perf_gqa`` from 75.5% to 73.2% (seed 1) and from 76.4% to 74.6%
-  over seeds 1 to 3, so it was taken out.
+  the read clients now comes from a skid pair at each client, which passes a
+  request through when empty. On the same memory seed ``top-top_perf_gqa``
+  gave 69.8% with it and 68.1% without it, and ``top-top_perf_scattered``
+  77.7% and 77.9%, so it costs no bandwidth within the spread of one run. An
+  earlier register slice at the read arbiter's output had lowered the gqa
+  figure by about two points. Neither change has been through synthesis
+  yet. The slot gate now decodes its in-flight counts from a register of
+  the slot at its read pointer. No flop array of the fetch scheduler
+  exceeds 4,096 bits. The largest are the reorder buffer's entry tags
+  (2,816 bits in four banks) and the kept translations of a stream (1,920
+  bits), and the read-ID tables (1,152 bits) stay in flip-flops for the
+  reason given in the architecture's storage table.
 
 3. Failing Tests
 ----------------
 
 The following tests fail and are kept outside ``make test``.
 
-- ``top-top_perf_gqa`` (``make perf``) fails on the bandwidth miss of
-  section 2. ``top-top_perf_scattered`` passes with seed 1 but misses the
-  target with seed 2, so it stays in this list.
+- ``top-top_perf_gqa`` and ``top-top_perf_scattered`` (``make perf``) fail
+  on the bandwidth miss of section 2.
 
 4. Weaknesses
 -------------
@@ -257,11 +256,17 @@ The following tests fail and are kept outside ``make test``.
   netlist may give any value there. The source of the x constants of the V
   unit and the writeback in the RTL has not been traced.
 
-- In the large build each read port carried data on only 17.6% and 21.0% of
-  the cycles of its key windows (``make perf``, ``top_perf_ports_large``,
-  four 4,096-token jobs with a group of 16, two clusters on each port,
-  200-cycle memory). No target is set for the large build, and the cause has
-  not been analysed.
+- In the large build each read port carried data on 17.8% and 21.1% of the
+  cycles of its key windows at the start of this round (``make perf``,
+  ``top_perf_ports_large``, four 4,096-token jobs with a group of 16, two
+  clusters on each port, 200-cycle memory). The idle counters charged 53,270
+  of port 0's 68,365 cycles and 51,679 of port 1's 72,542 to translation:
+  the four clusters' open pages do not fit the 64-entry cache, and each miss
+  stalls the lookups of its port for a fill. With the kept translations the
+  ports carry 41.7% and 45.7%, and the four jobs take 26,692 and 32,429
+  key-window cycles. Translation still holds 11,730 and 10,512 idle slots,
+  for the first lookup of each page and for value bursts, which always look
+  up and wait in order behind a miss. No target is set for the large build.
 - At H = 64 the V unit pairs only queries of opposite parity, because even and
   odd queries keep their accumulators in separate RAM banks. A slot whose
   remaining kept pairs all lie in queries of one parity takes one cycle per
@@ -276,15 +281,32 @@ The following tests fail and are kept outside ``make test``.
   the chunk register can tell whether writeback will take its chunk. A job of
   group 8 at H = 128 drains its 32 chunks in about 48 cycles instead of 32.
   This follows from the design and was not measured.
-- Translated bursts of a read port reach AR issue in one queue. A stream
-  whose reorder space is full, for example because its key beats wait on the
-  lanes or on the slot gate, therefore holds back the key and value bursts of
-  the other streams of its port. Block-table fills return through the
-  reorder order of port 0's first stream, so a key beat of that stream that
-  waits on its lanes delays every translation fill. Both were seen in the
-  lane hold round of ``make unit-fetch_sched``, which scores 400 cycles
-  late, and they are why that round holds beats on one cluster only. Their
-  effect on bandwidth has not been measured.
+- Translated bursts now wait at AR issue in a key lane and a value lane per
+  stream, and the lane hold round of ``make unit-fetch_sched`` holds beats
+  on every cluster. Lookups of a port are still answered in one order, so a
+  second burst of a stream whose lane is full, or a burst behind a
+  translation miss, holds back the bursts behind it in that order.
+  Block-table fills have four reorder beats of their own but still leave the
+  reorder buffer in the order of port 0's first stream, so a key beat of
+  that stream that waits on its lanes delays the fills behind it.
+- Slots carry no generation and a beat is not checked against one. The
+  design keeps a chain's slots until its last run completes, so a beat of a
+  chain never meets a slot given to another sector and every beat completes
+  the run it was issued in. A lookahead run also covers exactly its parent's
+  sectors, so two runs with different chains are never merged.
+- The idle counters charge nothing to a cycle in which a read is issued with
+  an empty backlog, because the backlog is taken after the cycle's own
+  handshake. The schedule model charges such a cycle to "other". The
+  translation cause also covers the fixed latency of the lookup pipeline,
+  about five cycles a burst, where the model counts it as no ready run.
+- The count of kept translations owed to the translator after a drop is 8
+  bits wide, as are the other owed counts of the translation stage. A port
+  keeps at most 128 entries, so one drop fits, but several drops while the
+  same reads stay in flight could in principle overflow it. No case reaches
+  this and no assertion checks it.
+- ``dv/mutants/mutants.tsv`` names lines of ``bsk_burst_xlate.sv`` that have
+  moved in this round (the reset of the translation stage and the append
+  hazard term), so those two mutants no longer apply as written.
 - On a 131,072-token job of the grouped decode profile (``make
   top-top_perf_long``, 200-cycle memory) read port 0 carried data on 54.8% of
   the key-phase cycles, against 77.2% for the 4,096-token job of
