@@ -234,24 +234,26 @@ failing the suite. Such tests are listed in section 3.
   the weaknesses below.
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
-  4,096 tokens, group 8, H = 128, 200-cycle memory), missed on this release
-  by both profiles. The grouped decode profile gave 73.9%, 77.1% and 77.6%
-  with seeds 1 to 3 (``top_perf_gqa``) and the scattered-survivor profile
-  gave 90.6%, 88.8% and 90.2% (``top_perf_scattered``). Without discarded
-  lookahead beats the figures are 67.0 to 71.2% and 78.8 to 80.6%, and the
-  discarded beats are 8.3 to 9.3% and 11.1 to 11.7% of the window's beats,
-  above the 5% of key beats that lookahead is allowed. The offset-maximum
-  case gave 73.5%. The schedule model (``make sched-model``) bounds the
-  ratio at 96.5% (grouped) and 97.0% (scattered) with 64 read IDs and 256
-  reorder beats, and the port limit sets the bound at every window up to 128
-  and 512. Its own scheduler, with the lookahead depth by plane held to the
-  5% rule, gives 70.7% and 76.7% at 64 and 256 and less at the larger
-  windows, so no window reaches 92% in the model and the read window stays
-  at 64 and 256. Most of the model's idle slots have no ready run, so the
-  miss lies in the run supply. The read port does not yet print its idle
-  slots by cause, so the top level's loss has not been split by cause.
-  Earlier releases gave 71.9% to 78.9% (grouped) and 76.9% to 91.9%
-  (scattered) on single seeds.
+  4,096 tokens, group 8, H = 128, 200-cycle memory), missed by both profiles.
+  With the lookahead depth by plane, the per-stream issue lanes and the kept
+  translations, ``top-top_perf_gqa`` gives 69.8% with seed 1 and 70.0% and
+  73.0% with seeds 2 and 3 (69.0%, 69.1% and 72.2% without discarded beats,
+  which are 1.4% to 1.6% of the job's key beats). ``top-top_perf_scattered``
+  gives 77.7%, 78.5% and 78.8% (74.5%, 75.2% and 75.5% without discarded
+  beats, 4.8% discarded). The offset-maximum case gives 73.1%. Before this
+  round the same targets gave 73.9% (gqa, seed 1, with 522 discarded beats,
+  9.3% of the window's beats) and 85.7% (scattered, with 544 discarded
+  beats). The drop comes from the depth table, which allows no lookahead
+  below plane 5 and so lengthens the last tiles' chains, but keeps the
+  discarded beats under 5%. Other tables tried on the same seeds either
+  discard more than 5% on the scattered profile or give the same figures
+  within two points. The idle slots of the gqa window with seed 1 are 1,040
+  with no request on the way to AR issue, 665 with a burst in translation,
+  259 waiting for reorder space, 65 with every read ID in use and 168 other.
+  The schedule model puts the bound of both profiles at about 97%, set by
+  the port, and its own schedule at 70.7% and 76.7% with the same depth
+  table, so no change of the window size was made. ``top-top_perf_gqa`` and
+  ``top-top_perf_scattered`` fail on this miss.
 - The translation cache shares cost the bandwidth jobs a few points. With
   them the grouped and scattered make targets give 72.0% and 87.1%, against
   73.9% and 90.6% for the release before, run again on a copy of it, so
@@ -283,20 +285,26 @@ failing the suite. Such tests are listed in section 3.
   and the commit's selects registered a cycle ahead, have not been tried. Two
   earlier runs gave 2,839 ps, with the latest path inside the fetch
   scheduler's run engine, and 2,933 ps, with it from ``m_axi_arready`` into
-  the fetch scheduler. The ready of the read clients still comes from AR issue
-  in the same cycle. A register slice at the read arbiter's output cut that
-  path but lowered ``top-top_perf_gqa`` from 75.5% to 73.2% (seed 1) and from
-  76.4% to 74.6% over seeds 1 to 3, so it was taken out.
+  the fetch scheduler. The ready of the read clients now comes from a skid pair at each client, which passes a
+  request through when empty. On the same memory seed ``top-top_perf_gqa``
+  gave 69.8% with it and 68.1% without it, and ``top-top_perf_scattered``
+  77.7% and 77.9%, so it costs no bandwidth within the spread of one run. An
+  earlier register slice at the read arbiter's output had lowered the gqa
+  figure by about two points. Neither change has been through synthesis
+  yet. The slot gate now decodes its in-flight counts from a register of
+  the slot at its read pointer. No flop array of the fetch scheduler
+  exceeds 4,096 bits. The largest are the reorder buffer's entry tags
+  (2,816 bits in four banks) and the kept translations of a stream (1,920
+  bits), and the read-ID tables (1,152 bits) stay in flip-flops for the
+  reason given in the architecture's storage table.
 
 3. Failing Tests
 ----------------
 
 The following tests fail and are kept outside ``make test``.
 
-- ``perf`` fails on the bandwidth miss of section 2 and on the idle-slot
-  lines that the read port does not print yet. Its cases
-  ``top-top_perf_gqa`` (every seed) and ``top-top_perf_scattered`` (seed 2)
-  miss the target, and ``top-top_perf_scattered`` passes with seeds 1 and 3.
+- ``perf``, ``top-top_perf_gqa`` and ``top-top_perf_scattered`` (``make
+  perf``) fail on the bandwidth miss of section 2.
 
 4. Weaknesses
 -------------
@@ -368,11 +376,17 @@ The following tests fail and are kept outside ``make test``.
   ``bsk_append_writer`` past bit 11 for a plane index of 12 to 15, which the
   write sequence never reaches. The append unit has no layout or
   equivalence job.
-- In the large build each read port carried data on only 17.6% and 21.0% of
-  the cycles of its key windows (``make perf``, ``top_perf_ports_large``,
-  four 4,096-token jobs with a group of 16, two clusters on each port,
-  200-cycle memory). No target is set for the large build, and the cause has
-  not been analysed.
+- In the large build each read port carried data on 17.8% and 21.1% of the
+  cycles of its key windows at the start of this round (``make perf``,
+  ``top_perf_ports_large``, four 4,096-token jobs with a group of 16, two
+  clusters on each port, 200-cycle memory). The idle counters charged 53,270
+  of port 0's 68,365 cycles and 51,679 of port 1's 72,542 to translation:
+  the four clusters' open pages do not fit the 64-entry cache, and each miss
+  stalls the lookups of its port for a fill. With the kept translations the
+  ports carry 41.7% and 45.7%, and the four jobs take 26,692 and 32,429
+  key-window cycles. Translation still holds 11,730 and 10,512 idle slots,
+  for the first lookup of each page and for value bursts, which always look
+  up and wait in order behind a miss. No target is set for the large build.
 - At H = 64 the V unit pairs only queries of opposite parity, because even and
   odd queries keep their accumulators in separate RAM banks. A slot whose
   remaining kept pairs all lie in queries of one parity takes one cycle per
@@ -387,15 +401,32 @@ The following tests fail and are kept outside ``make test``.
   the chunk register can tell whether writeback will take its chunk. A job of
   group 8 at H = 128 drains its 32 chunks in about 48 cycles instead of 32.
   This follows from the design and was not measured.
-- Translated bursts of a read port reach AR issue in one queue. A stream
-  whose reorder space is full, for example because its key beats wait on the
-  lanes or on the slot gate, therefore holds back the key and value bursts of
-  the other streams of its port. Block-table fills return through the
-  reorder order of port 0's first stream, so a key beat of that stream that
-  waits on its lanes delays every translation fill. Both were seen in the
-  lane hold round of ``make unit-fetch_sched``, which scores 400 cycles
-  late, and they are why that round holds beats on one cluster only. Their
-  effect on bandwidth has not been measured.
+- Translated bursts now wait at AR issue in a key lane and a value lane per
+  stream, and the lane hold round of ``make unit-fetch_sched`` holds beats
+  on every cluster. Lookups of a port are still answered in one order, so a
+  second burst of a stream whose lane is full, or a burst behind a
+  translation miss, holds back the bursts behind it in that order.
+  Block-table fills have four reorder beats of their own but still leave the
+  reorder buffer in the order of port 0's first stream, so a key beat of
+  that stream that waits on its lanes delays the fills behind it.
+- Slots carry no generation and a beat is not checked against one. The
+  design keeps a chain's slots until its last run completes, so a beat of a
+  chain never meets a slot given to another sector and every beat completes
+  the run it was issued in. A lookahead run also covers exactly its parent's
+  sectors, so two runs with different chains are never merged.
+- The idle counters charge nothing to a cycle in which a read is issued with
+  an empty backlog, because the backlog is taken after the cycle's own
+  handshake. The schedule model charges such a cycle to "other". The
+  translation cause also covers the fixed latency of the lookup pipeline,
+  about five cycles a burst, where the model counts it as no ready run.
+- The count of kept translations owed to the translator after a drop is 8
+  bits wide, as are the other owed counts of the translation stage. A port
+  keeps at most 128 entries, so one drop fits, but several drops while the
+  same reads stay in flight could in principle overflow it. No case reaches
+  this and no assertion checks it.
+- ``dv/mutants/mutants.tsv`` names lines of ``bsk_burst_xlate.sv`` that have
+  moved in this round (the reset of the translation stage and the append
+  hazard term), so those two mutants no longer apply as written.
 - On a 131,072-token job of the grouped decode profile (``make
   top-top_perf_long``, 200-cycle memory) read port 0 carried data on 58.9% of
   the key-phase cycles, against 72.0% for the 4,096-token job of

@@ -66,17 +66,19 @@ module bsk_fetch_sched
     bsk_job_err_if.src        job_err,
     bsk_fault_if.src          fault,
 
-    output logic [CLUSTERS-1:0]       idle,
-    output logic [CLUSTERS-1:0][31:0] key_beats,
-    output logic [CLUSTERS-1:0][31:0] value_beats,
-    input  logic                      perf_clear,
-    output logic [RD_PORTS-1:0][31:0] perf_key_cycles,
-    output logic [RD_PORTS-1:0][31:0] perf_key_beats,
-    output logic [ CLUSTER_W:0]       perf_key_beat,
-    output logic [ CLUSTER_W:0]       perf_value_beat,
-    output logic [         6:0]       perf_discard_beats,
-    output logic [CLUSTERS-1:0]       perf_read_beats,
-    output logic [CLUSTERS-1:0]       perf_stopping
+    output logic [CLUSTERS-1:0]                        idle,
+    output logic [CLUSTERS-1:0][           31:0]       key_beats,
+    output logic [CLUSTERS-1:0][           31:0]       value_beats,
+    input  logic                                       xlate_epoch,
+    input  logic                                       perf_clear,
+    output logic [RD_PORTS-1:0][           31:0]       perf_key_cycles,
+    output logic [RD_PORTS-1:0][           31:0]       perf_key_beats,
+    output logic [RD_PORTS-1:0][IDLE_CAUSES-1:0][31:0] perf_key_idle,
+    output logic [ CLUSTER_W:0]                        perf_key_beat,
+    output logic [ CLUSTER_W:0]                        perf_value_beat,
+    output logic [         6:0]                        perf_discard_beats,
+    output logic [CLUSTERS-1:0]                        perf_read_beats,
+    output logic [CLUSTERS-1:0]                        perf_stopping
 );
 
   localparam int unsigned STREAMS = CLUSTERS / RD_PORTS;
@@ -253,8 +255,8 @@ module bsk_fetch_sched
   logic         [RD_PORTS-1:0]                              split_take;
   logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              split_take_cluster;
   logic         [RD_PORTS-1:0]                              split_final;
-  logic         [RD_PORTS-1:0]                              arb_take;
-  logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              arb_take_cluster;
+  logic         [RD_PORTS-1:0][   STREAMS-1:0][        1:0] port_request_take;
+  logic         [CLUSTERS-1:0][           1:0]              request_take;
   logic         [RD_PORTS-1:0]                              xl_drop_valid;
   logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              xl_drop_cluster;
   logic         [RD_PORTS-1:0]                              xl_fault_valid;
@@ -295,6 +297,7 @@ module bsk_fetch_sched
     fetch_req_t [SOURCES-1:0]                  source_req;
     logic                                      fill_valid;
     logic       [STREAMS-1:0]                  stream_job_start;
+    logic       [STREAMS-1:0]                  kept_clear;
     logic       [STREAMS-1:0]                  out_valid;
     logic       [STREAMS-1:0]                  out_ready;
     beat_meta_t [STREAMS-1:0]                  out_meta;
@@ -321,6 +324,7 @@ module bsk_fetch_sched
 
     for (genvar s = 0; s < STREAMS; s++) begin : g_source
       localparam int unsigned C = s * RD_PORTS + p;
+      assign request_take[C]     = port_request_take[p][s];
       assign source_valid[1+3*s] = query_req_valid[C];
       assign source_req[1+3*s]   = query_req[C];
       assign query_req_ready[C]  = source_ready[1+3*s];
@@ -331,6 +335,7 @@ module bsk_fetch_sched
       assign source_req[3+3*s]   = value_req[C];
       assign value_req_ready[C]  = source_ready[3+3*s];
       assign stream_job_start[s] = job_start[C];
+      assign kept_clear[s]       = job_start[C] || halted[C] || idle[C];
     end
 
     bsk_read_port #(
@@ -360,6 +365,8 @@ module bsk_fetch_sched
         .job_kv_base       (job_kv_base),
         .halted            (halted),
         .stream_job_start  (stream_job_start),
+        .epoch_now         (xlate_epoch),
+        .kept_clear        (kept_clear),
         .xlate             (xlate[p]),
         .append_table      (append_table),
         .m_axi_arvalid     (m_axi_arvalid[p]),
@@ -376,8 +383,7 @@ module bsk_fetch_sched
         .m_axi_rid         (m_axi_rid[p]),
         .m_axi_rdata       (m_axi_rdata[p]),
         .m_axi_rresp       (m_axi_rresp[p]),
-        .arb_take          (arb_take[p]),
-        .arb_take_cluster  (arb_take_cluster[p]),
+        .request_take      (port_request_take[p]),
         .split_take        (split_take[p]),
         .split_take_cluster(split_take_cluster[p]),
         .split_final       (split_final[p]),
@@ -400,6 +406,7 @@ module bsk_fetch_sched
         .slot_rd_data      (stream_slot_rd_data),
         .perf_key_cycles   (perf_key_cycles[p]),
         .perf_key_beats    (perf_key_beats[p]),
+        .perf_key_idle     (perf_key_idle[p]),
         .job_beat_valid    (job_beat_valid[p]),
         .job_beat_cluster  (job_beat_cluster[p])
     );
@@ -553,8 +560,7 @@ module bsk_fetch_sched
       .job_start         (job_start),
       .job_stop          (job_stop),
       .job_ctx           (job_ctx),
-      .arb_take          (arb_take),
-      .arb_take_cluster  (arb_take_cluster),
+      .request_take      (request_take),
       .split_take        (split_take),
       .split_take_cluster(split_take_cluster),
       .split_final       (split_final),

@@ -38,6 +38,8 @@ module bsk_read_port
     input logic [CLUSTERS-1:0][ADDR_W-1:0] job_kv_base,
     input logic [CLUSTERS-1:0]             halted,
     input logic [ STREAMS-1:0]             stream_job_start,
+    input logic                            epoch_now,
+    input logic [ STREAMS-1:0]             kept_clear,
 
     bsk_xlate_if.sched        xlate,
     bsk_append_table_if.sched append_table,
@@ -59,15 +61,14 @@ module bsk_read_port
     input  logic [        1:0] m_axi_rresp,
 
     // Request and burst accounting
-    output logic                 arb_take,
-    output logic [CLUSTER_W-1:0] arb_take_cluster,
-    output logic                 split_take,
-    output logic [CLUSTER_W-1:0] split_take_cluster,
-    output logic                 split_final,
-    output logic                 xl_drop_valid,
-    output logic [CLUSTER_W-1:0] xl_drop_cluster,
-    output logic                 xl_fault_valid,
-    output logic [CLUSTER_W-1:0] xl_fault_cluster,
+    output logic [  STREAMS-1:0][1:0] request_take,
+    output logic                      split_take,
+    output logic [CLUSTER_W-1:0]      split_take_cluster,
+    output logic                      split_final,
+    output logic                      xl_drop_valid,
+    output logic [CLUSTER_W-1:0]      xl_drop_cluster,
+    output logic                      xl_fault_valid,
+    output logic [CLUSTER_W-1:0]      xl_fault_cluster,
 
     // Issue state for the run engines
     output logic                               key_issued_valid,
@@ -88,6 +89,7 @@ module bsk_read_port
 
     output logic [31:0] perf_key_cycles,
     output logic [31:0] perf_key_beats,
+    output logic [IDLE_CAUSES-1:0][31:0] perf_key_idle,
 
     // Read beats of jobs, for the drain time
     output logic                 job_beat_valid,
@@ -98,32 +100,45 @@ module bsk_read_port
   // Client arbitration
   // ==========================================================================
 
-  logic       arb_valid;
-  logic       arb_ready;
-  fetch_req_t arb_req;
+  logic                     arb_valid;
+  logic                     arb_ready;
+  fetch_req_t               arb_req;
+
+  // Each client meets a skid entry pair, so its ready comes from a register
+  // and not from AR issue through the arbiter
+  logic       [SOURCES-1:0] skid_valid;
+  logic       [SOURCES-1:0] skid_ready;
+  fetch_req_t [SOURCES-1:0] skid_req;
+
+  for (genvar i = 0; i < SOURCES; i++) begin : g_skid
+    bsk_req_skid u_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (source_valid[i]),
+        .in_ready (source_ready[i]),
+        .in_req   (source_req[i]),
+        .out_valid(skid_valid[i]),
+        .out_ready(skid_ready[i]),
+        .out_req  (skid_req[i])
+    );
+  end
 
   bsk_rd_arbiter #(
       .SOURCES(SOURCES)
   ) u_arbiter (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (source_valid),
-      .in_ready (source_ready),
-      .in_req   (source_req),
+      .in_valid (skid_valid),
+      .in_ready (skid_ready),
+      .in_req   (skid_req),
       .out_valid(arb_valid),
       .out_ready(arb_ready),
       .out_req  (arb_req)
   );
 
-  always_comb begin
-    arb_take         = 1'b0;
-    arb_take_cluster = '0;
-    for (int s = 0; s < STREAMS; s++) begin
-      if (|(source_valid[3*s+1+:3] & source_ready[3*s+1+:3])) begin
-        arb_take         = 1'b1;
-        arb_take_cluster = CLUSTER_W'(s * RD_PORTS + PORT);
-      end
-    end
+  // Requests taken from each stream's clients, up to three in a cycle
+  for (genvar s = 0; s < STREAMS; s++) begin : g_take
+    assign request_take[s] = 2'($countones(source_valid[3*s+1+:3] & source_ready[3*s+1+:3]));
   end
 
   // ==========================================================================
@@ -159,16 +174,23 @@ module bsk_read_port
   // Translation
   // ==========================================================================
 
-  logic         xlated_valid;
-  logic         xlated_ready;
-  fetch_req_t   xlated_req;
-  burst_xlate_t xlated_xlate;
-  logic         epoch_release_valid;
-  logic         epoch_release_epoch;
+  localparam int unsigned ISSUE_LANES = 2 * STREAMS;
+
+  logic         [ISSUE_LANES-1:0] xlated_valid;
+  logic         [ISSUE_LANES-1:0] xlated_ready;
+  fetch_req_t   [ISSUE_LANES-1:0] xlated_req;
+  burst_xlate_t [ISSUE_LANES-1:0] xlated_xlate;
+  logic                           epoch_release_valid;
+  logic                           epoch_release_epoch;
+  logic                           xl_lookup_busy;
+  logic         [     RD_IDS-1:0] ids_busy;
+  logic                           xl_occupied;
 
   bsk_burst_xlate #(
       .CLUSTERS(CLUSTERS),
-      .ENTRIES (AT_ENTRIES)
+      .RD_PORTS(RD_PORTS),
+      .ENTRIES(AT_ENTRIES),
+      .ISSUE_LANES(ISSUE_LANES)
   ) u_xlate (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -177,6 +199,9 @@ module bsk_read_port
       .job_tenant        (job_tenant),
       .job_kv_base       (job_kv_base),
       .halted            (halted),
+      .epoch_now         (epoch_now),
+      .kept_clear        (kept_clear),
+      .ids_busy          (ids_busy),
       .in_valid          (burst_valid && burst_xlate),
       .in_ready          (xl_in_ready),
       .in_req            (burst_req),
@@ -212,7 +237,9 @@ module bsk_read_port
       .drop_valid        (xl_drop_valid),
       .drop_cluster      (xl_drop_cluster),
       .fault_valid       (xl_fault_valid),
-      .fault_cluster     (xl_fault_cluster)
+      .fault_cluster     (xl_fault_cluster),
+      .lookup_busy       (xl_lookup_busy),
+      .occupied          (xl_occupied)
   );
 
   // ==========================================================================
@@ -232,10 +259,14 @@ module bsk_read_port
   logic       [  RD_ID_W-1:0] id_free_id;
   logic                       rob_free_valid;
   logic       [ STREAM_W-1:0] rob_free_stream;
+  logic                       ids_full;
+  logic                       rob_wait;
 
   bsk_ar_issue #(
-      .RD_PORTS(RD_PORTS),
-      .STREAMS (STREAMS)
+      .RD_PORTS    (RD_PORTS),
+      .STREAMS     (STREAMS),
+      .ISSUE_LANES (ISSUE_LANES),
+      .FILL_RESERVE((PORT == 0) ? FILL_BEATS : 0)
   ) u_issue (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -277,7 +308,10 @@ module bsk_read_port
       .key_issued_cluster(key_issued_cluster),
       .key_issued_run    (key_issued_run),
       .ids_free          (ids_free),
-      .rob_free          (rob_free)
+      .rob_free          (rob_free),
+      .ids_full          (ids_full),
+      .rob_wait          (rob_wait),
+      .ids_busy          (ids_busy)
   );
 
   // ==========================================================================
@@ -329,6 +363,69 @@ module bsk_read_port
   );
 
   // ==========================================================================
+  // Issue backlog and idle causes
+  // ==========================================================================
+
+  // A cycle is an idle slot when the backlog, counted after the cycle's own
+  // AR handshake, is zero. The causes are taken from the issue stage a cycle
+  // earlier, because a burst taken there reaches AR one cycle later.
+  localparam int unsigned BACKLOG_W = ROB_IDX_W + 3;
+
+  logic                   ar_handshake;
+  logic [  BACKLOG_W-1:0] backlog;
+  logic [  BACKLOG_W-1:0] backlog_sum;
+  logic [IDLE_CAUSES-1:0] held;
+  logic [IDLE_CAUSES-1:0] held_cause;
+  logic [IDLE_CAUSES-1:0] idle_cause;
+  logic                   path_busy;
+
+  assign ar_handshake = m_axi_arvalid && m_axi_arready;
+  assign backlog_sum  = backlog + (ar_handshake ? BACKLOG_W'(m_axi_arlen) + BACKLOG_W'(1) : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog <= '0;
+    end else begin
+      backlog <= (backlog_sum == '0) ? '0 : backlog_sum - BACKLOG_W'(1);
+    end
+  end
+
+  assign path_busy = (|skid_valid) || arb_valid || burst_valid || xl_occupied || fill_valid;
+
+  always_comb begin
+    held             = '0;
+    held[IDLE_IDS]   = ids_full;
+    held[IDLE_ROB]   = rob_wait;
+    held[IDLE_XLATE] = xl_lookup_busy;
+    held[IDLE_NORUN] = !path_busy;
+    held[IDLE_OTHER] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_cause <= '0;
+    end else begin
+      held_cause <= held;
+    end
+  end
+
+  // First cause in charging order
+  always_comb begin
+    logic [IDLE_CAUSES-1:0] holding;
+    logic                   found;
+    holding          = held_cause;
+    holding[IDLE_AR] = m_axi_arvalid && !m_axi_arready;
+    idle_cause       = '0;
+    found            = 1'b0;
+    for (int cause = 0; cause < IDLE_CAUSES; cause++) begin
+      if (holding[cause] && !found) begin
+        found             = 1'b1;
+        idle_cause[cause] = (backlog_sum == '0);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Key phase counters
   // ==========================================================================
 
@@ -355,8 +452,10 @@ module bsk_read_port
       .beat_valid     (beat_accepted),
       .key_beat_valid (key_beat_bus),
       .key_beat_stream(beat_stream),
+      .idle_cause     (idle_cause),
       .key_cycles     (perf_key_cycles),
-      .key_beats      (perf_key_beats)
+      .key_beats      (perf_key_beats),
+      .key_idle       (perf_key_idle)
   );
 
 endmodule
