@@ -3,9 +3,10 @@
 # ============================================================================
 #
 # Arguments: unit, file list, constraints, output folder, cell libraries,
-# macro libraries, thread count, unit parameters (name=value).
+# macro libraries, thread count, unit parameters (name=value), modules kept
+# as black boxes.
 
-lassign $argv unit file_list constraints out_dir cell_libs macro_libs threads unit_params
+lassign $argv unit file_list constraints out_dir cell_libs macro_libs threads unit_params boxes
 
 source [file join [file dirname [info script]] read_list.tcl]
 
@@ -35,6 +36,11 @@ foreach macro $macros {
 }
 foreach param $unit_params {
   lappend options -parameter $param
+}
+
+# Units laid out on their own stay boxes in the glue around them
+foreach box $boxes {
+  lappend options -blackbox $box
 }
 read_rtl {*}$options {*}$files
 set_thread_count $threads

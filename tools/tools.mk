@@ -10,7 +10,7 @@ PNR            := laypnr
 ASAP7_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS = $(foreach group,AO INVBUF OA SIMPLE SEQ, \
                     $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
-ASAP7_MACROS    = fakeregfile_128x64 fakeregfile_32x46
+ASAP7_MACROS    = fakeregfile_64x64 fakeregfile_32x46
 ASAP7_MACRO_LIB = $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 
 # sim_run(file list, top, seed, extra options)
@@ -50,22 +50,24 @@ comma          := ,
 space          := $(subst ,, )
 
 # unit_synth_run(unit, file list, constraints, output folder, threads,
-# parameters): netlist, stages and reference for the equivalence check
+# parameters, black boxes): netlist, stages and reference for the equivalence
+# check
 unit_synth_run = mkdir -p $(4) && \
                  $(SYN) tools/synth_unit.tcl $(1) $(2) $(3) $(4) \
-                 "$(ASAP7_SLOW_LIBS)" "$(ASAP7_MACRO_LIB)" $(5) "$(6)" > $(4)/synth.log 2>&1 \
+                 "$(ASAP7_SLOW_LIBS)" "$(ASAP7_MACRO_LIB)" $(5) "$(6)" "$(7)" > $(4)/synth.log 2>&1 \
                  || { tail -40 $(4)/synth.log; exit 1; }
 
 # pnr_run(unit, netlist, constraints, work folder, macros, config, report hook):
-# the stock flow from the netlist to the final report, with port delays that
-# follow the clock tree from the floorplan on
+# the stock flow from the netlist to the final report. PNR_ALIGN_VIRTUAL_CLOCKS
+# gives the port clock the tree's arrival at the registers as its latency, from
+# the floorplan on.
 pnr_run = rm -rf $(4) && mkdir -p $(4) && \
           /usr/bin/time -v -o $(4)/time.txt \
           $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath $(6)) WORK_HOME=$(abspath $(4)) \
             PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(2)) PNR_SDC=$(abspath $(3)) \
             PNR_MACROS="$(5)" POST_FINAL_REPORT_TCL=$(abspath $(7)) \
-            POST_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl) \
+            PNR_ALIGN_VIRTUAL_CLOCKS=1 \
             OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish > $(4)/flow.log 2>&1 \
           || { tail -40 $(4)/flow.log; exit 1; }
 
