@@ -26,12 +26,17 @@ module bsk_ram_1r1w #(
 `endif
 
   // Arrays of at most 32 words take fakeregfile_32x46 tiles where that costs
-  // less macro area than fakeregfile_128x64 tiles. Deeper arrays keep the
+  // less macro area than fakeregfile_64x64 tiles. Deeper arrays keep the
   // wide tiles, whose fewer address pins load the address less. Areas are the
   // Liberty figures in thousandths of a square micron.
-  localparam int unsigned WIDE_AREA = 275188;
+  //
+  // The platform's fakeregfile_128x64 is not used. Its abstract starts the M4
+  // supply straps 24 nm from the pin column, where wide metal needs 72 nm, so
+  // no wire can reach a third of its pins without a spacing violation. The
+  // 64-word tile keeps 72 nm, and a 128-word array takes two rows of it.
+  localparam int unsigned WIDE_AREA = 229324;
   localparam int unsigned SHALLOW_AREA = 82413;
-  localparam int unsigned WIDE_TILES = ((DEPTH + 127) / 128) * ((WIDTH + 63) / 64);
+  localparam int unsigned WIDE_TILES = ((DEPTH + 63) / 64) * ((WIDTH + 63) / 64);
   localparam int unsigned SHALLOW_TILES = ((DEPTH + 31) / 32) * ((WIDTH + 45) / 46);
   localparam bit SHALLOW = (DEPTH <= 32) && (SHALLOW_TILES * SHALLOW_AREA < WIDE_TILES * WIDE_AREA);
 
@@ -41,7 +46,7 @@ module bsk_ram_1r1w #(
     // ASAP7 register-file tiles
     // ========================================================================
 
-    localparam int unsigned MACRO_DEPTH  = SHALLOW ? 32 : 128;
+    localparam int unsigned MACRO_DEPTH  = SHALLOW ? 32 : 64;
     localparam int unsigned MACRO_WIDTH  = SHALLOW ? 46 : 64;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS         = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -96,7 +101,7 @@ module bsk_ram_1r1w #(
             .wmask_in ({MACRO_WIDTH{1'b1}})
           );
         end else begin : g_wide
-          fakeregfile_128x64 u_macro (
+          fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (macro_read),
