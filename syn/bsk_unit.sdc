@@ -16,7 +16,13 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # the tree's insertion delay.
 create_clock -name clk_ports -period $clock_period
 
-set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_ports}]
+
+# Hold compares the same edge, where jitter cancels, and after the tree the
+# propagated clock carries each corner's insertion delay and skew. The 10 ps
+# cover variation on the unshared branches of the tree, for which the
+# platform's libraries carry no derate. Hold is repaired only after the tree.
+set_clock_uncertainty -hold 10 [get_clocks {clk clk_ports}]
 
 # ----------------------------------------------------------------------------
 # Port budget
