@@ -214,11 +214,18 @@ PNR_DIR     := $(BUILD_DIR)/pnr
 PNR_SDC     := syn/bsk_unit.sdc
 PNR_CONFIG  := pnr/config.mk
 PNR_THREADS ?= 3
-PNR_UNITS   ?= bsk_bt_xlate bsk_softmax bsk_cmd_proc bsk_scoreboard bsk_query_loader \
-               bsk_threshold bsk_writeback bsk_lane_array bsk_fetch_sched bsk_v_unit
+PNR_UNITS   ?= bsk_bt_xlate bsk_softmax bsk_cmd_proc bsk_scoreboard bsk_threshold \
+               bsk_writeback bsk_v_unit bsk_fetch_sched bsk_lane_core bsk_attn_top
 
 # Parameters that the small build's top gives a unit apart from its defaults
 PNR_PARAMS_bsk_writeback := WRITE_IDS=15
+
+# The glue unit is the top with every other unit kept as a black box. It
+# holds the append unit, the write arbiter, the fault and job-error merges
+# and the cluster's own logic.
+PNR_BOXES_bsk_attn_top := bsk_cmd_proc bsk_fetch_sched bsk_bt_xlate bsk_writeback \
+                          bsk_lane_core bsk_query_loader bsk_lane_array bsk_threshold \
+                          bsk_scoreboard bsk_softmax bsk_v_unit
 
 .PHONY: pnr pnr-results $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
 
@@ -233,18 +240,13 @@ pnr:
 pnr-results:
 	python3 pnr/results.py $(PNR_DIR) $(PNR_UNITS)
 
-# Macro abstracts are copied from the platform with their M4 supply straps
-# cut back to the wide-metal spacing from the pins
-PNR_KIT_LEF := $(FLOW_HOME)/platforms/asap7/lef
-
 # The unit's macros are those that its netlist places
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@echo "pnr $* synthesis"
 	@rm -rf $(PNR_DIR)/$*
-	@$(call unit_synth_run,$*,rtl/bsk_rtl.f,$(PNR_SDC),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(PNR_PARAMS_$*))
+	@$(call unit_synth_run,$*,rtl/bsk_rtl.f,$(PNR_SDC),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(PNR_PARAMS_$*),$(PNR_BOXES_$*))
 	@echo "pnr $* layout"
 	@macros="$$(grep -o 'fakeregfile_[0-9x]*' $(PNR_DIR)/$*/synth/netlist.v | sort -u | tr '\n' ' ')"; \
-	python3 pnr/macro_lef.py $(PNR_DIR)/$*/lef $$(for macro in $$macros; do echo $(PNR_KIT_LEF)/$$macro.lef; done) && \
 	$(call pnr_run,$*,$(PNR_DIR)/$*/synth/netlist.v,$(PNR_SDC),$(PNR_DIR)/$*/flow,$$macros,$(PNR_CONFIG),pnr/signoff.tcl)
 
 $(addprefix equiv-,$(PNR_UNITS)): equiv-%:

@@ -40,7 +40,6 @@ export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired to 20 ps above zero, because detailed routing took over
 # 10 ps from paths that met hold on the estimated parasitics
 export HOLD_SLACK_MARGIN   = 20
-export POST_CTS_TCL        = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # ----------------------------------------------------------------------------
 # Register-file macros
@@ -48,11 +47,9 @@ export POST_CTS_TCL        = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # The macros carry their pins on M4 along one edge. Where a unit holds many,
 # a wider halo and a lower fill leave the router room to reach those pins.
-# The abstracts are the unit's copies, whose supply straps keep the
-# wide-metal spacing from the pins.
 ifneq ($(strip $(PNR_MACROS)),)
 export CORE_UTILIZATION    = 30
-export ADDITIONAL_LEFS     = $(foreach macro,$(PNR_MACROS),$(WORK_HOME)/../lef/$(macro).lef)
+export ADDITIONAL_LEFS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO    = 4 4
 export GDS_ALLOW_EMPTY     = fake.*
