@@ -58,16 +58,15 @@ unit_synth_run = mkdir -p $(4) && \
                  || { tail -40 $(4)/synth.log; exit 1; }
 
 # pnr_run(unit, netlist, constraints, work folder, macros, config, report hook):
-# the stock flow from the netlist to the final report. PNR_ALIGN_VIRTUAL_CLOCKS
-# gives the port clock the tree's arrival at the registers as its latency, from
-# the floorplan on.
+# the stock flow from the netlist to the final report, with port delays that
+# follow the clock tree from the floorplan on
 pnr_run = rm -rf $(4) && mkdir -p $(4) && \
           /usr/bin/time -v -o $(4)/time.txt \
           $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath $(6)) WORK_HOME=$(abspath $(4)) \
             PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(2)) PNR_SDC=$(abspath $(3)) \
             PNR_MACROS="$(5)" POST_FINAL_REPORT_TCL=$(abspath $(7)) \
-            PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+            POST_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl) \
             OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish > $(4)/flow.log 2>&1 \
           || { tail -40 $(4)/flow.log; exit 1; }
 
