@@ -40,6 +40,12 @@ set_input_delay  -min $unit_input_min  -clock clk_ports [all_inputs -no_clocks]
 set_output_delay -max $unit_output_max -clock clk_ports [all_outputs]
 set_output_delay -min $unit_output_min -clock clk_ports [all_outputs]
 
+# The reset comes from the system's reset synchronizer beside the block, as
+# in the block's own constraints, so it keeps their quarter period. The rest
+# covers the reset tree across a large unit and the reset term that keeps
+# every valid and ready output low.
+set_input_delay -max [expr {0.25 * $clock_period}] -clock clk_ports [get_ports rst_n]
+
 set_load 2.0 [all_outputs]
 
 # ----------------------------------------------------------------------------
