@@ -215,17 +215,24 @@ PNR_SDC     := syn/bsk_unit.sdc
 PNR_CONFIG  := pnr/config.mk
 PNR_THREADS ?= 3
 PNR_UNITS   ?= bsk_bt_xlate bsk_softmax bsk_cmd_proc bsk_scoreboard bsk_threshold \
-               bsk_writeback bsk_v_unit bsk_fetch_sched bsk_lane_core bsk_attn_top
+               bsk_writeback bsk_v_unit bsk_fetch_sched bsk_lane_core bsk_attn_glue
 
 # Parameters that the small build's top gives a unit apart from its defaults
 PNR_PARAMS_bsk_writeback := WRITE_IDS=15
 
 # The glue unit is the top with every other unit kept as a black box. It
 # holds the append unit, the write arbiter, the fault and job-error merges
-# and the cluster's own logic.
-PNR_BOXES_bsk_attn_top := bsk_cmd_proc bsk_fetch_sched bsk_bt_xlate bsk_writeback \
-                          bsk_lane_core bsk_query_loader bsk_lane_array bsk_threshold \
-                          bsk_scoreboard bsk_softmax bsk_v_unit
+# and the cluster's own logic. Its layout takes the box pins as ports, and
+# the equivalence check puts the boxes back around the routed glue.
+PNR_TOP_bsk_attn_glue   := bsk_attn_top
+PNR_BOXES_bsk_attn_glue := bsk_cmd_proc bsk_fetch_sched bsk_bt_xlate bsk_writeback \
+                           bsk_lane_core bsk_query_loader bsk_lane_array bsk_threshold \
+                           bsk_scoreboard bsk_softmax bsk_v_unit
+PNR_LEFS                 = $(wildcard $(FLOW_HOME)/platforms/asap7/lef/*.lef)
+
+pnr_top     = $(or $(PNR_TOP_$(1)),$(1))
+pnr_netlist = $(PNR_DIR)/$(1)/synth/$(if $(PNR_BOXES_$(1)),glue.v,netlist.v)
+pnr_routed  = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v
 
 .PHONY: pnr pnr-results $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
 
@@ -244,14 +251,19 @@ pnr-results:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@echo "pnr $* synthesis"
 	@rm -rf $(PNR_DIR)/$*
-	@$(call unit_synth_run,$*,rtl/bsk_rtl.f,$(PNR_SDC),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(PNR_PARAMS_$*),$(PNR_BOXES_$*))
+	@$(call unit_synth_run,$(call pnr_top,$*),rtl/bsk_rtl.f,$(PNR_SDC),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(PNR_PARAMS_$*),$(PNR_BOXES_$*))
+	@$(if $(PNR_BOXES_$*),python3 pnr/glue_netlist.py split $(PNR_DIR)/$*/synth/netlist.v \
+	  $(PNR_DIR)/$*/synth/ref.v.boxes $* $(call pnr_netlist,$*) $(PNR_DIR)/$*/synth/glue.map $(PNR_LEFS),true)
 	@echo "pnr $* layout"
-	@macros="$$(grep -o 'fakeregfile_[0-9x]*' $(PNR_DIR)/$*/synth/netlist.v | sort -u | tr '\n' ' ')"; \
-	$(call pnr_run,$*,$(PNR_DIR)/$*/synth/netlist.v,$(PNR_SDC),$(PNR_DIR)/$*/flow,$$macros,$(PNR_CONFIG),pnr/signoff.tcl)
+	@macros="$$(grep -o 'fakeregfile_[0-9x]*' $(call pnr_netlist,$*) | sort -u | tr '\n' ' ')"; \
+	$(call pnr_run,$*,$(call pnr_netlist,$*),$(PNR_SDC),$(PNR_DIR)/$*/flow,$$macros,$(PNR_CONFIG),pnr/signoff.tcl)
 
 $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 	@echo "equivalence check $*"
-	@$(call eq_run,$*,$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/eq)
+	@$(if $(PNR_BOXES_$*),python3 pnr/glue_netlist.py wrap $(PNR_DIR)/$*/synth/netlist.v \
+	  $(PNR_DIR)/$*/synth/ref.v.boxes $(PNR_DIR)/$*/synth/glue.map $(call pnr_routed,$*) \
+	  $(PNR_DIR)/$*/block.v,true)
+	@$(call eq_run,$(call pnr_top,$*),$(PNR_DIR)/$*/synth,$(if $(PNR_BOXES_$*),$(PNR_DIR)/$*/block.v,$(call pnr_routed,$*)),$(PNR_DIR)/$*/eq)
 
 # ----------------------------------------------------------------------------
 # Coverage: line, branch and cover points in Verilator over make test's runs
