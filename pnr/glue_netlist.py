@@ -138,9 +138,23 @@ def expression_bits(words, nets):
 
 def read_instance(words, nets):
     """Cell type, instance name and the bits of each named pin."""
-    cell, name = words[0], words[1]
+    cell, position = words[0], 1
+
+    # Box parameters are left out, as the boxes of the reference have none
+    if words[position] == "#":
+        depth = 0
+        while True:
+            position += 1
+            if words[position] == "(":
+                depth += 1
+            elif words[position] == ")":
+                depth -= 1
+                if depth == 0:
+                    break
+        position += 1
+    name = words[position]
     pins = {}
-    position = 3
+    position += 2
     while position < len(words) - 1:
         if words[position] == ",":
             position += 1
