@@ -700,8 +700,8 @@ RAMs
 RAMs are instantiated only through the wrappers ``bsk_ram_1r1w`` and
 ``bsk_ram_1rw``. In synthesis the wrapper maps an array of more than 4,096
 bits onto ASAP7 register-file macros with one read and one write port, and in
-simulation it uses a behavioural model. It takes fakeregfile_128x64 tiles
-(128 words of 64 bits), and for arrays of at most 32 words fakeregfile_32x46
+simulation it uses a behavioural model. It takes fakeregfile_64x64 tiles
+(64 words of 64 bits), and for arrays of at most 32 words fakeregfile_32x46
 tiles (32 words of 46 bits) where those give less macro area. Read data is registered, returns one cycle after the read and holds
 until the next read. The RAMs that map to macros are listed in the following
 table, where the last two columns give the macros of one instance in each
@@ -710,28 +710,28 @@ build.
 ======================= =============== =============================== ======= =======
 RAM                     Instances       Words × bits                    Small   Large
 ======================= =============== =============================== ======= =======
-Scoreboard              8 per cluster   128 × 256                       4       4
+Scoreboard              8 per cluster   128 × 256                       8       8
 Accumulator banks       4 per cluster   8 × 1,856 (small),              41      41
                                         16 × 1,856 (large), in three
                                         RAMs of 638, 638 and 580 bits
-Value staging           per cluster     256 × 512                       16      16
-Weight buffer           per cluster     256 × 761 (small),              24      36
+Value staging           per cluster     256 × 512                       32      32
+Weight buffer           per cluster     256 × 761 (small),              48      72
                                         384 × 761 (large), in four
                                         RAMs of 192, 192, 192 and
                                         185 bits
-Beat slot table         per cluster     1,024 × 32                      8       8
-Walk slot table         per cluster     1,024 × 32                      8       8
-Ready runs              per cluster     256 × 19                        2       2
+Beat slot table         per cluster     1,024 × 32                      16      16
+Walk slot table         per cluster     1,024 × 32                      16      16
+Ready runs              per cluster     256 × 19                        4       4
 Threshold tile maxima   2 per cluster   16 × 264 (small),               6       12
                                         16 × 528 (large)
-Reorder buffer          per read port   256 × 512                       16      16
+Reorder buffer          per read port   256 × 512                       32      32
 Burst records           per read port   64 × 128                        2       2
 Descriptor buffer       1               16 × 512                        12      12
 Writeback beat buffer   1               64 × 512                        8       8
 Append packet buffer    1               64 × 512                        8       8
 ======================= =============== =============================== ======= =======
 
-The small build therefore holds 312 macros and the large build 1,224. A
+The small build therefore holds 418 macros and the large build 1,664. A
 scoreboard word holds the 32 scores of a slot, 31 bits each, and its 32 live
 bits. Value staging holds 20 sectors of 12 beats in 240 of its words. A weight
 buffer record holds a 16-bit mantissa, a 6-bit exponent and a keep bit for
