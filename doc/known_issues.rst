@@ -110,24 +110,14 @@ failing the suite. Such tests are listed in section 3.
   valid, and a read request from the lanes without the stall term would take
   it off that path.
 
-- Router DRC of the scoreboard and the fetch scheduler (``make pnr``,
-  ``bsk_scoreboard`` with 32 ``fakeregfile_128x64`` macros,
-  ``bsk_fetch_sched`` with 36). Detailed routing did not converge in two
-  attempts on either unit, both with the platform's own macro abstracts.
-  The scoreboard's first attempt, with a 2 um macro halo and 45% core
-  utilization, had 3,334 violations after its fifth pass. The second, with a
-  4 um halo and 30%, had 2,986 after its sixth pass, the best figure, of
-  which 2,565 were spacing faults on M4 beside the pin edge of a macro. Both
-  were stopped there by hand. The fetch scheduler's first attempt, with the
-  shared settings (4 um halo, 30%), ended with 3,809 violations, the best
-  figure, when the router gave up after five rounds. Its second attempt,
-  with a 10 um halo across the pin edge, ended with 4,233. In both runs 96%
-  to 98% of the violations lay within 1 um of a macro, nearly all on M4 and
-  inside the macro outline, so more room around the macros is not the cure.
-  The cause was found in the V unit's first layout, which failed the same
-  way (see the weakness on macro abstracts in section 4). Neither unit has
-  been laid out with the corrected abstracts, because each had its two
-  attempts, so neither has timing, open net or equivalence figures.
+- Layout of the fetch scheduler (``make pnr``, ``bsk_fetch_sched``). Its two
+  layouts of the previous release, with 36 ``fakeregfile_128x64``, did not
+  converge in detailed routing and ended with 3,809 and 4,233 violations,
+  nearly all on M4 at the macro pins. The cause is that macro's abstract
+  (see the weakness on register-file tiles in section 4), which the RAM
+  wrapper no longer uses. The unit was not laid out in this release,
+  because its RTL was being changed, so it has no figure on the current
+  tiles.
 
 - Setup of the fetch scheduler at the WC corner, seen after global routing
   in both layouts (``make pnr``, ``bsk_fetch_sched``). The worst path, at
@@ -151,19 +141,16 @@ failing the suite. Such tests are listed in section 3.
   detailed routing (see the weakness on macro abstracts in section 4), so
   no third was run.
 
-- Layout of the query loader (``make pnr``, ``bsk_query_loader``, 81,974
-  cells and 20,282 ports). The first run stopped at pin placement, because
-  ports on every second track of M4 and M5 gave 6,280 places. Pins now take
-  every track of M4 to M7 (21,956 places). The second run stopped in the
-  clock tree step, where the added hold repair reached its cap of 60% of the
-  instances, which then ended the step with an error. The repair now only
-  warns at the cap. A third run with these settings inserted 106,736 hold
-  buffers by the end of the repair after global routing, and its
-  incremental global route then showed an overflow of 353,126. It was
-  stopped there by hand, so the query loader has no routing, timing or
-  equivalence figure. Its first hold repair found 33,687 ends that missed
-  hold, for a unit of 16,884 registers, under the hold uncertainty named in
-  the weaknesses below.
+- Layout of the query loader (``bsk_query_loader``, 81,974 cells and 20,282
+  ports). Three runs of the previous release as a unit of its own stopped
+  before detailed routing: at pin placement with pins on every second track
+  of M4 and M5, in the clock tree step at the cap of an added hold repair,
+  and after 106,736 hold buffers under 50 ps of hold uncertainty with a
+  global route overflow of 353,126. The query loader is now to be laid out
+  with the lane array as one unit, ``bsk_lane_core``, which ``PNR_UNITS``
+  names but the RTL does not yet hold. ``make pnr`` therefore fails on that
+  unit, and neither the query loader nor the lane array has a figure in
+  this release.
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
   4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
@@ -221,36 +208,34 @@ The following tests fail and are kept outside ``make test``.
 4. Weaknesses
 -------------
 
-- The block's clock carries 50 ps of uncertainty on hold as on setup, and
-  ``syn/bsk_unit.sdc`` keeps it. At the BC corner nearly every path of one
-  gate between registers misses that, so the router pads them with buffers.
-  In ``make pnr`` the timing repair buffers, 84% to 89% of them for hold,
-  made up 28% (threshold, 47,021 of 169,234) to 46% (command processor
-  in its earlier layout, 34,152 of 74,989) of the routed cells. In the lane array and the V unit
-  the hold repairs reported 80,469 and 99,074 buffers inserted, 22% and 19%
-  of their routed cells. A smaller hold uncertainty for the routed clock
-  tree has not been set.
+- ``syn/bsk_unit.sdc`` sets 10 ps of hold uncertainty, for the variation on
+  the unshared branches of the clock tree that the propagated clock does not
+  model. The figure is an allowance, because the platform's libraries carry
+  no derate to take it from. Under it the hold repairs of the scoreboard
+  inserted 14,808 buffers (21% of its 71,331 routed cells) and those of the
+  V unit's first layout 43,159 (9% of 464,105). With 50 ps the V unit's
+  earlier layout had 99,074 (19%).
 - ``syn/bsk_unit.sdc`` leaves the hold of paths from an input straight to an
   output (``set_false_path -hold``) to the block, where nothing times it yet.
   These paths are the reset terms of the valid and ready outputs. The
   virtual clock of the ports has one latency that spans the clock trees of
   both corners, and with it the writeback read such paths as hold misses of
   up to 51 ps at the BC corner in a run before the exception.
-- ``make pnr`` lays out units with ``fakeregfile_128x64`` against a copy of
-  the platform's abstract whose M4 supply straps are cut back to start
-  96 nm inside the pin edge instead of 48 nm (``pnr/macro_lef.py``), as the
-  platform's ``fakeregfile_32x46`` already has them. In the kit's abstract
-  78 of the 210 signal pins share a height band with a strap only 24 nm
-  away, where M4 needs 72 nm from metal 25 nm or wider, so any wire on such
-  a pin is a violation. The V unit's first layout used the kit's abstract
-  and had 5,450 violations after its fifth pass, when it was stopped by
-  hand to leave time for the second. Of these, 3,755 lay at pins of its 40
-  ``fakeregfile_128x64`` that are 24 nm or less in height from a strap,
-  and 41 at its 164 ``fakeregfile_32x46``. Its second layout, with the
-  copies, routed without a violation. The writeback's earlier layout had 8
-  of these macros with the kit's abstract and no violation, and the reason
-  has not been found. A real register file's abstract must keep this
-  spacing, and the layouts are only valid for a macro that does.
+- The RAM wrapper builds arrays of 64 words or more from
+  ``fakeregfile_64x64`` tiles, and a 128-word array takes two rows of them
+  with a row select behind the read data. The platform's
+  ``fakeregfile_128x64`` abstract is not used, because its M4 supply straps
+  start 24 nm from the pin column, where M4 needs 72 nm from metal 25 nm or
+  wider. 78 of its 210 signal pins share a height band with a strap, so any
+  wire on them is a violation, and the V unit's first layout of the
+  previous release had 3,755 violations at such pins. Two 64-word tiles take
+  458.6 um2 where one 128-word tile took 275.2 um2. Counted from the RAM
+  table of the architecture, the small build holds 418 macros instead of
+  312 and the large build 1,664 instead of 1,224. The figures of ``make synth``, ``make synth-large`` and
+  ``make gls`` in the README were taken with the 128-word tiles and have not
+  been run again. The mapping was checked by a simulation of the wrapper
+  with the tile models against a plain array (five sizes from 32 × 40 to
+  256 × 100, about 2,900 reads each), which is not part of ``make test``.
 
 - The equivalence jobs of the softmax, the V unit and the writeback use
   ``golden_x: dont_care``, because their references hold an x constant. The
