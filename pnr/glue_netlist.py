@@ -329,7 +329,11 @@ def split(netlist, boxes_file, lef_files, glue_name, glue_file, map_file):
 
 
 def wrap(netlist, boxes_file, map_file, routed, out_file):
-    """The block again: boxes and assigns of the netlist around the routed glue."""
+    """The block again: the routed glue's cells among the boxes and assigns.
+
+    The glue is written flat into the top, so that its registers keep the
+    names of the reference. Its own nets take the prefix glue.
+    """
     boxes = box_outputs(boxes_file)
     text = Path(netlist).read_text()
     header = text[text.index("module"):]
@@ -338,7 +342,10 @@ def wrap(netlist, boxes_file, map_file, routed, out_file):
     nets = read_declarations(body[1:])
     mapping = Path(map_file).read_text().splitlines()
     top = mapping[0].split()[1]
-    glue_name = mapping[1].split()[1]
+    ports = {}
+    for line in mapping[2:]:
+        _, port, net = line.split(" ", 2)
+        ports[port] = expression_bits(tokens(net), nets)[0]
 
     lines = [header]
     for words in body[1:]:
@@ -358,15 +365,41 @@ def wrap(netlist, boxes_file, map_file, routed, out_file):
             continue
         connections = [f"    .{verilog_name(pin)}({bits_text(bits)})" for pin, bits in pins.items()]
         lines.append(f"  {cell} {verilog_name(name)} (\n" + ",\n".join(connections) + "\n  );")
-    connections = []
-    for line in mapping[2:]:
-        _, port, net = line.split(" ", 2)
-        connections.append(f"    .{port}({net})")
-    lines.append(f"  {glue_name} u_glue (\n" + ",\n".join(connections) + "\n  );")
+
+    # Routed glue, its ports on the top's nets
+    routed_body = statements(Path(routed).read_text())
+    routed_nets = read_declarations(routed_body[1:])
+
+    def outside(bit):
+        name, index = bit
+        if name == "const":
+            return bit
+        if index is None and plain(name) in ports:
+            return ports[plain(name)]
+        return ("\\glue." + plain(name), index)
+
+    for net, (kind, span) in routed_nets.items():
+        if kind == "wire" and plain(net) not in ports:
+            width = "" if span is None else f"[{span[0]}:{span[1]}] "
+            lines.append(f"  wire {width}\\glue.{plain(net)} ;")
+    cells = 0
+    for words in routed_body[1:]:
+        if not words or words[0] in DECLARATIONS:
+            continue
+        if words[0] == "assign":
+            equals = words.index("=")
+            left = [outside(bit) for bit in expression_bits(words[1:equals], routed_nets)]
+            right = [outside(bit) for bit in expression_bits(words[equals + 1:], routed_nets)]
+            lines.append(f"  assign {bits_text(left)} = {bits_text(right)};")
+            continue
+        cell, name, pins = read_instance(words, routed_nets)
+        connections = [f"    .{pin}({bits_text([outside(bit) for bit in bits])})"
+                       for pin, bits in pins.items()]
+        lines.append(f"  {cell} {verilog_name(name)} (\n" + ",\n".join(connections) + "\n  );")
+        cells += 1
     lines.append("endmodule")
-    routed_text = Path(routed).read_text()
-    Path(out_file).write_text(routed_text + "\n" + "\n".join(lines) + "\n")
-    print(f"glue_netlist: {top} around {glue_name} in {out_file}")
+    Path(out_file).write_text("\n".join(lines) + "\n")
+    print(f"glue_netlist: {top} with {cells} routed glue cells in {out_file}")
 
 
 def main():
