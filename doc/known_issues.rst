@@ -130,17 +130,6 @@ failing the suite. Such tests are listed in section 3.
   ahead of the arbiter, or taking the job fields from a register in the
   unit, would take the job port off the ready outputs.
 
-- Hold of the V unit at the BC corner (``make pnr``, ``bsk_v_unit``),
-  missed by 1.8 ps in its second layout, which routed without a violation,
-  met setup at both corners and passed the equivalence check. Two ends miss,
-  the write address bit 0 (−1.8 ps) and read address bit 2 (−1.4 ps) of one
-  ``fakeregfile_128x64`` of the weight buffer
-  (``u_wbuf.g_slice[1]...g_column[1]``). The next worst end meets by 2.7 ps.
-  The hold repair after global routing aims at a 20 ps margin, and where
-  these ends lost it has not been analysed. The first layout stopped in
-  detailed routing (see the weakness on macro abstracts in section 4), so
-  no third was run.
-
 - Layout of the query loader (``bsk_query_loader``, 81,974 cells and 20,282
   ports). Three runs of the previous release as a unit of its own stopped
   before detailed routing: at pin placement with pins on every second track
@@ -213,8 +202,8 @@ The following tests fail and are kept outside ``make test``.
   model. The figure is an allowance, because the platform's libraries carry
   no derate to take it from. Under it the hold repairs of the scoreboard
   inserted 14,808 buffers (21% of its 71,331 routed cells) and those of the
-  V unit's first layout 43,159 (9% of 464,105). With 50 ps the V unit's
-  earlier layout had 99,074 (19%).
+  V unit 28,767 (6% of 452,892). With 50 ps the V unit's layout of the
+  previous release had 99,074 (19%).
 - ``syn/bsk_unit.sdc`` leaves the hold of paths from an input straight to an
   output (``set_false_path -hold``) to the block, where nothing times it yet.
   These paths are the reset terms of the valid and ready outputs. The

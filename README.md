@@ -157,18 +157,40 @@ interface port becomes one port per member of its modport (`job.start`). The
 router then takes that netlist through the stock OpenROAD flow scripts on
 asap7, from floorplan to the final report, at 2,604 ps with the WC and BC
 corners. Every unit uses the same layout settings, `pnr/config.mk`, and the
-same constraints, `syn/bsk_unit.sdc`. The constraints keep the block's clock
-and give every port separate minimum and maximum delays on a virtual clock
-that follows the unit's clock tree (maximum 40% of the period on each side of
-a border, minimum 50 ps). Units that hold register-file macros get the
-platform's fakeregfile views, and after macro placement each macro is moved
-by under half a pitch so that an M5 track lies on the outer edge of its pin
-column (`pnr/macro_align.tcl`). A via on a track through the middle of a
-pin reaches past the pin into the spacing of the macro's own M4 shapes. The
-`fakeregfile_128x64` abstract is used as a copy whose M4 supply straps keep
-72 nm from the pins (`pnr/macro_lef.py`, see the known issues). The effect
-of the alignment alone has not been measured. Finally the equivalence
-checker proves the routed netlist equal to the unit's RTL.
+same constraints, `syn/bsk_unit.sdc`. Finally the equivalence checker proves
+the routed netlist equal to the unit's RTL.
+
+A path that crosses a unit border is timed only against the port budget of
+`syn/bsk_unit.sdc`. Every port has a maximum delay of 40% of the period and a
+minimum delay of 50 ps on a virtual clock that follows the unit's clock tree.
+The hold of a path from an input straight to an output is left to the block.
+Setup uncertainty is 50 ps. Hold uncertainty is 10 ps, which covers the
+variation of the clock tree that the propagated clock does not model.
+
+Units with register-file macros are laid out against the platform's own
+views. The RAM wrapper builds its arrays from `fakeregfile_64x64` and
+`fakeregfile_32x46` tiles, and a 128-word array takes two rows of 64-word
+tiles. The platform's `fakeregfile_128x64` is not used, because its abstract
+starts the M4 supply straps 24 nm from the pin column while M4 needs 72 nm
+from wide metal. A wire on 78 of its 210 signal pins then breaks the spacing
+rule wherever the macro is placed. The 64-word tile keeps 72 nm. After macro
+placement each macro is moved by under half an M5 pitch so that an M5 track
+lies on the outer edge of its pin column (`pnr/macro_align.tcl`), because a
+via on a track through the middle of a pin reaches past the pin into that
+spacing.
+
+The block's own logic is laid out as the unit `bsk_attn_glue`. It is the top
+(`bsk_attn_top`) synthesized with every other unit as a black box, so it
+holds the append unit `bsk_kv_append`, the write arbiter, the fault and
+job-error merges and the cluster's own logic. `pnr/glue_netlist.py` takes
+the boxes out of that netlist and gives every net between a box and the glue
+a port of the unit, while nets that only join boxes are left out. For the
+equivalence check the same script puts the boxes back around the routed
+glue, and the result is proved equal to the top's RTL with the same boxes.
+
+The query loader has 20,282 ports and is not a layout unit of its own. It is
+laid out together with the lane array as `bsk_lane_core`, which the unit list
+names. Until that wrapper is part of the RTL, `make pnr` fails on it.
 
 `pnr/results.py` collects the figures below into `build/pnr/results.txt`.
 The target fails on a missing figure, an open net, a router DRC violation,
@@ -177,28 +199,32 @@ Slacks are in ps, cells count the synthesized netlist and then the routed one
 without fill cells, and the run time and peak memory are those of the router
 with three threads.
 
-The following table gives the figures of the last run of each unit.
+The following table gives the figures of each unit laid out in this release,
+each by `make pnr-<unit> equiv-<unit>` on the RTL of the commit named.
 
-| Unit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Minutes | Peak GiB |
-|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|
-| Translator (`bsk_bt_xlate`) | 20,668 | 0 | 33,186 | 0 | 0 | 73.6 | 19.3 | 241.8 | 16.3 | pass | 3.5 | 0.6 |
-| Softmax (`bsk_softmax`) | 27,054 | 0 | 39,090 | 0 | 0 | 243.6 | 28.7 | 322.8 | 17.2 | pass | 3.9 | 0.6 |
-| Command processor (`bsk_cmd_proc`) | 35,591 | 12 | 71,738 | 0 | 0 | 61.0 | 40.6 | 207.1 | 16.9 | pass | 2.7 | 0.9 |
-| Scoreboard (`bsk_scoreboard`) | 26,463 | 32 | routing did not converge | | | | | | | not run | | |
-| Query loader (`bsk_query_loader`) | 81,974 | 0 | global route congested | | | | | | | not run | | |
-| Threshold (`bsk_threshold`) | 118,250 | 0 | 169,234 | 0 | 0 | 667.1 | 20.2 | 996.1 | 15.6 | pass | 9.5 | 2.0 |
-| Writeback (`bsk_writeback`) | 112,746 | 8 | 175,709 | 0 | 0 | 77.7 | 45.4 | 187.0 | 6.7 | pass | 5.3 | 2.0 |
-| Lane array (`bsk_lane_array`) | 249,337 | 0 | 369,851 | 0 | 0 | 74.6 | 40.0 | 198.7 | 15.2 | pass | 15.4 | 4.1 |
-| Fetch scheduler (`bsk_fetch_sched`) | 83,600 | 36 | routing did not converge | | 3,809 | | | | | not run | 11.3 | 2.3 |
-| V unit (`bsk_v_unit`) | 338,403 | 204 | 519,753 | 0 | 0 | 70.5 | 24.0 | 138.7 | −1.8 | pass | 20.4 | 5.7 |
+| Unit | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Minutes | Peak GiB |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|
+| Scoreboard (`bsk_scoreboard`) | 342236f | 33,507 | 64 | 71,331 | 0 | 0 | 761.7 | 35.2 | 1,016.4 | 21.4 | pass | 4.3 | 1.5 |
+| V unit (`bsk_v_unit`) | 342236f | 349,225 | 244 | 452,892 | 0 | 0 | 186.0 | 39.4 | 412.7 | 11.4 | pass | 28.6 | 5.6 |
+| Glue and append unit (`bsk_attn_glue`) | 342236f | 26,331 | 8 | 38,332 | 0 | 0 | −44.8 | 27.0 | 172.5 | 20.5 | pass | 2.5 | 0.7 |
 
-The fetch scheduler's row is the better of its two layouts, and its DRC
-figure is the count that the router left. The V unit, the writeback and the
-command processor were laid out with the macro alignment and the abstract
-copies of `pnr/macro_lef.py`, and the scoreboard and fetch scheduler before
-either. Paths that cross a unit border and the glue of the
-block's top are not timed by this table. `doc/known_issues.rst` lists these
-and the other gaps of `make pnr`.
+The scoreboard was laid out while the reset input still had the port budget
+of every other input, 40% of the period. It routed without a violation on
+the 64-word tiles, where its two earlier layouts on the 128-word tiles did
+not converge. The V unit's first layout in this release missed setup at WC
+by 80.0 ps on the path from the reset input through the unit's reset tree
+to the accumulator's valid output (`acc.valid`). The reset now keeps the
+quarter period of the block's own constraints, and the row gives the second
+layout. The glue unit misses setup at WC by 44.8 ps on the fault merge's
+path from a fault source's valid to the command processor (`fault.valid`),
+which passes the merge's arbiter from input to output (see the known
+issues).
+
+The fetch scheduler was not laid out, because its RTL was being changed,
+and `bsk_lane_core` is not yet in the RTL. The translator, softmax, command
+processor, threshold unit and writeback rows are missing where they were
+not laid out in this release. Their earlier layouts used the 128-word tiles
+and 50 ps of hold uncertainty.
 
 The RTL is about 18,000 lines of SystemVerilog and the testbenches, checkers,
 harnesses and models about 33,800 lines.
