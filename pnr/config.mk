@@ -41,14 +41,6 @@ export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 # 10 ps from paths that met hold on the estimated parasitics
 export HOLD_SLACK_MARGIN   = 20
 
-# The glue passes paths from one box to another from input to output, with a
-# fifth of the period between the port budgets. Its ports face the cells of
-# those units, not pads, so they get no buffers of their own. Two such
-# buffers took 53 ps of the fault merge's path to the command processor.
-ifeq ($(PNR_UNIT),bsk_attn_glue)
-export DONT_BUFFER_PORTS   = 1
-endif
-
 # ----------------------------------------------------------------------------
 # Register-file macros
 # ----------------------------------------------------------------------------
