@@ -204,8 +204,10 @@ each by `make pnr-<unit> equiv-<unit>` on the RTL of the commit named.
 
 | Unit | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|
+| Command processor (`bsk_cmd_proc`) | 342236f | 35,591 | 12 | 47,275 | 0 | 0 | 311.8 | 26.4 | 345.7 | 19.0 | pass | 3.1 | 0.8 |
 | Scoreboard (`bsk_scoreboard`) | 342236f | 33,507 | 64 | 71,331 | 0 | 0 | 761.7 | 35.2 | 1,016.4 | 21.4 | pass | 4.3 | 1.5 |
 | V unit (`bsk_v_unit`) | 342236f | 349,225 | 244 | 452,892 | 0 | 0 | 186.0 | 39.4 | 412.7 | 11.4 | pass | 28.6 | 5.6 |
+| Writeback (`bsk_writeback`) | 342236f | 111,250 | 8 | 136,514 | 0 | 0 | 126.6 | 40.5 | 239.2 | 13.7 | pass | 6.2 | 1.8 |
 | Glue and append unit (`bsk_attn_glue`) | 342236f | 26,331 | 8 | 38,332 | 0 | 0 | −44.8 | 27.0 | 172.5 | 20.5 | pass | 2.5 | 0.7 |
 
 The scoreboard was laid out while the reset input still had the port budget
@@ -218,7 +220,8 @@ quarter period of the block's own constraints, and the row gives the second
 layout. The glue unit misses setup at WC by 44.8 ps on the fault merge's
 path from a fault source's valid to the command processor (`fault.valid`),
 which passes the merge's arbiter from input to output (see the known
-issues).
+issues). Its row is the better of its two layouts, and the second, without
+port buffers on this unit, missed by 89.9 ps.
 
 The fetch scheduler was not laid out, because its RTL was being changed,
 and `bsk_lane_core` is not yet in the RTL. The translator, softmax, command
