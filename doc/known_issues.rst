@@ -12,11 +12,17 @@ failing the suite. Such tests are listed in section 3.
 -----------
 
 - ``make pnr`` lays out the small build unit by unit, and the large build is
-  not laid out. The block's own glue (``bsk_attn_top``, ``bsk_cluster``, the
-  fault and job-error merges) and the append unit ``bsk_kv_append`` are not
-  laid out. A path that crosses a unit border is timed in layout only
-  against the port budget of ``syn/bsk_unit.sdc`` (40% of the period on each
-  side), and across the whole block only by the estimate of ``make synth``.
+  not laid out. In this release every unit but the fetch scheduler, the
+  query loader and the lane array was laid out on the 64-word tiles,
+  together with the glue unit ``bsk_attn_glue`` (the block's own logic and
+  the append unit). The fetch scheduler was not laid out, because its RTL
+  was being changed, and the query loader and lane array wait for
+  ``bsk_lane_core``. Every layout took the RTL of the release before the
+  timing changes of the other units, and none has been repeated on them. A
+  path that crosses a unit border is timed in layout only against the port
+  budget of ``syn/bsk_unit.sdc`` (40% of the period on each side, a quarter
+  for the reset), and across the whole block only by the estimate of
+  ``make synth``.
 - The gate-level run (``make gls``) covers the small build's synthesized
   netlist only, without timing, with the reset check and one top-level case.
   The survivor monitor cannot be bound in the netlist, so survivors and scores
@@ -130,6 +136,18 @@ failing the suite. Such tests are listed in section 3.
   ahead of the arbiter, or taking the job fields from a register in the
   unit, would take the job port off the ready outputs.
 
+- Setup of the glue unit at the WC corner (``make pnr``, ``bsk_attn_glue``),
+  missed by 44.8 ps in the first of its two layouts, which routed without a
+  violation, met hold at both corners and passed the equivalence check. The
+  worst path runs from a fault source's valid, an input from a box, through
+  the round-robin grant and record select of ``bsk_fault_merge`` to the
+  command processor's ``fault.valid``. It passes 16 cells and two port
+  buffers (53 ps) from input to output, where ``syn/bsk_unit.sdc`` leaves a
+  fifth of the period, and a few bits of ``fault.rec`` miss by up to 3.2 ps
+  on the same path. The second layout, without port buffers on this unit,
+  missed by 89.9 ps at the same end. A register at the merge's output, or
+  for its grant, would take the path off both borders.
+
 - Layout of the query loader (``bsk_query_loader``, 81,974 cells and 20,282
   ports). Three runs of the previous release as a unit of its own stopped
   before detailed routing: at pin placement with pins on every second track
@@ -226,10 +244,13 @@ The following tests fail and are kept outside ``make test``.
   with the tile models against a plain array (five sizes from 32 × 40 to
   256 × 100, about 2,900 reads each), which is not part of ``make test``.
 
-- The equivalence jobs of the softmax, the V unit and the writeback use
-  ``golden_x: dont_care``, because their references hold an x constant. The
-  netlist may give any value there. The source of the x constants of the V
-  unit and the writeback in the RTL has not been traced.
+- The equivalence jobs of the softmax, the V unit, the writeback and the
+  glue unit use ``golden_x: dont_care``, because their references hold an x
+  constant. The netlist may give any value there. In the glue unit synthesis
+  names two reads that can pass the end of an array, in
+  ``bsk_fault_merge`` (``request``) and ``bsk_append_writer``
+  (``row_elements``). The source of the x constants of the V unit and the
+  writeback in the RTL has not been traced.
 
 - In the large build each read port carried data on only 17.6% and 21.0% of
   the cycles of its key windows (``make perf``, ``top_perf_ports_large``,

@@ -200,34 +200,38 @@ without fill cells, and the run time and peak memory are those of the router
 with three threads.
 
 The following table gives the figures of each unit laid out in this release,
-each by `make pnr-<unit> equiv-<unit>` on the RTL of the commit named.
+each by `make pnr-<unit> equiv-<unit>`. Commit 342236f holds the release's
+RTL with the 64-word tiles, before the timing changes of the fetch
+scheduler and the other units that followed it.
 
 | Unit | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|
+| Translator (`bsk_bt_xlate`) | 342236f | 20,668 | 0 | 24,365 | 0 | 0 | 191.3 | 27.1 | 292.3 | 20.0 | pass | 2.0 | 0.5 |
+| Softmax (`bsk_softmax`) | 342236f | 27,054 | 0 | 31,878 | 0 | 0 | 259.6 | 30.9 | 327.4 | 19.0 | pass | 2.7 | 0.6 |
 | Command processor (`bsk_cmd_proc`) | 342236f | 35,591 | 12 | 47,275 | 0 | 0 | 311.8 | 26.4 | 345.7 | 19.0 | pass | 3.1 | 0.8 |
 | Scoreboard (`bsk_scoreboard`) | 342236f | 33,507 | 64 | 71,331 | 0 | 0 | 761.7 | 35.2 | 1,016.4 | 21.4 | pass | 4.3 | 1.5 |
+| Threshold (`bsk_threshold`) | 342236f | 90,364 | 12 | 114,537 | 0 | 0 | 801.8 | 35.9 | 1,050.9 | 19.4 | pass | 5.2 | 1.6 |
 | V unit (`bsk_v_unit`) | 342236f | 349,225 | 244 | 452,892 | 0 | 0 | 186.0 | 39.4 | 412.7 | 11.4 | pass | 28.6 | 5.6 |
 | Writeback (`bsk_writeback`) | 342236f | 111,250 | 8 | 136,514 | 0 | 0 | 126.6 | 40.5 | 239.2 | 13.7 | pass | 6.2 | 1.8 |
 | Glue and append unit (`bsk_attn_glue`) | 342236f | 26,331 | 8 | 38,332 | 0 | 0 | −44.8 | 27.0 | 172.5 | 20.5 | pass | 2.5 | 0.7 |
 
-The scoreboard was laid out while the reset input still had the port budget
-of every other input, 40% of the period. It routed without a violation on
-the 64-word tiles, where its two earlier layouts on the 128-word tiles did
-not converge. The V unit's first layout in this release missed setup at WC
-by 80.0 ps on the path from the reset input through the unit's reset tree
-to the accumulator's valid output (`acc.valid`). The reset now keeps the
-quarter period of the block's own constraints, and the row gives the second
-layout. The glue unit misses setup at WC by 44.8 ps on the fault merge's
-path from a fault source's valid to the command processor (`fault.valid`),
-which passes the merge's arbiter from input to output (see the known
-issues). Its row is the better of its two layouts, and the second, without
-port buffers on this unit, missed by 89.9 ps.
+The scoreboard routed without a violation on the 64-word tiles, where its
+two layouts of the previous release on the 128-word tiles did not converge.
+The V unit's first layout in this release missed setup at WC by 80.0 ps on
+the path from the reset input through the unit's reset tree to the
+accumulator's valid output (`acc.valid`). The reset now keeps the quarter
+period of the block's own constraints, and the row gives the second layout.
+The glue unit misses setup at WC by 44.8 ps on the fault merge's path from
+a fault source's valid to the command processor (`fault.valid`), which
+passes the merge's arbiter from input to output (see the known issues). Its
+row is the better of its two layouts, and the second, without port buffers
+on this unit, missed by 89.9 ps.
 
-The fetch scheduler was not laid out, because its RTL was being changed,
-and `bsk_lane_core` is not yet in the RTL. The translator, softmax, command
-processor, threshold unit and writeback rows are missing where they were
-not laid out in this release. Their earlier layouts used the 128-word tiles
-and 50 ps of hold uncertainty.
+The fetch scheduler was not laid out in this release, because its RTL was
+being changed. The query loader and the lane array wait for `bsk_lane_core`,
+which is not yet in the RTL, so `make pnr` fails on that unit. Their layouts
+of the previous release used the 128-word tiles and 50 ps of hold
+uncertainty and are not repeated here.
 
 The RTL is about 18,000 lines of SystemVerilog and the testbenches, checkers,
 harnesses and models about 33,800 lines.
