@@ -126,7 +126,8 @@ failing the suite. Such tests are listed in section 3.
   tiles.
 
 - Setup of the fetch scheduler at the WC corner, seen after global routing
-  in both layouts (``make pnr``, ``bsk_fetch_sched``). The worst path, at
+  in both layouts of the previous release (``make pnr``,
+  ``bsk_fetch_sched``). The worst path, at
   −382 ps and −381 ps, runs from the job descriptor input
   (``job[0].job[945]``) through the run engine, the key request and the read
   arbiter to the value run's ready output (``vrun[0].req_ready``). A path from input to output has 20%
@@ -219,7 +220,7 @@ The following tests fail and are kept outside ``make test``.
   the unshared branches of the clock tree that the propagated clock does not
   model. The figure is an allowance, because the platform's libraries carry
   no derate to take it from. Under it the hold repairs of the scoreboard
-  inserted 14,808 buffers (21% of its 71,331 routed cells) and those of the
+  inserted 20,385 buffers (27% of its 75,634 routed cells) and those of the
   V unit 28,767 (6% of 452,892). With 50 ps the V unit's layout of the
   previous release had 99,074 (19%).
 - ``syn/bsk_unit.sdc`` leaves the hold of paths from an input straight to an

@@ -163,7 +163,9 @@ the routed netlist equal to the unit's RTL.
 A path that crosses a unit border is timed only against the port budget of
 `syn/bsk_unit.sdc`. Every port has a maximum delay of 40% of the period and a
 minimum delay of 50 ps on a virtual clock that follows the unit's clock tree.
-The hold of a path from an input straight to an output is left to the block.
+The reset input keeps the quarter period of the block's own constraints,
+because it comes from the system's reset synchronizer. The hold of a path
+from an input straight to an output is left to the block.
 Setup uncertainty is 50 ps. Hold uncertainty is 10 ps, which covers the
 variation of the clock tree that the propagated clock does not model.
 
@@ -209,7 +211,7 @@ scheduler and the other units that followed it.
 | Translator (`bsk_bt_xlate`) | 342236f | 20,668 | 0 | 24,365 | 0 | 0 | 191.3 | 27.1 | 292.3 | 20.0 | pass | 2.0 | 0.5 |
 | Softmax (`bsk_softmax`) | 342236f | 27,054 | 0 | 31,878 | 0 | 0 | 259.6 | 30.9 | 327.4 | 19.0 | pass | 2.7 | 0.6 |
 | Command processor (`bsk_cmd_proc`) | 342236f | 35,591 | 12 | 47,275 | 0 | 0 | 311.8 | 26.4 | 345.7 | 19.0 | pass | 3.1 | 0.8 |
-| Scoreboard (`bsk_scoreboard`) | 342236f | 33,507 | 64 | 71,331 | 0 | 0 | 761.7 | 35.2 | 1,016.4 | 21.4 | pass | 4.3 | 1.5 |
+| Scoreboard (`bsk_scoreboard`) | 342236f | 33,505 | 64 | 75,634 | 0 | 0 | 605.7 | 35.3 | 925.6 | 12.9 | pass | 4.6 | 1.4 |
 | Threshold (`bsk_threshold`) | 342236f | 90,364 | 12 | 114,537 | 0 | 0 | 801.8 | 35.9 | 1,050.9 | 19.4 | pass | 5.2 | 1.6 |
 | V unit (`bsk_v_unit`) | 342236f | 349,225 | 244 | 452,892 | 0 | 0 | 186.0 | 39.4 | 412.7 | 11.4 | pass | 28.6 | 5.6 |
 | Writeback (`bsk_writeback`) | 342236f | 111,250 | 8 | 136,514 | 0 | 0 | 126.6 | 40.5 | 239.2 | 13.7 | pass | 6.2 | 1.8 |
