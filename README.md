@@ -187,8 +187,9 @@ holds the append unit `bsk_kv_append`, the write arbiter, the fault and
 job-error merges and the cluster's own logic. `pnr/glue_netlist.py` takes
 the boxes out of that netlist and gives every net between a box and the glue
 a port of the unit, while nets that only join boxes are left out. For the
-equivalence check the same script puts the boxes back around the routed
-glue, and the result is proved equal to the top's RTL with the same boxes.
+equivalence check the same script writes the routed glue's cells back into
+the top among the boxes, and the result is proved equal to the top's RTL
+with the same boxes.
 
 The query loader has 20,282 ports and is not a layout unit of its own. It is
 laid out together with the lane array as `bsk_lane_core`, which the unit list
