@@ -16,7 +16,13 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # the tree's insertion delay.
 create_clock -name clk_ports -period $clock_period
 
-set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_ports}]
+
+# Hold compares the same edge, where jitter cancels, and after the tree the
+# propagated clock carries each corner's insertion delay and skew. The 10 ps
+# cover variation on the unshared branches of the tree, for which the
+# platform's libraries carry no derate. Hold is repaired only after the tree.
+set_clock_uncertainty -hold 10 [get_clocks {clk clk_ports}]
 
 # ----------------------------------------------------------------------------
 # Port budget
@@ -33,6 +39,12 @@ set_input_delay  -max $unit_input_max  -clock clk_ports [all_inputs -no_clocks]
 set_input_delay  -min $unit_input_min  -clock clk_ports [all_inputs -no_clocks]
 set_output_delay -max $unit_output_max -clock clk_ports [all_outputs]
 set_output_delay -min $unit_output_min -clock clk_ports [all_outputs]
+
+# The reset comes from the system's reset synchronizer beside the block, as
+# in the block's own constraints, so it keeps their quarter period. The rest
+# covers the reset tree across a large unit and the reset term that keeps
+# every valid and ready output low.
+set_input_delay -max [expr {0.25 * $clock_period}] -clock clk_ports [get_ports rst_n]
 
 set_load 2.0 [all_outputs]
 

@@ -1,22 +1,22 @@
 // ============================================================================
-// fakeregfile_128x64.sv : simulation model of the ASAP7 register file
+// fakeregfile_64x64.sv : simulation model of the ASAP7 register file
 // ============================================================================
 
 // Simulation only. The PDK ships timing views of this macro but no model;
 // read data follows the read clock edge like the Liberty view.
-module fakeregfile_128x64 (
+module fakeregfile_64x64 (
   input  logic        rclk,
   input  logic        wclk,
   input  logic        ren_in,
-  input  logic [6:0]  raddr_in,
+  input  logic [5:0]  raddr_in,
   output logic [63:0] rdata_out,
   input  logic        wen_in,
-  input  logic [6:0]  waddr_in,
+  input  logic [5:0]  waddr_in,
   input  logic [63:0] wdata_in,
   input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem [128];
+  logic [63:0] mem [64];
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
