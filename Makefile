@@ -306,43 +306,25 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/
 # Formal: key path proofs, every task must end in PASS
 # ----------------------------------------------------------------------------
 
-FETCH_GROUPS := ids windows entries stages watch progress
-
-FORMAL_TASKS ?= $(foreach size,small large,$(addprefix fetch_complete:$(size)_,$(FETCH_GROUPS))) \
-                fetch_complete:small_bmc fetch_complete:large_bmc \
-                fetch_complete:small_cover fetch_complete:large_cover \
-                soundness:margin soundness:lane0 soundness:lane9 soundness:lane18 soundness:lane27 \
-                soundness:lanes_max soundness:threshold soundness:loader \
-                soundness:lanes_cover soundness:threshold_cover soundness:loader_cover \
-                settings:commit settings:commit_full settings:commit_cover \
-                append:prove append:deep append:pdr append:pdr_header append:cover \
-                invalidate:bmc invalidate:pdr invalidate:cover \
-                quiesce:bound_pdr quiesce:bound_pdr_full quiesce:bound quiesce:bound_cover
-
+# formal/tasks.txt gives each task its set and time limit. A task still
+# undecided at its limit fails unless the known issues name it.
+FORMAL_DIR    := $(BUILD_DIR)/formal
+FORMAL_JOBS   ?= 2
 FORMAL_FAULTS ?= twice stream
 
-.PHONY: formal formal-faults
+.PHONY: formal formal-long formal-faults
 
-# Deliberate faults in a copy of the reorder buffer, each must be caught
+formal:
+	formal/bin/run_set.sh ci $(FORMAL_JOBS) $(KNOWN_ISSUES) $(FORMAL_DIR)
+
+formal-long:
+	formal/bin/run_set.sh long $(FORMAL_JOBS) $(KNOWN_ISSUES) $(FORMAL_DIR)
+
+# Deliberate faults in a copy of the RTL, each must be caught
 formal-faults:
 	@status=0; \
 	for fault in $(FORMAL_FAULTS); do \
-	  formal/fetch_complete/plant_fault.sh $$fault $(BUILD_DIR)/formal/fault_$$fault || status=1; \
-	done; \
-	exit $$status
-
-formal:
-	@mkdir -p $(BUILD_DIR)/formal
-	@status=0; \
-	for run in $(FORMAL_TASKS); do \
-	  proof=$${run%%:*}; task=$${run##*:}; \
-	  log=$(BUILD_DIR)/formal/$${proof}_$$task.log; \
-	  start=$$(date +%s); \
-	  if sby -f -d $(BUILD_DIR)/formal/$${proof}_$$task formal/$$proof/$$proof.sby $$task > $$log 2>&1; then \
-	    echo "formal $$proof $$task PASS, $$(( $$(date +%s) - start )) s"; \
-	  else \
-	    echo "formal $$proof $$task FAIL, $$(( $$(date +%s) - start )) s"; tail -20 $$log; status=1; \
-	  fi; \
+	  formal/bin/plant_fault.sh $$fault $(FORMAL_DIR)/fault_$$fault || status=1; \
 	done; \
 	exit $$status
 

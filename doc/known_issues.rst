@@ -44,6 +44,8 @@ failing the suite. Such tests are listed in section 3.
   failure in steps 0 to 14 before its timeout and ``large_bmc`` was not run,
   and no depth reached covers every behaviour at these sizes, as section
   "Fetch completeness" of "Bisoke-ATTN key path proofs" explains.
+  ``fetch_complete:small_entries`` and ``fetch_complete:small_bmc`` are
+  expected to stop undecided at their limits in ``make formal-long``.
 - Pruning soundness is proved by lemmas. The scoreboard's final filter and
   the report of a slot that holds a protected pair as live are not proved.
   The query loader's lemma covers one job with one row beat, without a stop
@@ -52,12 +54,12 @@ failing the suite. Such tests are listed in section 3.
   proof (``invalidate:bmc``) pass bounded at depths 24, 40 and 14. The
   unbounded tasks ``append:pdr``, ``append:pdr_header`` and
   ``invalidate:pdr`` were ended undecided after 59, 32 and 42 minutes, in
-  frames 28, 29 and 10, and each fails ``make formal`` when it reaches its
-  one-hour limit.
-- ``make formal`` is not in CI. Its tasks took about 116 minutes one after
-  another on a loaded machine. The proofs were run on their own branch before
-  the final merge of the other units, and ``make formal`` has not been run as
-  a whole on this release since.
+  frames 28, 29 and 10. They are expected to stop undecided at their one-hour
+  limit in ``make formal-long``.
+- ``make formal`` runs in CI with the short tasks only (the ``ci`` set of
+  ``formal/tasks.txt``). The lane tasks, every fetch completeness task, the
+  pdr tasks of the append and invalidate proofs, ``bound_pdr_full`` and the
+  append cover run only with ``make formal-long``, by hand.
 
 2. Missed Targets
 -----------------

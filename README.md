@@ -56,7 +56,7 @@ register header is `sw/bsk_regs.h`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
 
 | Target | What it does |
@@ -74,7 +74,8 @@ make lint test elab mutants
 | `make pnr` | synthesis, place and route at two corners, and the equivalence check of the routed netlist, for each unit of the small build (outside CI) |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI, because it took 51 minutes in its last run) |
-| `make formal` | SymbiYosys proofs at small sizes (outside CI, because its tasks take longer than the CI budget, see `formal/README.rst`) |
+| `make formal` | SymbiYosys proofs at small sizes, the short tasks that CI runs (see `formal/README.rst`) |
+| `make formal-long` | the proof tasks that take longer than CI allows or are known to end undecided (outside CI) |
 | `make mutants` | one-line RTL mutants of the units that have joined |
 
 The simulator, synthesis, router and equivalence tools, their versions and
