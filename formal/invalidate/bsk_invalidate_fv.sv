@@ -5,8 +5,10 @@
 module bsk_invalidate_fv
   import bsk_pkg::*;
 #(
-    parameter int unsigned LINES = 2,
-    parameter int unsigned FILLS = 2
+    parameter int unsigned LINES     = 2,
+    parameter int unsigned FILLS     = 2,
+    parameter bit          DRAIN     = 1'b0,
+    parameter int unsigned DRAIN_MAX = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -255,6 +257,7 @@ module bsk_invalidate_fv
   // ==========================================================================
 
   logic [FILLS-1:0]                fill_open;
+  logic [FILLS-1:0]                fill_epoch;
   logic [FILLS-1:0]                fill_line;
   logic [FILLS-1:0][VERSION_W-1:0] fill_version;
   logic [FILL_W-1:0]               fill_head;
@@ -281,6 +284,7 @@ module bsk_invalidate_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_open    <= '0;
+      fill_epoch   <= '0;
       fill_line    <= '0;
       fill_version <= '0;
       fill_head    <= '0;
@@ -289,6 +293,7 @@ module bsk_invalidate_fv
     end else begin
       if (fill_rd.req_valid && fill_rd.req_ready) begin
         fill_open[fill_tail]    <= 1'b1;
+        fill_epoch[fill_tail]   <= epoch;
         fill_line[fill_tail]    <= fill_rd.req_addr[6];
         fill_version[fill_tail] <= version;
         fill_tail               <= fill_tail + 1'b1;
@@ -400,7 +405,7 @@ module bsk_invalidate_fv
   // Once an invalidate covering the watched entry has completed, no client
   // holds, and no port offers, a translation older than the table at its start
   always @(posedge clk) begin
-    if (reset_released && rst_n) begin
+    if (!DRAIN && reset_released && rst_n) begin
       for (int p = 0; p < PORTS; p++) begin
         for (int s = 0; s < SLOTS; s++) begin
           assert (!(held[p][s] && held_watch[p][s] && (held_version[p][s] < floor)));
@@ -413,9 +418,62 @@ module bsk_invalidate_fv
 
   // Reachability
   always @(posedge clk) begin
-    if (reset_released && rst_n) begin
+    if (!DRAIN && reset_released && rst_n) begin
       cover (inv_done && (floor != '0));
       cover (rsp_valid[0] && !rsp_fault[0] && (rsp_lpage[0] == watch) && (floor != '0));
+    end
+  end
+
+  // ==========================================================================
+  // Drain bound
+  // ==========================================================================
+
+  // The drain of the old epoch waits on memory for its fills, on the clients
+  // for the translations they hold or have not taken, and on the fault sink.
+  // Cycles of a running drain with none of these open are counted.
+  logic                       drain_running;
+  logic                       drain_waits;
+  logic [$clog2(DRAIN_MAX):0] drain_idle;
+
+  assign drain_running = u_xlate.u_inv.run_valid;
+
+  always_comb begin
+    drain_waits = fault.valid && !fault.ready;
+    for (int f = 0; f < FILLS; f++) begin
+      drain_waits = drain_waits || (fill_open[f] && (fill_epoch[f] != epoch));
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      drain_waits = drain_waits || (rsp_valid[p] && !rsp_ready[p] && (rsp_epoch[p] != epoch));
+      for (int s = 0; s < SLOTS; s++) begin
+        drain_waits = drain_waits || (held[p][s] && (held_epoch[p][s] != epoch));
+      end
+    end
+  end
+
+  // A flip that ends one drain starts the next, so the count restarts there
+  always_ff @(posedge clk) begin
+    if (!rst_n || !drain_running || drain_waits || u_xlate.u_inv.flip) begin
+      drain_idle <= '0;
+    end else if (drain_idle != '1) begin
+      drain_idle <= drain_idle + 1'b1;
+    end
+  end
+
+  logic drain_waited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !drain_running || u_xlate.u_inv.flip) begin
+      drain_waited <= 1'b0;
+    end else if (drain_waits) begin
+      drain_waited <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (DRAIN && reset_released && rst_n) begin
+      assert (!drain_running || (drain_idle < DRAIN_MAX));
+      cover (drain_running && (drain_idle == DRAIN_MAX - 1));
+      cover (u_xlate.u_inv.run_drained && drain_waited);
     end
   end
 

@@ -3,35 +3,40 @@
 # ============================================================================
 
 [tasks]
-bmc
-pdr
-cover
+bmc         bounded
+pdr         unbounded
+cover       reach
+drain       drain bounded
+drain_pdr   drain unbounded
+drain_cover drain reach
 
 [options]
 timeout 3600
-bmc: mode bmc
+bounded: mode bmc
 bmc: depth 14
-cover: mode cover
+drain: depth 14
+reach: mode cover
 cover: depth 14
-pdr: mode prove
+unbounded: mode prove
 
 [engines]
-bmc: smtbmc bitwuzla
-pdr: abc pdr
-cover: smtbmc bitwuzla
+bounded: smtbmc bitwuzla
+unbounded: abc pdr
+reach: smtbmc bitwuzla
 
 [script]
-read_slang --top bsk_invalidate_fv bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_xlate_if.sv bsk_fault_if.sv bsk_job_err_if.sv bsk_xlate_inv.sv bsk_xlate_lookup.sv bsk_xlate_events.sv bsk_bt_xlate.sv bsk_invalidate_fv.sv
+~drain: read_slang --top bsk_invalidate_fv bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_xlate_if.sv bsk_fault_if.sv bsk_job_err_if.sv bsk_xlate_inv.sv bsk_xlate_lookup.sv bsk_xlate_events.sv bsk_bt_xlate.sv bsk_invalidate_fv.sv
+drain: read_slang --top bsk_invalidate_fv -G DRAIN=1 bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_xlate_if.sv bsk_fault_if.sv bsk_job_err_if.sv bsk_xlate_inv.sv bsk_xlate_lookup.sv bsk_xlate_events.sv bsk_bt_xlate.sv bsk_invalidate_fv.sv
 prep -top bsk_invalidate_fv
 
 # Bit-blast before the AIG is written. Techmap leaves x bits for indices out
 # of range, which the AIG writer refuses, so they are made free inputs.
-pdr: flatten
-pdr: memory_map
-pdr: opt -full
-pdr: techmap
-pdr: opt -fast
-pdr: setundef -anyseq
+unbounded: flatten
+unbounded: memory_map
+unbounded: opt -full
+unbounded: techmap
+unbounded: opt -fast
+unbounded: setundef -anyseq
 
 [files]
 rtl/pkg/bsk_pkg.sv
