@@ -36,6 +36,42 @@ case "$fault" in
     old="assign push = load_valid && (load_stream == STREAM_W'(s));"
     new="assign push = load_valid && ((load_stream ^ STREAM_W'(load_meta.kind == CL_VALUE)) == STREAM_W'(s));"
     ;;
+  loader_stop)
+    # The sum pipeline runs on after a stop, so its last row write can
+    # raise valid for a stopped job
+    source=rtl/lane/bsk_query_loader.sv
+    proof=soundness
+    tasks="loader loader_bmc"
+    old="    if (!rst_n || job.start || job.stop) begin
+      sum_row    <= '0;"
+    new="    if (!rst_n || job.start) begin
+      sum_row    <= '0;"
+    ;;
+  loader_error)
+    # A read error of the row beat is not recorded
+    source=rtl/lane/bsk_query_loader.sv
+    proof=soundness
+    tasks="loader loader_bmc"
+    old="      read_error  <= read_error || query_rd.rsp_err;"
+    new="      read_error  <= read_error;"
+    ;;
+  report)
+    # The slot report leaves lane 0 out, so a slot whose only live pair is
+    # in lane 0 is reported dead
+    source=rtl/lane/bsk_lane_array.sv
+    proof=soundness
+    tasks="lanes_max lanes_max_bmc"
+    old="      slot_live_7 <= (live_out_6 != '0);"
+    new="      slot_live_7 <= (live_out_6[LANES-1:1] != '0);"
+    ;;
+  drain)
+    # The drain also waits for the new epoch's count to reach zero
+    source=rtl/xlate/bsk_xlate_inv.sv
+    proof=invalidate
+    tasks="drain"
+    old="assign run_drained = run_valid && (epoch_count[!epoch] == '0);"
+    new="assign run_drained = run_valid && (epoch_count[!epoch] == '0) && (epoch_count[epoch] == '0);"
+    ;;
   *)
     echo "plant_fault: unknown fault $fault"
     exit 2

@@ -171,6 +171,29 @@ module bsk_lane_max_fv
     end
   end
 
+  // Slot report: live when any lane of the slot left stage 6 live
+  logic any_live_7;
+  logic any_live_8;
+
+  always_ff @(posedge clk) begin
+    if (u_lane_array.advance) begin
+      any_live_7 <= (u_lane_array.live_out_6 != '0);
+      any_live_8 <= any_live_7;
+    end
+  end
+
+  always_comb begin
+    if (!first_cycle && rst_n) begin
+      assert (u_lane_array.slot_live_7 == any_live_7);
+      assert (u_lane_array.slot_live_8 == any_live_8);
+      if (beat_result.valid) begin
+        assert (beat_result.live == any_live_8);
+        assert (beat_result.finished
+                == (any_live_8 && u_lane_array.stage_item[8].plane == PLANE_W'(KBITS - 1)));
+      end
+    end
+  end
+
   always_comb begin
     if (!first_cycle && rst_n) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin

@@ -5,17 +5,21 @@
 module bsk_query_loader_fv
   import bsk_pkg::*;
 #(
-  parameter int unsigned GROUP = 8,
-  parameter int unsigned H     = 4,
-  parameter int unsigned KBITS = 4
+  parameter int unsigned GROUP      = 8,
+  parameter int unsigned H          = 4,
+  parameter int unsigned KBITS      = 4,
+  parameter bit          INVARIANTS = 1'b1
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
 
+  input  logic                  start_in,
+  input  logic                  stop_in,
   input  logic [7:0]            group_size_in,
   input  logic [31:0]           context_in,
   input  logic [GROUP-1:0][31:0] position_in,
   input  logic [DATA_W-1:0]     row_data_in,
+  input  logic                  row_err_in,
   input  logic                  req_ready_in,
   input  logic                  rsp_go,
 
@@ -48,27 +52,55 @@ module bsk_query_loader_fv
     end
   end
 
+  // ==========================================================================
+  // Jobs: started while the loader is idle, stopped at any time
+  // ==========================================================================
+
+  logic                   start;
+  logic                   stop;
+  logic                   loader_idle;
+  logic                   job_live;
+  logic                   started;
   logic [7:0]             group_size;
   logic [31:0]            context_length;
   logic [GROUP-1:0][31:0] position;
-  logic [DATA_W-1:0]      row_data;
+
+  assign start = rst_n && start_in;
+  assign stop  = rst_n && stop_in;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      group_size     <= group_size_in;
-      context_length <= context_in;
-      position       <= position_in;
-      row_data       <= row_data_in;
+      job_live <= 1'b0;
+      started  <= 1'b0;
+    end else if (stop) begin
+      job_live <= 1'b0;
+    end else if (start) begin
+      job_live <= 1'b1;
+      started  <= 1'b1;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (start) begin
+      group_size     <= group_size_in;
+      context_length <= context_in;
+      position       <= position_in;
+    end
+  end
+
+  // A cluster starts a job only when every unit is idle, and a stop never
+  // comes with a start
   always @(posedge clk) begin
     if (rst_n) begin
-      assume (group_size >= 8'd1 && group_size <= 8'(GROUP));
-      assume (context_length >= 32'd1 && context_length <= 32'(MAX_CONTEXT));
-      for (int row = 0; row < GROUP; row++) begin
-        if (row < int'(group_size)) begin
-          assume (position[row] < context_length);
+      assume (!(start_in && stop_in));
+      if (start_in) begin
+        assume (loader_idle);
+        assume (group_size_in >= 8'd1 && group_size_in <= 8'(GROUP));
+        assume (context_in >= 32'd1 && context_in <= 32'(MAX_CONTEXT));
+        for (int row = 0; row < GROUP; row++) begin
+          if (row < int'(group_size_in)) begin
+            assume (position_in[row] < context_in);
+          end
         end
       end
     end
@@ -86,8 +118,6 @@ module bsk_query_loader_fv
     .KBITS(KBITS)
   ) query ();
 
-  logic loader_idle;
-
   bsk_query_loader #(
     .GROUP(GROUP),
     .H_MAX(H),
@@ -101,43 +131,38 @@ module bsk_query_loader_fv
     .idle    (loader_idle)
   );
 
-  logic started;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      started <= 1'b0;
-    end else begin
-      started <= 1'b1;
-    end
-  end
-
-  assign job.start = rst_n && !started;
-  assign job.stop  = 1'b0;
+  assign job.start = start;
+  assign job.stop  = stop;
 
   always_comb begin
     job.job                     = '0;
     job.job.desc.head_dim       = 8'd128;
-    job.job.desc.group_size     = group_size;
-    job.job.desc.context_length = context_length;
+    job.job.desc.group_size     = group_size_in;
+    job.job.desc.context_length = context_in;
     for (int row = 0; row < GROUP; row++) begin
-      job.job.positions[row] = position[row];
+      job.job.positions[row] = position_in[row];
     end
   end
 
   // ==========================================================================
-  // Row read, one beat
+  // Row read, one beat, dropped by the read path on a stop
   // ==========================================================================
 
   typedef enum logic [1:0] {
-    ROWS_WAIT = 2'd0,
-    ROWS_SEND = 2'd1,
-    ROWS_DONE = 2'd2
+    ROWS_IDLE = 2'd0,
+    ROWS_WAIT = 2'd1,
+    ROWS_SEND = 2'd2,
+    ROWS_DONE = 2'd3
   } rows_state_e;
 
-  rows_state_e rows_state;
+  rows_state_e       rows_state;
+  logic [DATA_W-1:0] row_data;
+  logic              row_err;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || stop) begin
+      rows_state <= ROWS_IDLE;
+    end else if (start) begin
       rows_state <= ROWS_WAIT;
     end else begin
       unique case (rows_state)
@@ -152,17 +177,23 @@ module bsk_query_loader_fv
           end
         end
         default: begin
-          rows_state <= ROWS_DONE;
         end
       endcase
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (query_rd.rsp_valid) begin
+      row_data <= row_data_in;
+      row_err  <= row_err_in;
+    end
+  end
+
   assign query_rd.req_ready = (rows_state == ROWS_WAIT) && req_ready_in;
-  assign query_rd.rsp_valid = (rows_state == ROWS_SEND) && rsp_go;
-  assign query_rd.rsp_data  = row_data;
+  assign query_rd.rsp_valid = (rows_state == ROWS_SEND) && rsp_go && !stop;
+  assign query_rd.rsp_data  = row_data_in;
   assign query_rd.rsp_last  = 1'b1;
-  assign query_rd.rsp_err   = 1'b0;
+  assign query_rd.rsp_err   = row_err_in;
   assign query_rd.rsp_tag   = '0;
 
   always @(posedge clk) begin
@@ -233,6 +264,7 @@ module bsk_query_loader_fv
   always @(posedge clk) begin
     if (rst_n && query.valid && !valid_last) begin
       assert (query.h128);
+      assert (!row_err);
       assert (query.visible_max == expected_max);
       for (int row = 0; row < GROUP; row++) begin
         assert (query.visible_end[row] == expected_end[row]);
@@ -254,11 +286,34 @@ module bsk_query_loader_fv
       assert (query.q == q_last && query.ub_margin == ub_last && query.lb_margin == lb_last);
       assert (query.visible_end == end_last && query.visible_max == max_last);
     end
+    if (rst_n && query.valid) begin
+      assert (job_live && !row_err);
+    end
+  end
+
+  // Jobs seen, for the covers
+  logic [1:0] jobs_started;
+  logic       stopped_once;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jobs_started <= '0;
+      stopped_once <= 1'b0;
+    end else begin
+      if (start && jobs_started != 2'd3) begin
+        jobs_started <= jobs_started + 2'd1;
+      end
+      if (stop && job_live) begin
+        stopped_once <= 1'b1;
+      end
+    end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       cover (query.valid && group_size == 8'd3);
+      cover (query.valid && stopped_once && jobs_started == 2'd3);
+      cover (u_query_loader.state == 3'd4 && row_err && !query.valid);
     end
   end
 
@@ -277,12 +332,13 @@ module bsk_query_loader_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       just_started <= 1'b0;
-      phase        <= '0;
     end else begin
       just_started <= job.start;
-      if (rows_state == ROWS_DONE && phase != 5'(PHASE_DONE)) begin
-        phase <= phase + 5'd1;
-      end
+    end
+    if (!rst_n || start || stop) begin
+      phase <= '0;
+    end else if (rows_state == ROWS_DONE && phase != 5'(PHASE_DONE)) begin
+      phase <= phase + 5'd1;
     end
   end
 
@@ -299,23 +355,28 @@ module bsk_query_loader_fv
     end
   end
 
+  // The bounded task leaves the invariants out, so that a fault shows as a
+  // failed property
   always_comb begin
-    if (!first_cycle && rst_n) begin
-      // Load sequence against the row read
-      assert (rows_state != 2'd3 && u_query_loader.state <= 3'd4);
-      assert (started || (u_query_loader.state == 3'd0 && rows_state == ROWS_WAIT));
-      assert (!started || u_query_loader.state != 3'd0);
-      assert ((u_query_loader.state == 3'd1) == (started && rows_state == ROWS_WAIT));
+    if (INVARIANTS && !first_cycle && rst_n) begin
+      // Load sequence against the jobs and the row read
+      assert (u_query_loader.state <= 3'd4);
+      assert (job_live == (rows_state != ROWS_IDLE));
+      assert (!job_live || started);
+      assert ((u_query_loader.state == 3'd0) == (rows_state == ROWS_IDLE));
+      assert ((u_query_loader.state == 3'd1) == (rows_state == ROWS_WAIT));
       assert ((u_query_loader.state == 3'd2) == (rows_state == ROWS_SEND));
       assert ((u_query_loader.state == 3'd3) == (rows_state == ROWS_DONE && phase < 5'(PHASE_DONE)));
       assert ((u_query_loader.state == 3'd4) == (rows_state == ROWS_DONE && phase == 5'(PHASE_DONE)));
       assert (rows_state == ROWS_DONE || phase == '0);
-      assert (!just_started || (started && u_query_loader.state == 3'd1));
+      assert (phase <= 5'(PHASE_DONE));
+      assert (!just_started || (job_live && u_query_loader.state == 3'd1));
       assert (u_query_loader.clear_row == {GROUP{just_started}});
-      assert (!u_query_loader.read_error);
-      assert (u_query_loader.beat_number == ((rows_state == ROWS_DONE) ? 9'd1 : 9'd0));
-      assert (query.valid == (u_query_loader.state == 3'd4));
-      assert (!valid_last || query.valid);
+      if (rows_state != ROWS_IDLE) begin
+        assert (u_query_loader.read_error == (rows_state == ROWS_DONE && row_err));
+        assert (u_query_loader.beat_number == ((rows_state == ROWS_DONE) ? 9'd1 : 9'd0));
+      end
+      assert (query.valid == (u_query_loader.state == 3'd4 && !row_err));
 
       // Job fields
       if (started) begin
@@ -323,6 +384,13 @@ module bsk_query_loader_fv
         assert (u_query_loader.h128 && query.h128);
         assert (u_query_loader.context_length == CONTEXT_W'(context_length));
         assert (u_query_loader.position == position);
+        assert (group_size >= 8'd1 && group_size <= 8'(GROUP));
+        assert (context_length >= 32'd1 && context_length <= 32'(MAX_CONTEXT));
+        for (int row = 0; row < GROUP; row++) begin
+          if (row < int'(group_size)) begin
+            assert (position[row] < context_length);
+          end
+        end
       end
 
       // Rows, sum stages and the margin table once the beat is in
@@ -359,25 +427,24 @@ module bsk_query_loader_fv
           assert (BOUND_W'(u_query_loader.positive_sum) == positive_sum[u_query_loader.sum_row_stage[3]]);
           assert (BOUND_W'(u_query_loader.negative_sum) == negative_sum[u_query_loader.sum_row_stage[3]]);
         end
-      end
-
-      for (int row = 0; row < GROUP; row++) begin
-        if (row < written) begin
-          assert (query.visible_end[row] == expected_end[row]);
-          for (int plane = 0; plane < KBITS; plane++) begin
-            assert ($signed(query.ub_margin[row][plane])
-                    == (positive_sum[row] <<< (KBITS - 1 - plane)) - positive_sum[row]);
-            assert ($signed(query.lb_margin[row][plane])
-                    == (negative_sum[row] <<< (KBITS - 1 - plane)) - negative_sum[row]);
+        for (int row = 0; row < GROUP; row++) begin
+          if (row < written) begin
+            assert (query.visible_end[row] == expected_end[row]);
+            for (int plane = 0; plane < KBITS; plane++) begin
+              assert ($signed(query.ub_margin[row][plane])
+                      == (positive_sum[row] <<< (KBITS - 1 - plane)) - positive_sum[row]);
+              assert ($signed(query.lb_margin[row][plane])
+                      == (negative_sum[row] <<< (KBITS - 1 - plane)) - negative_sum[row]);
+            end
           end
         end
       end
-      if (started) begin
+      if (job_live) begin
         assert (query.visible_max == written_max);
       end
 
       // Values held once valid
-      if (valid_last) begin
+      if (valid_last && query.valid) begin
         assert (query.q == q_last && query.ub_margin == ub_last && query.lb_margin == lb_last);
         assert (query.visible_end == end_last && query.visible_max == max_last);
       end

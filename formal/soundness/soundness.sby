@@ -14,6 +14,8 @@ loader           ldr    induction
 lanes_cover      lanes  cover
 threshold_cover  thr    cover
 loader_cover     ldr    cover
+lanes_max_bmc    maxtree bmc
+loader_bmc       ldr    bmc
 
 [options]
 pdr: mode prove
@@ -21,14 +23,18 @@ induction: mode prove
 induction: depth 1
 ldr: timeout 3600
 cover: mode cover
+bmc: mode bmc
+lanes_max_bmc: depth 12
+loader_bmc: depth 24
 lanes_cover: depth 16
 threshold_cover: depth 12
-loader_cover: depth 20
+loader_cover: depth 30
 
 [engines]
 pdr: abc pdr
 induction: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+bmc: smtbmc bitwuzla
 
 [script]
 margin: read_slang --top bsk_margin_fv bsk_pkg.sv bsk_margin_fv.sv
@@ -49,7 +55,9 @@ thr: read_slang --top bsk_threshold_ind_fv bsk_pkg.sv bsk_job_if.sv bsk_lb_if.sv
 thr: prep -top bsk_threshold_ind_fv
 thr: memory_map
 thr: opt -fast
-ldr: read_slang --top bsk_query_loader_fv bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_query_if.sv bsk_query_loader.sv bsk_query_loader_fv.sv
+loader: read_slang --top bsk_query_loader_fv bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_query_if.sv bsk_query_loader.sv bsk_query_loader_fv.sv
+loader_cover: read_slang --top bsk_query_loader_fv bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_query_if.sv bsk_query_loader.sv bsk_query_loader_fv.sv
+loader_bmc: read_slang --top bsk_query_loader_fv -G INVARIANTS=0 bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_query_if.sv bsk_query_loader.sv bsk_query_loader_fv.sv
 ldr: prep -top bsk_query_loader_fv
 
 [files]
