@@ -36,6 +36,14 @@ case "$fault" in
     old="assign push = load_valid && (load_stream == STREAM_W'(s));"
     new="assign push = load_valid && ((load_stream ^ STREAM_W'(load_meta.kind == CL_VALUE)) == STREAM_W'(s));"
     ;;
+  stale)
+    # Buffer entry 0 stays valid after it is read
+    source=rtl/fetch/bsk_rob.sv
+    proof=fetch_complete
+    tasks="small_entry0"
+    old="        entry_valid[read_addr] <= 1'b0;"
+    new="        entry_valid[read_addr] <= (read_addr == '0) && entry_valid[read_addr];"
+    ;;
   loader_stop)
     # The sum pipeline runs on after a stop, so its last row write can
     # raise valid for a stopped job

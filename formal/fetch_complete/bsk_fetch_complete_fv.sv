@@ -19,6 +19,7 @@ module bsk_fetch_complete_fv
   parameter int unsigned REORDER_BEATS = ROB_BEATS,
   parameter bit          INVARIANTS    = 1'b1,
   parameter int unsigned GROUP         = 0,
+  parameter int          ENTRY         = -1,
   parameter int unsigned READ_ID_W     = $clog2(READ_IDS),
   parameter int unsigned BEAT_DATA_W   = DATA_W,
   parameter int unsigned BURST_BEATS   = MAX_BURST_BEATS
@@ -909,6 +910,12 @@ module bsk_fetch_complete_fv
     logic [GROUPS-1:0] group_checked;
     logic [GROUPS-1:0] group_ok_before;
 
+    // With ENTRY set, the entries group asserts that buffer entry alone and
+    // assumes the others for the cycle before, as for the groups
+    logic [REORDER_BEATS-1:0] entry_ok;
+    logic [REORDER_BEATS-1:0] entry_ok_before;
+    logic [REORDER_BEATS-1:0] entry_checked;
+
     assign group_ok      = {progress_ok, watch_ok, stages_ok, entries_ok, windows_ok, ids_ok};
     assign group_checked = (GROUP == 0) ? '1 : GROUPS'(1) << (GROUP - 1);
     assign {check_progress, check_watch, check_stages, check_entries, check_windows, check_ids}
@@ -916,6 +923,16 @@ module bsk_fetch_complete_fv
 
     always_ff @(posedge clk) begin
       group_ok_before <= group_ok;
+      entry_ok_before <= entry_ok;
+    end
+
+    always_comb begin
+      for (int a = 0; a < REORDER_BEATS; a++) begin
+        entry_checked[a] = check_entries && (ENTRY < 0 || a == ENTRY);
+        if (check_entries && !entry_checked[a]) begin
+          assume (entry_ok_before[a]);
+        end
+      end
     end
 
     always_comb begin
@@ -1119,8 +1136,10 @@ module bsk_fetch_complete_fv
     end
 
     // Every buffer entry belongs to the unread window of its burst
+    assign entries_ok = &entry_ok;
+
     always_comb begin
-      entries_ok = 1'b1;
+      entry_ok = '1;
       if (rst_n) begin
         for (int a = 0; a < REORDER_BEATS; a++) begin
           logic [STREAM_W-1:0]     stream;
@@ -1132,15 +1151,15 @@ module bsk_fetch_complete_fv
           distance = COUNT_W'(offset);
           owner    = entry_id[a];
           if (entry_valid[a]) begin
-            `BSK_INVARIANT(check_entries, entries_ok, id_waiting[owner] && id_stream_ref[owner] == stream)
-            `BSK_INVARIANT(check_entries, entries_ok, id_gap[owner] <= distance && distance < id_gap[owner] + COUNT_W'(id_unread[owner]))
-            `BSK_INVARIANT(check_entries, entries_ok, COUNT_W'(entry_index[a]) == COUNT_W'(id_read[owner]) + distance - id_gap[owner])
-            `BSK_INVARIANT(check_entries, entries_ok, BEAT_CNT_W'(entry_index[a]) < id_written[owner])
+            `BSK_INVARIANT(entry_checked[a], entry_ok[a], id_waiting[owner] && id_stream_ref[owner] == stream)
+            `BSK_INVARIANT(entry_checked[a], entry_ok[a], id_gap[owner] <= distance && distance < id_gap[owner] + COUNT_W'(id_unread[owner]))
+            `BSK_INVARIANT(entry_checked[a], entry_ok[a], COUNT_W'(entry_index[a]) == COUNT_W'(id_read[owner]) + distance - id_gap[owner])
+            `BSK_INVARIANT(entry_checked[a], entry_ok[a], BEAT_CNT_W'(entry_index[a]) < id_written[owner])
           end
           if (32'(offset) == 0) begin
-            `BSK_INVARIANT(check_entries, entries_ok, u_rob.head_valid[stream] == entry_valid[a])
+            `BSK_INVARIANT(entry_checked[a], entry_ok[a], u_rob.head_valid[stream] == entry_valid[a])
             if (entry_valid[a]) begin
-              `BSK_INVARIANT(check_entries, entries_ok, u_rob.head_id[stream] == entry_id[a]
+              `BSK_INVARIANT(entry_checked[a], entry_ok[a], u_rob.head_id[stream] == entry_id[a]
                              && u_rob.head_index[stream] == entry_index[a]
                              && u_rob.head_err[stream] == entry_err[a])
             end
@@ -1149,7 +1168,7 @@ module bsk_fetch_complete_fv
             if (id_waiting[id] && id_stream_ref[id] == stream && id_gap[id] <= distance
                 && distance < id_gap[id] + COUNT_W'(id_unread[id])
                 && COUNT_W'(id_read[id]) + distance - id_gap[id] < COUNT_W'(id_written[id])) begin
-              `BSK_INVARIANT(check_entries, entries_ok, entry_valid[a] && entry_id[a] == READ_ID_W'(id))
+              `BSK_INVARIANT(entry_checked[a], entry_ok[a], entry_valid[a] && entry_id[a] == READ_ID_W'(id))
             end
           end
         end
