@@ -310,7 +310,7 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/
 # undecided at its limit fails unless the known issues name it.
 FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_JOBS   ?= 2
-FORMAL_FAULTS ?= twice stream stale loader_stop loader_error report drain
+FORMAL_FAULTS ?= twice stream stale loader_stop loader_error report bank drain
 
 .PHONY: formal formal-long formal-faults
 

@@ -72,6 +72,14 @@ case "$fault" in
     old="      slot_live_7 <= (live_out_6 != '0);"
     new="      slot_live_7 <= (live_out_6[LANES-1:1] != '0);"
     ;;
+  bank)
+    # The final filter reads bank 0 for every slot
+    source=rtl/sb/bsk_scoreboard.sv
+    proof=soundness
+    tasks="filter"
+    old="      pipe_bank_q       <= retire_slot[0];"
+    new="      pipe_bank_q       <= 1'b0;"
+    ;;
   drain)
     # The drain also waits for the new epoch's count to reach zero
     source=rtl/xlate/bsk_xlate_inv.sv

@@ -15,6 +15,8 @@ lanes_cover      lanes  cover
 threshold_cover  thr    cover
 loader_cover     ldr    cover
 lanes_max_bmc    maxtree bmc
+filter           sbf    bmc
+filter_cover     sbf    cover
 loader_bmc       ldr    bmc
 
 [options]
@@ -26,6 +28,7 @@ cover: mode cover
 bmc: mode bmc
 lanes_max_bmc: depth 12
 loader_bmc: depth 24
+sbf: depth 16
 lanes_cover: depth 16
 threshold_cover: depth 12
 loader_cover: depth 30
@@ -59,6 +62,10 @@ loader: read_slang --top bsk_query_loader_fv bsk_pkg.sv bsk_job_if.sv bsk_rd_if.
 loader_cover: read_slang --top bsk_query_loader_fv bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_query_if.sv bsk_query_loader.sv bsk_query_loader_fv.sv
 loader_bmc: read_slang --top bsk_query_loader_fv -G INVARIANTS=0 bsk_pkg.sv bsk_job_if.sv bsk_rd_if.sv bsk_query_if.sv bsk_query_loader.sv bsk_query_loader_fv.sv
 ldr: prep -top bsk_query_loader_fv
+sbf: read_slang --top bsk_sb_filter_fv bsk_pkg.sv bsk_job_if.sv bsk_sb_port_if.sv bsk_slot_if.sv bsk_retire_if.sv bsk_tile_ctrl_if.sv bsk_surv_if.sv bsk_ram_1r1w.sv bsk_sb_slot_pool.sv bsk_scoreboard.sv bsk_sb_filter_fv.sv
+sbf: prep -top bsk_sb_filter_fv
+sbf: memory_map
+sbf: opt -fast
 
 [files]
 rtl/pkg/bsk_pkg.sv
@@ -70,6 +77,11 @@ rtl/if/bsk_sb_port_if.sv
 rtl/if/bsk_lb_if.sv
 rtl/if/bsk_beat_result_if.sv
 rtl/if/bsk_tile_ctrl_if.sv
+rtl/if/bsk_slot_if.sv
+rtl/if/bsk_retire_if.sv
+rtl/if/bsk_surv_if.sv
+rtl/sb/bsk_sb_slot_pool.sv
+rtl/sb/bsk_scoreboard.sv
 rtl/lane/bsk_lane_tree.sv
 rtl/lane/bsk_lane_array.sv
 rtl/common/bsk_ram_1r1w.sv
@@ -80,3 +92,4 @@ formal/soundness/bsk_lane_bound_fv.sv
 formal/soundness/bsk_lane_max_fv.sv
 formal/soundness/bsk_threshold_ind_fv.sv
 formal/soundness/bsk_query_loader_fv.sv
+formal/soundness/bsk_sb_filter_fv.sv
