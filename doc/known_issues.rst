@@ -27,35 +27,39 @@ failing the suite. Such tests are listed in section 3.
 - The quiesce, abort and fence bounds (``make formal``, tasks of
   ``quiesce.sby``) hold for queue control and dispatch only, with the
   descriptor fetch, arbiter and record writer replaced by assumptions. The
-  invalidate drain has no bound in any proof. The simulation checker of the
-  command processor holds the quiesce bound, but not the abort or fence
-  bound.
-- Fetch completeness (``make formal``, tasks of ``fetch_complete.sby``) is not
-  proved. The induction is split into one task per invariant group, at 1
-  stream, 2 read IDs, 16 reorder beats and 2 data bits (``small_*``) and at 2
-  streams and 32 beats (``large_*``). Five of the six ``small`` tasks pass,
-  and ``small_entries`` stayed undecided. Yices was stopped by its 50-minute
-  timeout on the harness's branch and by the task's one-hour timeout on the
-  merged release, with the base case passed, and runs with Bitwuzla, with the group split in two and with a
-  seventh group that places every entry by its burst's base were stopped by
-  hand after 17 to 50 minutes. Four ``large`` tasks pass, and
-  ``large_entries`` and ``large_watch`` were not run. ABC's pdr without the
-  invariants was stopped undecided after 27 minutes. ``small_bmc`` found no
-  failure in steps 0 to 14 before its timeout and ``large_bmc`` was not run,
-  and no depth reached covers every behaviour at these sizes, as section
-  "Fetch completeness" of "Bisoke-ATTN key path proofs" explains.
-  ``fetch_complete:small_entries`` and ``fetch_complete:small_bmc`` are
-  expected to stop undecided at their limits in ``make formal-long``.
-- Pruning soundness is proved by lemmas. The scoreboard's final filter and
-  the report of a slot that holds a protected pair as live are not proved.
-  The query loader's lemma covers one job with one row beat, without a stop
-  or a read error.
+  simulation checker of the command processor holds the quiesce bound, but
+  not the abort or fence bound.
+- The invalidate drain bound (``make formal``, task ``invalidate:drain``,
+  the drain ends at most one cycle after its last wait on memory, the
+  clients or the fault sink) is proved by BMC to 14 cycles only, and no
+  simulation checker holds it. ``invalidate:drain_pdr`` was run only with an
+  earlier form of the harness, stopped undecided after 12 minutes, and is
+  expected to stop undecided at its limit in ``make formal-long``.
+- Fetch completeness (``make formal-long``, tasks of ``fetch_complete.sby``)
+  is proved only at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits,
+  by 1-induction split into five group tasks and sixteen entry tasks
+  (``small_entry0`` to ``small_entry15``). It was proved on the RTL of this
+  release, before the per-stream reorder reservation of the reorder buffer
+  and AR issue, and must be run again on the RTL that carries that change.
+  At 2 streams and 32 beats it is not proved: ``large_watch`` and the
+  tasks ``large_entry0`` to ``large_entry31`` were never run, and the other
+  four groups passed only in an earlier round on earlier RTL. ``small_bmc``
+  found no failure in steps 0 to 14 in an earlier round and was not run
+  again, and ``large_bmc`` was never run. ``fetch_complete:small_bmc`` is
+  expected to stop undecided at its limit in ``make formal-long``.
+- Pruning soundness is proved by lemmas. The scoreboard's final filter
+  lemma (``make formal-long``, task ``soundness:filter``) is checked by BMC
+  to 16 cycles only, at 4 slots and for one watched lane.
+  The query loader's lemma covers any sequence of jobs, stops and read
+  errors, but only one row beat at head dimension 128.
 - The append proof (``append:prove``, ``append:deep``) and the invalidate
-  proof (``invalidate:bmc``) pass bounded at depths 24, 40 and 14. The
-  unbounded tasks ``append:pdr``, ``append:pdr_header`` and
-  ``invalidate:pdr`` were ended undecided after 59, 32 and 42 minutes, in
-  frames 28, 29 and 10. They are expected to stop undecided at their one-hour
-  limit in ``make formal-long``.
+  proof (``invalidate:bmc``) pass bounded at depths 24, 40 and 14, and
+  neither is proved unbounded. The unbounded tasks ``append:pdr``,
+  ``append:pdr_header`` and ``invalidate:pdr`` were ended undecided after 59,
+  32 and 42 minutes, in frames 28, 29 and 10, in an earlier round, and were
+  not run again. No strengthening invariants were written for either
+  harness. They are expected to stop undecided at their one-hour limit in
+  ``make formal-long``.
 - ``make formal`` runs in CI with the short tasks only (the ``ci`` set of
   ``formal/tasks.txt``). The lane tasks, every fetch completeness task, the
   pdr tasks of the append and invalidate proofs, ``bound_pdr_full`` and the

@@ -74,7 +74,7 @@ make lint test elab mutants formal
 | `make pnr` | synthesis, place and route at two corners, and the equivalence check of the routed netlist, for each unit of the small build (outside CI) |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI, because it took 51 minutes in its last run) |
-| `make formal` | SymbiYosys proofs at small sizes, the short tasks that CI runs (see `formal/README.rst`) |
+| `make formal` | SymbiYosys proofs at small sizes, the short tasks that CI runs (19 tasks, 8.7 CPU-minutes in the last run; see `formal/README.rst`) |
 | `make formal-long` | the proof tasks that take longer than CI allows or are known to end undecided (outside CI) |
 | `make mutants` | one-line RTL mutants of the units that have joined |
 
@@ -106,12 +106,12 @@ targets are listed unchanged; misses and unbuilt features are in
 | RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.3% branch, 70 of 77 cover points (the 7 missed belong to formal harnesses run in simulation, see known issues) |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 85, abort 167, invalidate 452 cycles |
 | Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs of 3 cases |
-| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | not proved: at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits, five of the six induction groups pass (tasks `small_ids`, `small_windows`, `small_stages`, `small_watch`, `small_progress`), and `small_entries` stayed undecided after 50 minutes; with two streams four groups pass and two were not run (see known issues) |
-| Pruning soundness proof, same sizes | proved | `make formal` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum, threshold bound and query loader by 1-induction, margin by pdr |
+| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal-long` | proved at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits by 1-induction in 21 tasks (five invariant groups and the entries group split by buffer entry), on the RTL before the per-stream reorder reservation; not proved with two streams, where `large_watch` and the entry tasks were not run (see known issues) |
+| Pruning soundness proof, same sizes | proved | `make formal`, `make formal-long` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum and slot report, threshold bound and query loader (several jobs, stops and read errors) by 1-induction, margin by pdr; the scoreboard's final filter only by BMC to 16 cycles (see known issues) |
 | No job sees a mix of old and new settings | proved | `make formal` | proved by 1-induction with 2 clusters and 2 queues, and with 4 clusters and 8 queues |
-| A quiesce finishes within a bound | proved | `make formal` | proved by pdr on queue control and dispatch with 2 clusters and 2 queues, and with 2 clusters and 8 queues: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop); a record waiting on the write channel is no longer a wait. An abort of the same queue (which may also wait on the record slot) and a cluster fence are proved to the same bound; the invalidate drain is not bounded (see known issues) |
-| Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40 |
-| Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes (see known issues) |
+| A quiesce finishes within a bound | proved | `make formal`, `make formal-long` | proved by pdr on queue control and dispatch with 2 clusters and 2 queues, and with 2 clusters and 8 queues: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop); a record waiting on the write channel is no longer a wait. An abort of the same queue (which may also wait on the record slot) and a cluster fence are proved to the same bound. The invalidate drain ends at most one cycle after its last wait on memory, the clients or the fault sink, by BMC to 14 cycles only (see known issues) |
+| Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40; the pdr tasks were stopped undecided in an earlier round and were not rerun (see known issues) |
+| Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes in an earlier round and was not rerun (see known issues) |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 56 rows: 55 killed, 1 waived with its reason (30 drawn first, 26 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test, a draw over the split writeback and the header hold) |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 299 ps to spare (2,305 ps). The static report before placement still shows negative slack in seven units and in the append unit at the top level (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 7 s, 1.7 GiB |
