@@ -71,19 +71,21 @@ module tb_soundness_fv;
       .pruned_any   (pruned_any[job])
     );
 
-    // Job constants, legal by the descriptor checks
+    // Job constants, legal by the descriptor checks. Job 3 takes the extreme
+    // elements, whose equal scores never prune, so that job 1, the only one
+    // with two tiles and lookahead, can prune.
     initial begin
       group_size_in = 8'(1 + $urandom % GROUP);
       context_in    = 32'(1 + $urandom % TOKENS);
       for (int row = 0; row < GROUP; row++) begin
         position_in[row] = 32'($urandom % context_in);
         for (int h = 0; h < H; h++) begin
-          query_in[row][h] = (job == 1) ? 12'h800 : Q_W'($urandom);
+          query_in[row][h] = (job == 3) ? 12'h800 : Q_W'($urandom);
         end
       end
       for (int token = 0; token < TOKENS; token++) begin
         for (int h = 0; h < H; h++) begin
-          key_in[token][h] = (job == 1) ? 4'h8 : KBITS'($urandom);
+          key_in[token][h] = (job == 3) ? 4'h8 : KBITS'($urandom);
         end
       end
       offset_in     = (job % 4 == 3) ? 32'hFFFF_FFFF : 32'($urandom % (1 << (job % 4 * 6)));
