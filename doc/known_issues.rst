@@ -328,11 +328,19 @@ The following tests fail and are kept outside ``make test``.
   changes its set, as section "Cluster Fence" of the datasheet now says.
   The rule was read from the RTL's requeue path, which rewinds SQ_HEAD so
   that the descriptor is fetched and checked again. No case covers it.
-- Seven cover points of ``make coverage`` are not hit. They are cover
-  statements of the formal harnesses in their simulation benches: six of the
-  fetch completeness harness (a buffer wrap, a reused read ID, the progress
-  window and others that the bench, which runs the harness at full sizes,
-  does not reach) and one of the soundness harness. Every cover point of the
-  top level is hit. ``make coverage`` is outside CI, because its last run
-  took 51 minutes on the shared machine, beyond the half hour that CI aims
-  at together with the other targets.
+- Cover points of the formal harnesses in their simulation benches. In this
+  round the two benches were run alone (``make cov-unit-fetch_complete_fv``,
+  ``make cov-unit-soundness_fv``, three seeds each). The soundness bench now
+  hits all three of its cover points, after its extreme job moved from job 1
+  to job 3. The fetch completeness bench misses two of its five: the watched
+  beat past the end of the buffer and the 7-cycle release stall. Their
+  reasons are in ``dv/cov/exclusions.txt``, and the proof's ``small_cover``
+  task reaches both. A trial with four runs of the bench at 4 read IDs and
+  16 beats per stream hit the buffer wrap and the read ID reuse, but issued
+  fewer watched beats and lost the key beat cover, and was not kept.
+  ``dv/bin/cov_report.py`` applies exclusions to RTL lines only, so ``make
+  coverage`` still counts these two as missed. The threshold bench and the
+  top level were not run again. ``make coverage`` was not run as a whole in
+  this round. ``make coverage`` is outside CI, because its last run took 51
+  minutes on the shared machine, beyond the half hour that CI aims at
+  together with the other targets.
