@@ -39,37 +39,43 @@ failing the suite. Such tests are listed in section 3.
 - The quiesce, abort and fence bounds (``make formal``, tasks of
   ``quiesce.sby``) hold for queue control and dispatch only, with the
   descriptor fetch, arbiter and record writer replaced by assumptions. The
-  invalidate drain has no bound in any proof. The simulation checker of the
-  command processor holds the quiesce bound, but not the abort or fence
-  bound.
-- Fetch completeness (``make formal``, tasks of ``fetch_complete.sby``) is not
-  proved. The induction is split into one task per invariant group, at 1
-  stream, 2 read IDs, 16 reorder beats and 2 data bits (``small_*``) and at 2
-  streams and 32 beats (``large_*``). Five of the six ``small`` tasks pass,
-  and ``small_entries`` stayed undecided. Yices was stopped by its 50-minute
-  timeout on the harness's branch and by the task's one-hour timeout on the
-  merged release, with the base case passed, and runs with Bitwuzla, with the group split in two and with a
-  seventh group that places every entry by its burst's base were stopped by
-  hand after 17 to 50 minutes. Four ``large`` tasks pass, and
-  ``large_entries`` and ``large_watch`` were not run. ABC's pdr without the
-  invariants was stopped undecided after 27 minutes. ``small_bmc`` found no
-  failure in steps 0 to 14 before its timeout and ``large_bmc`` was not run,
-  and no depth reached covers every behaviour at these sizes, as section
-  "Fetch completeness" of "Bisoke-ATTN key path proofs" explains.
-- Pruning soundness is proved by lemmas. The scoreboard's final filter and
-  the report of a slot that holds a protected pair as live are not proved.
-  The query loader's lemma covers one job with one row beat, without a stop
-  or a read error.
+  simulation checker of the command processor holds the quiesce bound, but
+  not the abort or fence bound.
+- The invalidate drain bound (``make formal``, task ``invalidate:drain``,
+  the drain ends at most one cycle after its last wait on memory, the
+  clients or the fault sink) is proved by BMC to 14 cycles only, and no
+  simulation checker holds it. ``invalidate:drain_pdr`` was run only with an
+  earlier form of the harness, stopped undecided after 12 minutes, and is
+  expected to stop undecided at its limit in ``make formal-long``.
+- Fetch completeness (``make formal-long``, tasks of ``fetch_complete.sby``)
+  is proved only at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits,
+  by 1-induction split into five group tasks and sixteen entry tasks
+  (``small_entry0`` to ``small_entry15``). It was proved on the RTL of this
+  release, before the per-stream reorder reservation of the reorder buffer
+  and AR issue, and must be run again on the RTL that carries that change.
+  At 2 streams and 32 beats it is not proved: ``large_watch`` and the
+  tasks ``large_entry0`` to ``large_entry31`` were never run, and the other
+  four groups passed only in an earlier round on earlier RTL. ``small_bmc``
+  found no failure in steps 0 to 14 in an earlier round and was not run
+  again, and ``large_bmc`` was never run. ``fetch_complete:small_bmc`` is
+  expected to stop undecided at its limit in ``make formal-long``.
+- Pruning soundness is proved by lemmas. The scoreboard's final filter
+  lemma (``make formal-long``, task ``soundness:filter``) is checked by BMC
+  to 16 cycles only, at 4 slots and for one watched lane.
+  The query loader's lemma covers any sequence of jobs, stops and read
+  errors, but only one row beat at head dimension 128.
 - The append proof (``append:prove``, ``append:deep``) and the invalidate
-  proof (``invalidate:bmc``) pass bounded at depths 24, 40 and 14. The
-  unbounded tasks ``append:pdr``, ``append:pdr_header`` and
-  ``invalidate:pdr`` were ended undecided after 59, 32 and 42 minutes, in
-  frames 28, 29 and 10, and each fails ``make formal`` when it reaches its
-  one-hour limit.
-- ``make formal`` is not in CI. Its tasks took about 116 minutes one after
-  another on a loaded machine. The proofs were run on their own branch before
-  the final merge of the other units, and ``make formal`` has not been run as
-  a whole on this release since.
+  proof (``invalidate:bmc``) pass bounded at depths 24, 40 and 14, and
+  neither is proved unbounded. The unbounded tasks ``append:pdr``,
+  ``append:pdr_header`` and ``invalidate:pdr`` were ended undecided after 59,
+  32 and 42 minutes, in frames 28, 29 and 10, in an earlier round, and were
+  not run again. No strengthening invariants were written for either
+  harness. They are expected to stop undecided at their one-hour limit in
+  ``make formal-long``.
+- ``make formal`` runs in CI with the short tasks only (the ``ci`` set of
+  ``formal/tasks.txt``). The lane tasks, every fetch completeness task, the
+  pdr tasks of the append and invalidate proofs, ``bound_pdr_full`` and the
+  append cover run only with ``make formal-long``, by hand.
 
 - The lane bound harness of the soundness proof
   (``formal/soundness/bsk_lane_bound_fv.sv``, tasks ``lane0`` to ``lane27``
@@ -468,14 +474,22 @@ The following tests fail and are kept outside ``make test``.
   changes its set, as section "Cluster Fence" of the datasheet now says.
   The rule was read from the RTL's requeue path, which rewinds SQ_HEAD so
   that the descriptor is fetched and checked again. No case covers it.
-- Seven cover points of ``make coverage`` are not hit. They are cover
-  statements of the formal harnesses in their simulation benches: six of the
-  fetch completeness harness (a buffer wrap, a reused read ID, the progress
-  window and others that the bench, which runs the harness at full sizes,
-  does not reach) and one of the soundness harness. Every cover point of the
-  top level is hit. ``make coverage`` is outside CI, because its last run
-  took 51 minutes on the shared machine, beyond the half hour that CI aims
-  at together with the other targets.
+- Cover points of the formal harnesses in their simulation benches. In this
+  round the two benches were run alone (``make cov-unit-fetch_complete_fv``,
+  ``make cov-unit-soundness_fv``, three seeds each). The soundness bench now
+  hits all three of its cover points, after its extreme job moved from job 1
+  to job 3. The fetch completeness bench misses two of its five: the watched
+  beat past the end of the buffer and the 7-cycle release stall. Their
+  reasons are in ``dv/cov/exclusions.txt``, and the proof's ``small_cover``
+  task reaches both. A trial with four runs of the bench at 4 read IDs and
+  16 beats per stream hit the buffer wrap and the read ID reuse, but issued
+  fewer watched beats and lost the key beat cover, and was not kept.
+  ``dv/bin/cov_report.py`` applies exclusions to RTL lines only, so ``make
+  coverage`` still counts these two as missed. The threshold bench and the
+  top level were not run again. ``make coverage`` was not run as a whole in
+  this round. ``make coverage`` is outside CI, because its last run took 51
+  minutes on the shared machine, beyond the half hour that CI aims at
+  together with the other targets.
 - The scoreboard's banks read in every cycle out of reset, whether or not
   the lanes or retirement asked for a word, so that no request logic drives
   the macros' enable pins. The power of these reads has not been estimated.
