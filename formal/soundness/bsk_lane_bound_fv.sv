@@ -601,11 +601,14 @@ module bsk_lane_bound_fv
           assert (!safe[slot] || store_live[slot]);
         end
       end
-      assert (u_lane_array.h128_lanes == '1);
       assert (u_lane_array.write_slot == u_lane_array.stage_item[6].slot);
       assert (u_lane_array.read_slot == u_lane_array.stage_item[1].slot);
       for (int group = 0; group < LANES / SB_STALL_LANES; group++) begin
-        assert (u_lane_array.beat_index_lanes[group] == u_lane_array.beat_index);
+        assert (u_lane_array.select_h64_lanes[group] == '0);
+        assert ((u_lane_array.select_h128_lanes[group] ==
+                 SLOTS_PER_BEAT_MAX'(1) << u_lane_array.beat_index) ||
+                (u_lane_array.select_h128_lanes[group] == '0 &&
+                 u_lane_array.beat_index == '0 && !u_lane_array.beat_valid));
       end
       if (u_lane_array.beat_valid) begin
         logic beat_slot;
@@ -670,6 +673,7 @@ module bsk_lane_bound_fv
           end
         end
       end
+      assert (u_lane_array.read_request == (stage_valid[1] && stage_plane[1] != '0));
       assert (u_lane_array.read_return == read_good);
       if (read_good) begin
         assert (stage_valid[2] && stage_plane[2] != '0);
