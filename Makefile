@@ -65,6 +65,7 @@ model-check:
 
 sched-model:
 	python3 dv/model/sched_model.py
+	python3 dv/model/sched_model.py --policies
 
 # Every seed runs even when an earlier one misses its target, and the report
 # judges them together

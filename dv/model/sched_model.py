@@ -10,6 +10,7 @@ read IDs, reorder buffer, translation cache, lanes and V unit are modelled at
 the level that decides when a beat can be on the bus."""
 
 import argparse
+import multiprocessing
 import os
 import sys
 from collections import deque
@@ -22,6 +23,9 @@ import bsk_model as bm  # noqa: E402
 import gen_cases  # noqa: E402
 
 PLANES = 12
+UNLIKELY = -1
+LIKELY = 1
+SURE = 2
 TILE_SECTORS = 64
 PAGE_SECTORS = 16
 TPS = 4
@@ -67,6 +71,23 @@ class Config:
     ahead_always: bool = False    # the tail lookahead depth for the whole job
     oldest_ahead: int = 0         # lookahead of the oldest tile from this plane on, before younger runs
     depth_by_plane: tuple = None  # planes a request may run ahead of its sector's last scored plane
+    key_ids: int = 0              # AXI IDs that key reads take in turn, 0 for one each
+    value_ids: int = 0            # the same for value reads
+    id_at_last: bool = False      # a read's ID is free at its last beat, before release
+    dense_ahead: int = 0          # lookahead up to this plane goes before ready runs
+    sure_ahead: int = 0           # lookahead depth of runs whose sectors are all sure
+    likely: float = 0.0           # share of the bound range that marks a sector likely
+    likely_ahead: int = 0         # lookahead depth of runs whose sectors are all likely
+    floor: float = 0.0            # share of the bound range below which a sector is unlikely
+    sure_first: int = 0           # sure lookahead goes before ready runs below this many IDs
+    sure_split: bool = False      # sure and other sectors go in runs of their own
+    last_depth: int = 0           # lookahead depth of the last tile's runs
+    youngest_first: bool = False  # youngest tile first once every page is open
+    value_cap: int = 0            # reorder beats that value reads may hold from request
+    value_fill: bool = False      # value reads only while no key run is ready
+    # Reorder release and weight buffer
+    stream_release: bool = True   # keys and values leave the reorder buffer in orders of their own
+    weight_tiles: int = 2         # retired tiles whose weights the V unit holds
     seed: int = 1
 
 
@@ -86,6 +107,8 @@ class Run:
     pending: int = 0
     live: set = field(default_factory=set)
     fin: set = field(default_factory=set)
+    grades: dict = field(default_factory=dict)
+    grade: int = 0
     order: int = 0
 
 
@@ -100,6 +123,7 @@ class Burst:
     returned: int = 0
     released: int = 0
     arrivals: list = field(default_factory=list)
+    axi: int = -1
 
 
 # ============================================================================
@@ -139,11 +163,16 @@ class Pruning:
                 eta = np.maximum(eta, values)
         return eta - self.offset
 
-    def score(self, sector, plane):
-        """Judge one key beat; returns (live, wasted)."""
+    def score(self, sector, plane, likely=0.0, floor=0.0):
+        """Judge one key beat; returns (live, wasted, grade).
+
+        A sector is sure when one of its live pairs has a lower bound at or
+        above the threshold, likely when the point that share of the way from
+        the lower to the upper bound is, and unlikely when no point at the
+        floor share is."""
         alive = self.alive[sector]
         if not alive.any():
-            return False, True
+            return False, True, 0
         tile = sector // TILE_SECTORS
         lo = sector * TPS
         hi = lo + alive.shape[1]
@@ -153,7 +182,14 @@ class Pruning:
         alive &= ~(upper < eta[:, None])
         bound = np.where(alive, lower, -np.inf).max(axis=1)
         self.t_max[tile] = np.maximum(self.t_max.get(tile, np.full(self.group, -np.inf)), bound)
-        return bool(alive.any()), False
+        grade = SURE if (bound >= eta).any() else 0
+        if not grade and likely:
+            reach = np.where(alive, lower + likely * (upper - lower), -np.inf).max(axis=1)
+            grade = LIKELY if (reach >= eta).any() else 0
+        if not grade and floor:
+            reach = np.where(alive, lower + floor * (upper - lower), -np.inf).max(axis=1)
+            grade = 0 if (reach >= eta).any() else UNLIKELY
+        return bool(alive.any()), False, grade
 
     def retire(self, tile):
         """Commit the tile maximum; returns the kept pairs per sector."""
@@ -208,8 +244,11 @@ class PortModel:
         self.ids_used = 0
         self.rob_free = cfg.rob_beats
         self.rob_long = 0
+        self.rob_value = 0
+        self.axi_next = {"key": 0, "value": 0}
+        self.release_turn = 0
         self.outstanding = []
-        self.issue_order = deque()
+        self.issue_order = {"key": deque(), "value": deque()}
         self.results = deque()
         self.value_requests = deque()
         self.xlate_lines = {}
@@ -220,6 +259,8 @@ class PortModel:
         self.value_tiles = deque()
         self.mac_queue = deque()
         self.mac_busy = 0
+        self.mac_tile = None
+        self.weights = {}                    # kept sectors still to be added, by retired tile
         self.value_beats_left = {}
 
         # statistics
@@ -298,6 +339,8 @@ class PortModel:
         if not self.open:
             return
         tile = self.open[0]
+        if len(self.weights) >= self.cfg.weight_tiles:
+            return
         if self.tile_unsettled[tile] == 0 and self.tile_runs[tile] == 0 \
                 and (self.opening is None or self.opening[0] != tile):
             self.open.popleft()
@@ -308,6 +351,8 @@ class PortModel:
             self.retired_slots = finished
             self.retiring = [tile, finished * self.cfg.retire_cycles_per_sector]
             self.value_tiles.append((self.cycle + self.cfg.softmax_latency, tile, kept))
+            if kept:
+                self.weights[tile] = len(kept)
 
     # ------------------------------------------------------------------------
     # Runs
@@ -320,7 +365,7 @@ class PortModel:
 
     def complete_runs(self):
         for _ in range(len(self.results)):
-            due, run, sector, live, finished = self.results[0]
+            due, run, sector, live, finished, grade = self.results[0]
             if due > self.cycle:
                 break
             self.results.popleft()
@@ -329,6 +374,8 @@ class PortModel:
                 run.live.add(sector)
             if finished:
                 run.fin.add(sector)
+            if grade:
+                run.grades[sector] = grade
             if run.pending == 0:
                 self.completed.append(run)
         if self.split_queue:
@@ -350,19 +397,25 @@ class PortModel:
             self.tile_runs[run.tile] -= 1
             for _ in dead:
                 self.release_queue.append(1)
+            grades = {i: run.grades.get(base + i, 0) for i in cont}
             group = []
             for i in list(sectors) + [None]:
                 if i is not None and i in cont and len(group) < self.cfg.burst_cap \
-                        and (not group or group[-1] == i - 1):
+                        and (not group or group[-1] == i - 1) \
+                        and not (self.cfg.sure_split and group
+                                 and (grades[i] == SURE) != (grades[group[0]] == SURE)):
                     group.append(i)
                     continue
                 if group:
-                    self.split_queue.append(Run(-1, run.tile, run.page, group[0], len(group),
-                                                run.plane + 1))
+                    self.split_queue.append(self.next_run(run, group, grades))
                 group = [i] if (i is not None and i in cont) else []
             if group:
-                self.split_queue.append(Run(-1, run.tile, run.page, group[0], len(group),
-                                            run.plane + 1))
+                self.split_queue.append(self.next_run(run, group, grades))
+
+    def next_run(self, run, group, grades):
+        nxt = Run(-1, run.tile, run.page, group[0], len(group), run.plane + 1)
+        nxt.grade = min(grades[i] for i in group)
+        return nxt
 
     def release_slots(self):
         if self.release_queue:
@@ -386,12 +439,18 @@ class PortModel:
             if cfg.long_cap and run.count > cfg.long_run \
                     and self.rob_long + run.count > cfg.long_cap:
                 continue
-            key = (self.age(run.tile), -run.count if ids_scarce else 0, run.order)
+            age = self.age(run.tile)
+            if cfg.youngest_first and self.all_open():
+                age = -age
+            key = (age, -run.count if ids_scarce else 0, run.order)
             if best_key is None or key < best_key:
                 best, best_key = run, key
         return best
 
-    def lookahead_pick(self, oldest=False):
+    def all_open(self):
+        return self.next_tile >= self.prune.tiles and self.opening is None
+
+    def lookahead_pick(self, oldest=False, sure=False, dense=False):
         """An issued run with results still to come, in run-table or tile order."""
         tail = (self.cfg.ahead_always or oldest
                 or self.next_tile >= self.prune.tiles - self.cfg.tail_tiles)
@@ -400,8 +459,13 @@ class PortModel:
         for run in self.run_slots:
             if run is None or not run.issued or run.child is not None or run.plane >= PLANES - 1:
                 continue
+            if (sure and run.grade != SURE) or (dense and run.plane >= self.cfg.dense_ahead):
+                continue
             if self.cfg.depth_by_plane is not None:
                 limit = self.cfg.depth_by_plane[run.plane + 1]
+            if run.tile == self.prune.tiles - 1 and run.grade != UNLIKELY:
+                limit = max(limit, self.cfg.last_depth)
+            limit = max(limit, (0, self.cfg.likely_ahead, self.cfg.sure_ahead)[max(0, run.grade)])
             if oldest and (self.age(run.tile) != 0 or run.plane < self.cfg.oldest_ahead):
                 continue
             depth = run.depth
@@ -413,6 +477,12 @@ class PortModel:
                 if best is None or (self.age(run.tile), run.plane) < (self.age(best.tile), best.plane):
                     best = run
         return best
+
+    def lookahead_run(self, parent):
+        run = Run(-1, parent.tile, parent.page, parent.first, parent.count, parent.plane + 1,
+                  lookahead=True, depth=parent.depth + 1, parent=parent, grade=parent.grade)
+        parent.child = run
+        return run
 
     def engine_issue(self):
         cfg = self.cfg
@@ -426,11 +496,13 @@ class PortModel:
         if cfg.oldest_ahead and (run is None or self.age(run.tile) > 0) \
                 and self.ids_used < cfg.read_ids - 8 and self.rob_free >= 16:
             early = self.lookahead_pick(oldest=True)
+        if early is None and self.ids_used < cfg.sure_first and self.rob_free >= 16:
+            early = self.lookahead_pick(sure=True)
+        if early is None and cfg.dense_ahead \
+                and self.ids_used < cfg.read_ids and self.rob_free >= 16:
+            early = self.lookahead_pick(dense=True)
         if early is not None:
-            parent = early
-            run = Run(-1, parent.tile, parent.page, parent.first, parent.count, parent.plane + 1,
-                      lookahead=True, depth=parent.depth + 1, parent=parent)
-            parent.child = run
+            run = self.lookahead_run(early)
         elif run is not None:
             (self.ready if cfg.late_all_tiles else self.pool).remove(run)
         elif (cfg.lookahead and not self.pool and not self.ready and not self.gen_queue
@@ -439,9 +511,7 @@ class PortModel:
             parent = self.lookahead_pick()
             if parent is None:
                 return
-            run = Run(-1, parent.tile, parent.page, parent.first, parent.count, parent.plane + 1,
-                      lookahead=True, depth=parent.depth + 1, parent=parent)
-            parent.child = run
+            run = self.lookahead_run(parent)
         else:
             return
         run.index = free[0]
@@ -498,14 +568,19 @@ class PortModel:
                 self.value_requests.append((sector, kept[sector]))
         if not self.value_requests or len(self.pipe) >= cfg.pipe_depth:
             return
+        if cfg.value_fill and (self.pool or self.ready or self.split_queue) \
+                and len(self.weights) < cfg.weight_tiles:
+            return
 
         # One sector a request, split at 4 KiB. Survivors are sparse in these
         # profiles, so runs of adjacent value sectors are left out.
         sector, pairs = self.value_requests[0]
-        if self.stage_free < 1 or (cfg.long_cap and self.rob_long + PLANES > cfg.long_cap):
+        if self.stage_free < 1 or (cfg.long_cap and self.rob_long + PLANES > cfg.long_cap) \
+                or (cfg.value_cap and self.rob_value + PLANES > cfg.value_cap):
             return
         self.value_requests.popleft()
         self.stage_free -= 1
+        self.rob_value += PLANES
         offset = 12288 + 768 * (sector % PAGE_SECTORS)
         beat = 0
         while beat < PLANES:
@@ -549,8 +624,13 @@ class PortModel:
             self.rob_long += burst.beats
         burst.issued = self.cycle
         burst.due = self.cycle + cfg.latency + 2
+        shared = cfg.key_ids if burst.kind == "key" else cfg.value_ids
+        if shared:
+            burst.axi = self.axi_next[burst.kind] % shared + (0 if burst.kind == "key" else cfg.key_ids)
+            self.axi_next[burst.kind] += 1
         self.outstanding.append(burst)
-        self.issue_order.append(burst)
+        stream = "value" if cfg.stream_release and burst.kind == "value" else "key"
+        self.issue_order[stream].append(burst)
         self.reads.append(burst)
         self.backlog_add += burst.beats
         if burst.kind == "key":
@@ -566,7 +646,16 @@ class PortModel:
     # ------------------------------------------------------------------------
 
     def memory(self):
-        eligible = [b for b in self.outstanding if b.due <= self.cycle and b.returned < b.beats]
+        # Bursts of one AXI ID return in issue order
+        eligible = []
+        held = set()
+        for b in self.outstanding:
+            if b.axi >= 0:
+                if b.axi in held:
+                    continue
+                held.add(b.axi)
+            if b.due <= self.cycle:
+                eligible.append(b)
         if not eligible:
             self.bus.append(None)
             return
@@ -576,37 +665,48 @@ class PortModel:
         self.bus.append(burst.kind)
         if burst.returned == burst.beats:
             self.outstanding.remove(burst)
-            if burst.kind == "fill":
+            if burst.kind == "fill" or self.cfg.id_at_last:
                 self.ids_used -= 1
         if burst.kind == "key":
             self.last_key_beat = self.cycle
 
     def release(self):
-        if not self.issue_order:
-            return
-        head = self.issue_order[0]
-        if head.released >= head.returned \
-                or head.arrivals[head.released] + self.cfg.release_latency > self.cycle:
+        """One beat a cycle, the streams taking turns."""
+        self.release_turn ^= 1
+        orders = list(self.issue_order.values())
+        for order in orders[self.release_turn:] + orders[:self.release_turn]:
+            if not order:
+                continue
+            head = order[0]
+            if head.released < head.returned \
+                    and head.arrivals[head.released] + self.cfg.release_latency <= self.cycle:
+                break
+        else:
             return
         index = head.released
         head.released += 1
         self.rob_free += 1
         if self._long(head):
             self.rob_long -= 1
+        if head.kind == "value":
+            self.rob_value -= 1
         if head.released == head.beats:
-            self.issue_order.popleft()
-            self.ids_used -= 1
+            order.popleft()
+            if not self.cfg.id_at_last:
+                self.ids_used -= 1
         if head.kind == "key":
             self.key_beats += 1
             run = head.run
             sector = head.sectors[index]
-            live, wasted = self.prune.score(sector, run.plane)
+            live, wasted, grade = self.prune.score(sector, run.plane, self.cfg.likely,
+                                                   self.cfg.floor)
             if wasted:
                 self.discarded += 1
             else:
                 self.last_plane[sector] = max(self.last_plane[sector], run.plane)
             finished = live and run.plane == PLANES - 1
-            self.results.append((self.cycle + self.cfg.score_latency, run, sector, live, finished))
+            self.results.append((self.cycle + self.cfg.score_latency, run, sector, live, finished,
+                                 grade))
         else:
             self.value_beats += 1
             sector = head.sectors[0]
@@ -614,16 +714,19 @@ class PortModel:
             left -= 1
             self.value_beats_left[sector] = (left, pairs)
             if left == 0:
-                self.mac_queue.append(pairs)
+                self.mac_queue.append((pairs, sector // TILE_SECTORS))
 
     def macs(self):
         if self.mac_busy:
             self.mac_busy -= 1
             if self.mac_busy == 0:
                 self.stage_free += 1
+                self.weights[self.mac_tile] -= 1
+                if self.weights[self.mac_tile] == 0:
+                    del self.weights[self.mac_tile]
             return
         if self.mac_queue:
-            self.mac_busy = self.mac_queue.popleft()
+            self.mac_busy, self.mac_tile = self.mac_queue.popleft()
 
     # ------------------------------------------------------------------------
     # Run
@@ -639,7 +742,7 @@ class PortModel:
     def done(self):
         return (self.next_tile >= self.prune.tiles and not self.open and self.retiring is None
                 and not self.value_tiles and not self.value_requests and not self.pipe
-                and not self.issue_order and not self.mac_queue and self.mac_busy == 0)
+                and not any(self.issue_order.values()) and not self.mac_queue and self.mac_busy == 0)
 
     def run(self, limit=200000):
         while not self.done() and self.cycle < limit:
@@ -756,10 +859,14 @@ def upper_bound(report, cfg, table):
     sectors = len(last)
     fetched = last >= 0
 
-    # Beats that any schedule with these death planes may carry in the window
+    # Beats that any schedule with these death planes may carry in the window.
+    # The last tile retires after every key beat of the job has arrived, so
+    # its values come after the window.
     scored = int((last[fetched] + 1).sum())
     discard = max(report["discarded"], int(DISCARD_LIMIT * scored / (1 - DISCARD_LIMIT)))
-    values = PLANES * len(report["kept"])
+    last_tile = (sectors - 1) // TILE_SECTORS
+    kept = [s for s in report["kept"] if s // TILE_SECTORS != last_tile]
+    values = PLANES * len(kept)
     fills = report["job_classes"]["fill"]
     beats = scored + discard + values + fills + QUERY_BEATS + DESCRIPTOR_BEATS
 
@@ -771,9 +878,8 @@ def upper_bound(report, cfg, table):
         for k in range(PLANES):
             live = np.concatenate(([False], span >= k, [False]))
             reads += int(np.count_nonzero(live[1:] & ~live[:-1]))
-        kept = [s - page * PAGE_SECTORS for s in report["kept"]
-                if page * PAGE_SECTORS <= s < (page + 1) * PAGE_SECTORS]
-        reads += value_reads(kept)
+        reads += value_reads([s - page * PAGE_SECTORS for s in kept
+                              if page * PAGE_SECTORS <= s < (page + 1) * PAGE_SECTORS])
 
     # Window limits
     port = beats + cfg.latency
@@ -885,6 +991,114 @@ RULES = {
 }
 
 
+# ============================================================================
+# Scheduling policies
+# ============================================================================
+
+DENSE_TABLE = (0, 1, 2, 0, 0, 1, 1, 1, 2, 2, 2, 2)
+TARGET = 0.90
+MARGIN = 0.02
+
+# Each step keeps the steps above it
+STEPS = (
+    ("depth_table", "present rule, lookahead with no ready run",
+     {"depth_by_plane": DEPTH_BY_PLANE}),
+    ("axi_order", "key reads on two AXI IDs, values on one", {"key_ids": 2, "value_ids": 1}),
+    ("id_at_last", "read ID free at the last beat", {"id_at_last": True}),
+    ("run_table", "128 run-table entries", {"run_table": 128}),
+    ("dense_ahead", "planes 1 and 2 ahead of ready runs",
+     {"dense_ahead": 2, "depth_by_plane": DENSE_TABLE}),
+    ("sure_ahead", "sure sectors ahead to plane 11", {"sure_ahead": 11}),
+    ("likely_ahead", "likely sectors two planes ahead", {"likely": 0.25, "likely_ahead": 2}),
+    ("value_cap", "value reads hold 96 reorder beats", {"value_cap": 96}),
+    ("sure_first", "sure lookahead first below 16 IDs", {"sure_first": 16}),
+    ("last_tile", "last tile two planes ahead", {"last_depth": 2}),
+    ("last_floor", "the same only above the 0.85 point", {"floor": 0.85}),
+    ("value_fill", "value reads only with no key run ready", {"value_fill": True}),
+    ("weights_4", "weight buffer of four tiles", {"weight_tiles": 4}),
+)
+
+# Each variant changes the last step
+VARIANTS = (
+    ("sure_first_64", "sure lookahead first at any ID count", {"sure_first": 64}),
+    ("last_tile_3", "last tile three planes ahead", {"last_depth": 3}),
+    ("last_all", "last tile ahead for every sector", {"floor": 0.0}),
+    ("youngest_first", "youngest tile first after the last page", {"youngest_first": True}),
+    ("oldest_first", "oldest tile ahead of younger from plane 3", {"oldest_ahead": 3}),
+    ("sure_split", "sure sectors in runs of their own", {"sure_split": True}),
+    ("key_ids_1", "key reads on one AXI ID", {"key_ids": 1}),
+    ("run_table_64", "64 run-table entries", {"run_table": 64}),
+    ("window_96", "96 IDs and 384 reorder beats", {"read_ids": 96, "rob_beats": 384}),
+    ("window_128", "128 IDs and 512 reorder beats", {"read_ids": 128, "rob_beats": 512}),
+    ("slots_384", "384 scoreboard slots", {"slots": 384}),
+    ("slots_512", "512 scoreboard slots", {"slots": 512}),
+)
+
+SINGLE_ORDER = {"stream_release": False, "weight_tiles": 16}
+WIDE = {"read_ids": 128, "rob_beats": 512}
+
+
+def policy_rows():
+    rows = [("single_order", "present rule, one release order",
+             {"depth_by_plane": DEPTH_BY_PLANE, **SINGLE_ORDER})]
+    settings = {}
+    for name, text, change in STEPS:
+        settings = {**settings, **change}
+        rows.append((name, text, dict(settings)))
+    rows.append(("single_128", "single_order at 128 IDs and 512 beats", {**rows[0][2], **WIDE}))
+    rows.append(("depth_128", "depth_table at 128 IDs and 512 beats", {**rows[1][2], **WIDE}))
+    rows.append(("axi_order_128", "axi_order at 128 IDs and 512 beats", {**rows[2][2], **WIDE}))
+    rows.append(("depth_384", "depth_table with 384 slots", {**rows[1][2], "slots": 384}))
+    rows.append(("axi_order_384", "axi_order with 384 slots", {**rows[2][2], "slots": 384}))
+    for name, text, change in VARIANTS:
+        rows.append((name, text, {**settings, **change}))
+    return rows
+
+
+BEST = dict(policy_rows()[len(STEPS)][2])
+RULES["policy"] = BEST
+_JOBS = {}
+
+
+def policy_run(task):
+    profile, seed, settings = task
+    if profile not in _JOBS:
+        _JOBS[profile] = perf_job(profile)
+    report = PortModel(_JOBS[profile], Config(seed=seed, **settings)).run()
+    return report["ratio"], report["discarded_fraction"]
+
+
+def policy_table(profiles, seeds):
+    """Ratio per profile and seed of every policy, and the discarded share."""
+    rows = policy_rows()
+    tasks = [(p, s, settings) for _, _, settings in rows for p in profiles for s in seeds]
+    with multiprocessing.Pool(2) as pool:
+        results = iter(pool.map(policy_run, tasks))
+    print(f"{'policy':15} {'change':42} " + " ".join(
+        f"{p[:4]:>4} " + " ".join(f"{'s' + str(s):>5}" for s in seeds) for p in profiles)
+        + f" {'disc%':>5}")
+    figures = {}
+    for name, text, _ in rows:
+        ratios = {(p, s): next(results) for p in profiles for s in seeds}
+        worst = min(r for r, _ in ratios.values())
+        discarded = max(d for _, d in ratios.values())
+        figures[name] = (worst, discarded)
+        print(f"{name:15} {text:42} " + " ".join(
+            "     " + " ".join(f"{100 * ratios[p, s][0]:5.1f}" for s in seeds) for p in profiles)
+            + f" {100 * discarded:5.1f}")
+    print()
+    allowed = [name for name, _, settings in rows[1:len(STEPS) + 1]
+               if figures[name][1] < DISCARD_LIMIT]
+    best = max(allowed, key=lambda name: figures[name][0])
+    print(f"present rule: worst {100 * figures['depth_table'][0]:.1f}%, "
+          f"best policy {best}: worst {100 * figures[best][0]:.1f}%, "
+          f"discarded {100 * figures[best][1]:.1f}% of key beats")
+    if figures[best][0] >= TARGET + MARGIN:
+        print(f"{best} reaches {100 * (TARGET + MARGIN):.0f}% on every profile and seed")
+    else:
+        print(f"no policy reaches {100 * (TARGET + MARGIN):.0f}% on every profile and seed")
+
+
 def window_table(profiles, seeds, table, slots=256):
     """Beat classes, bound and model figure of each profile and window."""
     print(f"lookahead depth by plane: {' '.join(map(str, table))}, {slots} slots")
@@ -947,9 +1161,14 @@ def main():
     parser.add_argument("--seeds", type=int, default=3)
     parser.add_argument("--search", metavar="IDS/ROB",
                         help="try lookahead depth tables at one window")
+    parser.add_argument("--policies", action="store_true",
+                        help="figures of the policies of the second attempt")
     args = parser.parse_args()
     profiles = args.profile or ["gqa", "scattered"]
     seeds = range(1, args.seeds + 1)
+    if args.policies:
+        policy_table(profiles, seeds)
+        return
     if args.search:
         window = tuple(int(v) for v in args.search.split("/"))
         print("chosen", search(profiles, seeds, window))
