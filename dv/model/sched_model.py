@@ -80,6 +80,7 @@ class Config:
     likely_ahead: int = 0         # lookahead depth of runs whose sectors are all likely
     floor: float = 0.0            # share of the bound range below which a sector is unlikely
     sure_first: int = 0           # sure lookahead goes before ready runs below this many IDs
+    sure_quota: int = 0           # or while fewer sure lookahead reads are in flight
     sure_split: bool = False      # sure and other sectors go in runs of their own
     last_depth: int = 0           # lookahead depth of the last tile's runs
     youngest_first: bool = False  # youngest tile first once every page is open
@@ -247,6 +248,7 @@ class PortModel:
         self.rob_value = 0
         self.axi_next = {"key": 0, "value": 0}
         self.release_turn = 0
+        self.sure_out = 0
         self.outstanding = []
         self.issue_order = {"key": deque(), "value": deque()}
         self.results = deque()
@@ -482,6 +484,7 @@ class PortModel:
         run = Run(-1, parent.tile, parent.page, parent.first, parent.count, parent.plane + 1,
                   lookahead=True, depth=parent.depth + 1, parent=parent, grade=parent.grade)
         parent.child = run
+        self.sure_out += run.grade == SURE
         return run
 
     def engine_issue(self):
@@ -496,7 +499,8 @@ class PortModel:
         if cfg.oldest_ahead and (run is None or self.age(run.tile) > 0) \
                 and self.ids_used < cfg.read_ids - 8 and self.rob_free >= 16:
             early = self.lookahead_pick(oldest=True)
-        if early is None and self.ids_used < cfg.sure_first and self.rob_free >= 16:
+        if early is None and (self.ids_used < cfg.sure_first or self.sure_out < cfg.sure_quota) \
+                and self.ids_used < cfg.read_ids and self.rob_free >= 16:
             early = self.lookahead_pick(sure=True)
         if early is None and cfg.dense_ahead \
                 and self.ids_used < cfg.read_ids and self.rob_free >= 16:
@@ -665,6 +669,8 @@ class PortModel:
         self.bus.append(burst.kind)
         if burst.returned == burst.beats:
             self.outstanding.remove(burst)
+            if burst.kind == "key" and burst.run.lookahead and burst.run.grade == SURE:
+                self.sure_out -= 1
             if burst.kind == "fill" or self.cfg.id_at_last:
                 self.ids_used -= 1
         if burst.kind == "key":
@@ -1013,16 +1019,19 @@ STEPS = (
     ("value_cap", "value reads hold 96 reorder beats", {"value_cap": 96}),
     ("sure_first", "sure lookahead first below 16 IDs", {"sure_first": 16}),
     ("last_tile", "last tile two planes ahead", {"last_depth": 2}),
-    ("last_floor", "the same only above the 0.85 point", {"floor": 0.85}),
     ("value_fill", "value reads only with no key run ready", {"value_fill": True}),
     ("weights_4", "weight buffer of four tiles", {"weight_tiles": 4}),
+    ("likely_27", "likely at 0.27 of the bound range", {"likely": 0.27}),
 )
 
 # Each variant changes the last step
 VARIANTS = (
-    ("sure_first_64", "sure lookahead first at any ID count", {"sure_first": 64}),
+    ("likely_25", "likely at 0.25 of the bound range", {"likely": 0.25}),
+    ("likely_29", "likely at 0.29 of the bound range", {"likely": 0.29}),
+    ("last_floor", "last tile ahead only above the 0.85 point", {"floor": 0.85}),
     ("last_tile_3", "last tile three planes ahead", {"last_depth": 3}),
-    ("last_all", "last tile ahead for every sector", {"floor": 0.0}),
+    ("sure_first_64", "sure lookahead first at any ID count", {"sure_first": 64}),
+    ("sure_quota_16", "and while under 16 such reads", {"sure_quota": 16}),
     ("youngest_first", "youngest tile first after the last page", {"youngest_first": True}),
     ("oldest_first", "oldest tile ahead of younger from plane 3", {"oldest_ahead": 3}),
     ("sure_split", "sure sectors in runs of their own", {"sure_split": True}),
@@ -1075,8 +1084,8 @@ def policy_table(profiles, seeds):
     with multiprocessing.Pool(2) as pool:
         results = iter(pool.map(policy_run, tasks))
     print(f"{'policy':15} {'change':42} " + " ".join(
-        f"{p[:4]:>4} " + " ".join(f"{'s' + str(s):>5}" for s in seeds) for p in profiles)
-        + f" {'disc%':>5}")
+        f"{p[:4]:>4} " + " ".join(f"{'s' + str(s):>5}" for s in seeds) + f" {'disc%':>5}"
+        for p in profiles))
     figures = {}
     for name, text, _ in rows:
         ratios = {(p, s): next(results) for p in profiles for s in seeds}
@@ -1084,8 +1093,8 @@ def policy_table(profiles, seeds):
         discarded = max(d for _, d in ratios.values())
         figures[name] = (worst, discarded)
         print(f"{name:15} {text:42} " + " ".join(
-            "     " + " ".join(f"{100 * ratios[p, s][0]:5.1f}" for s in seeds) for p in profiles)
-            + f" {100 * discarded:5.1f}")
+            "     " + " ".join(f"{100 * ratios[p, s][0]:5.1f}" for s in seeds)
+            + f" {100 * max(ratios[p, s][1] for s in seeds):5.1f}" for p in profiles))
     print()
     allowed = [name for name, _, settings in rows[1:len(STEPS) + 1]
                if figures[name][1] < DISCARD_LIMIT]
