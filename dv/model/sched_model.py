@@ -78,7 +78,7 @@ class Config:
     sure_ahead: int = 0           # lookahead depth of runs whose sectors are all sure
     likely: float = 0.0           # share of the bound range that marks a sector likely
     likely_ahead: int = 0         # lookahead depth of runs whose sectors are all likely
-    floor: float = 0.0            # share of the bound range below which a sector is unlikely
+    floor: float = 0.0            # the last tile runs ahead only for sectors above this share
     sure_first: int = 0           # sure lookahead goes before ready runs below this many IDs
     sure_quota: int = 0           # or while fewer sure lookahead reads are in flight
     sure_split: bool = False      # sure and other sectors go in runs of their own
@@ -1074,7 +1074,7 @@ def policy_run(task):
     if profile not in _JOBS:
         _JOBS[profile] = perf_job(profile)
     report = PortModel(_JOBS[profile], Config(seed=seed, **settings)).run()
-    return report["ratio"], report["discarded_fraction"]
+    return report["ratio"], report["discarded_fraction"], report["idle"]
 
 
 def policy_table(profiles, seeds):
@@ -1085,16 +1085,19 @@ def policy_table(profiles, seeds):
         results = iter(pool.map(policy_run, tasks))
     print(f"{'policy':15} {'change':42} " + " ".join(
         f"{p[:4]:>4} " + " ".join(f"{'s' + str(s):>5}" for s in seeds) + f" {'disc%':>5}"
-        for p in profiles))
+        for p in profiles) + "  idle slots ar/ids/rob/xlate/norun/other by profile")
     figures = {}
     for name, text, _ in rows:
         ratios = {(p, s): next(results) for p in profiles for s in seeds}
-        worst = min(r for r, _ in ratios.values())
-        discarded = max(d for _, d in ratios.values())
+        worst = min(r[0] for r in ratios.values())
+        discarded = max(r[1] for r in ratios.values())
         figures[name] = (worst, discarded)
+        idle = ["/".join(f"{np.mean([ratios[p, s][2][c] for s in seeds]):.0f}" for c in IDLE_CAUSES)
+                for p in profiles]
         print(f"{name:15} {text:42} " + " ".join(
             "     " + " ".join(f"{100 * ratios[p, s][0]:5.1f}" for s in seeds)
-            + f" {100 * max(ratios[p, s][1] for s in seeds):5.1f}" for p in profiles))
+            + f" {100 * max(ratios[p, s][1] for s in seeds):5.1f}" for p in profiles)
+            + "  " + "  ".join(idle))
     print()
     allowed = [name for name, _, settings in rows[1:len(STEPS) + 1]
                if figures[name][1] < DISCARD_LIMIT]
@@ -1186,7 +1189,7 @@ def main():
         for slot_count in args.slots or [256]:
             rows = window_table(profiles, seeds, DEPTH_BY_PLANE, slot_count)
             print()
-            print("decision:", decision(rows))
+            print("decision with the depth table:", decision(rows))
             print()
         return
     rules_table(args, profiles)
