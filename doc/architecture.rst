@@ -842,13 +842,19 @@ of one small-build port during a bandwidth job. Each key beat is judged by the
 bit-exact pruning of the reference model with the threshold as it stands when
 the beat is scored, so the plane at which a sector dies follows the issue
 order. It models the read IDs, the reorder buffer, a 200-cycle memory that
-interleaves the beats of ready bursts at random, 14 cycles from run selection
-to the AR handshake, 4 cycles from a beat to its release, 12 cycles from a
-release to the run's result, tile opening by page as slots free up, the ready
-pool, completion splits, dead-sector releases, retirement, the translation
-cache with its next-tile read-ahead, block-table fills as one-beat reads on
-the port, and the V unit's value reads, 20 staging sectors and MAC pace of one
-kept pair a cycle. The profiles are the gqa and scattered jobs of the test
+interleaves the beats of ready bursts at random while it returns the bursts
+of one AXI ID in issue order, 14 cycles from run selection to the AR
+handshake, 4 cycles from a beat to its release, 12 cycles from a release to
+the run's result, tile opening by page as slots free up, the ready pool,
+completion splits, dead-sector releases, retirement, the translation cache
+with its next-tile read-ahead, block-table fills as one-beat reads on the
+port, and the V unit's value reads, 20 staging sectors, weight buffer of two
+tiles and MAC pace of one kept pair a cycle. Key and value reads leave the
+reorder buffer in issue orders of their own, the two streams taking turns at
+one beat a cycle, and a tile retires only while the weight buffer has room
+for its weights. Earlier releases of the model released both streams in one
+order and did not limit the weight buffer, which gave 70.7% (gqa) and 76.7%
+(scattered) with the depth table below. The profiles are the gqa and scattered jobs of the test
 plan, and each figure is the mean over memory seeds 1 to 3 unless a table
 says otherwise. ``make sched-model`` prints every figure of this section.
 
@@ -898,12 +904,12 @@ so none fall in its window.
 =========== ======== ======== ========= ======= ====== ====== ============ ======
 Profile     Window   Scored   Discarded Value   Fill   Query  Descriptor   Cycles
 =========== ======== ======== ========= ======= ====== ====== ============ ======
-gqa         64/256   4,331    64        804     3      0      0            7,354
-gqa         96/384   4,337    88        804     3      0      0            7,923
-gqa         128/512  4,334    91        804     3      0      0            8,050
-scattered   64/256   5,113    230       883     3      0      0            8,122
-scattered   96/384   5,110    240       864     3      0      0            8,555
-scattered   128/512  5,110    240       864     3      0      0            8,597
+gqa         64/256   4,331    64        804     3      0      0            7,203
+gqa         96/384   4,337    85        804     3      0      0            7,911
+gqa         128/512  4,334    91        797     3      0      0            7,889
+scattered   64/256   5,115    226       892     3      0      0            7,951
+scattered   96/384   5,110    240       864     3      0      0            8,285
+scattered   128/512  5,110    240       864     3      0      0            8,332
 =========== ======== ======== ========= ======= ====== ====== ============ ======
 
 Upper Bound
@@ -913,7 +919,10 @@ The bound holds for any scheduler under the block's fixed limits that sees
 the same death planes as one run of the model and keeps the depth table
 above. The window can carry at most B beats, the scored key beats of that
 run, the discarded beats allowed by the 5% rule (or the run's own, if more),
-every value beat of the job, its fills, query rows and descriptor. Each limit
+every value beat of the job except the last tile's, its fills, query rows and
+descriptor. The last tile retires only after every key beat of the job has
+arrived, and its value beats follow at least 254 cycles later, so none of them
+can fall in the window. Each limit
 below is a length that no such window can be shorter than, and the ratio is
 at most B over the largest of them. B over each limit never falls as B
 grows, so counting beats that a real window would not carry keeps the bound
@@ -948,18 +957,22 @@ the seed with the highest bound.
 =========== ======== ====== ====== ====== ====== ======== ====== ====== ======
 Profile     Window   B      Reads  Port   IDs    Reorder  Chain  Tail   Bound
 =========== ======== ====== ====== ====== ====== ======== ====== ====== ======
-gqa         64/256   5,472  1,095  5,672  3,507  4,275    4,326  4,545  96.5%
-gqa         96/384   5,480  1,093  5,680  2,334  2,854    4,332  4,552  96.5%
-gqa         128/512  5,476  1,095  5,676  1,754  2,139    4,327  4,548  96.5%
-scattered   64/256   6,440  1,029  6,640  3,316  5,031    5,032  5,327  97.0%
-scattered   96/384   6,436  1,026  6,636  2,205  3,352    5,032  5,324  97.0%
-scattered   128/512  6,436  1,026  6,636  1,653  2,514    5,032  5,324  97.0%
+gqa         64/256   5,462  1,093  5,662  3,501  4,267    4,327  4,546  96.5%
+gqa         96/384   5,467  1,093  5,667  2,334  2,847    4,330  4,551  96.5%
+gqa         128/512  5,464  1,094  5,664  1,752  2,134    4,327  4,548  96.5%
+scattered   64/256   6,370  1,023  6,570  3,296  4,977    5,034  5,329  97.0%
+scattered   96/384   6,364  1,018  6,564  2,187  3,315    5,032  5,324  97.0%
+scattered   128/512  6,364  1,018  6,564  1,640  2,486    5,032  5,324  97.0%
 =========== ======== ====== ====== ====== ====== ======== ====== ====== ======
 
 The port limit binds in every case, so the fixed limits leave room for 90% at
 64 IDs and 256 reorder beats. The bound takes its death planes from the
 model, and a scheduler with stronger thresholds in flight would fetch fewer
-key beats, which the bound does not cover.
+key beats, which the bound does not cover. Leaving out the last tile's values
+lowers B by 12 beats (gqa) and 72 beats (scattered) and leaves the bound
+unchanged to one decimal. The slots already enter through the chain limit,
+which stays 1,300 to 1,500 cycles below the port limit, so they cannot tighten
+the bound further.
 
 Read Window
 ===========
@@ -972,56 +985,206 @@ over the job's key beats, and the idle slots by cause.
 Profile     Window   Ratio    Without   Discarded  Idle slots, ar/ids/rob/
                               discarded            xlate/norun/other
 =========== ======== ======== ========= ========== ===========================
-gqa         64/256   70.7%    69.9%     1.4%       0/75/179/78/1818/397
-gqa         96/384   66.0%    64.9%     2.0%       0/0/144/0/2522/336
-gqa         128/512  65.0%    63.9%     2.0%       0/0/0/0/2815/329
-scattered   64/256   76.7%    73.9%     4.3%       0/17/236/0/1575/316
-scattered   96/384   72.7%    69.9%     4.5%       0/0/161/0/2092/258
-scattered   128/512  72.3%    69.5%     4.5%       0/0/0/0/2354/246
+gqa         64/256   72.2%    71.3%     1.5%       0/75/114/0/1787/368
+gqa         96/384   66.1%    65.0%     1.9%       0/0/123/0/2515/312
+gqa         128/512  66.2%    65.1%     2.0%       0/0/0/0/2637/333
+scattered   64/256   78.4%    75.6%     4.2%       0/23/106/0/1530/275
+scattered   96/384   75.0%    72.1%     4.5%       0/0/36/0/1948/280
+scattered   128/512  74.6%    71.7%     4.5%       0/0/0/0/2031/270
 =========== ======== ======== ========= ========== ===========================
 
-No window up to 128 IDs and 512 reorder beats reaches 92% in the model on
-either profile, and the larger windows give lower figures, so the read master
-keeps 64 IDs and 256 reorder beats. Most idle slots have no ready run, so the
-miss lies in the scheduler's run supply and not in the window. Of the gqa
-job's 1,818 such slots at 64/256, 703 fall while the next tile waits for
-scoreboard slots and the rest after the last tile has opened. At 128/512
-the first part grows to 1,660, because the wider window fills the slots
-sooner. With 384 or 512 slots (``sched_model.py --slots 384 --slots 512``)
-the best figures are 69.3% (gqa) and 83.2% (scattered, with 5.8% of its key
-beats discarded), still short of 92%.
+With the depth table alone no window up to 128 IDs and 512 reorder beats
+reaches 92% on either profile, and the larger windows give lower figures,
+for the reason given in the next section. The read master keeps 64 IDs and
+256 reorder beats. Most idle slots have no ready run, so the miss lies in the
+scheduler's run supply and not in the window. Of the gqa job's 1,787 such
+slots at 64/256, 705 fall while the next tile waits for scoreboard slots and
+the rest after the last tile has opened. At 128/512 the first part grows to
+1,452.
+
+Scheduling Policies
+===================
+
+The scheduler that the model supports keeps the oldest tile first as its main
+issue order and adds the rules below. Key reads alternate between two AXI read
+IDs and value reads take a third, so the memory returns the reads of each ID
+in issue order, as AXI4 requires, and a stream of the reorder buffer never
+waits for a younger burst to complete before it can release an older one. A
+read ID is free again at its last beat. The run table holds 128 runs. Planes
+1 and 2 of a run are requested ahead of ready runs while plane 0 is in flight.
+
+Each scored slot reports two bits besides its live bit. A slot is sure when
+one of its live pairs has a lower bound at or above its tile's threshold, and
+likely when one of them reaches the threshold at 0.27 of the way from its
+lower to its upper bound. A sure sector can still die when its tile's
+threshold rises, so its lookahead can still be discarded. A run whose sectors
+are all sure may run ahead to plane 11, a run whose sectors are all likely
+two planes ahead, and every other run keeps the depth table 0, 1, 2, 0, 0, 1,
+1, 1, 2, 2, 2, 2 by plane. Sure lookahead goes before ready runs while fewer
+than 16 read IDs are in use, and any other lookahead past plane 2 is made
+only when no run is ready. Once the last tile is open, its runs may run two
+planes ahead. Value reads may hold at most 96 reorder beats and are requested
+only while no key run is ready, unless the weight buffer is full, and the
+weight buffer holds four tiles.
+
+The rules were added one at a time, and ``make sched-model`` prints the
+figures of every step with the steps above it. They are given in the
+following table, where G1 to G3 are the gqa job's ratio with memory seeds 1 to
+3, S1 to S3 the scattered job's, and GD and SD the largest share of the job's
+key beats discarded over the three seeds. The first row is the present rule
+in the model before its two release orders and weight buffer limit.
+
+=============== ========================================= ===== ===== ===== ===== ===== ===== ===== =====
+Step            Rule added                                G1    G2    G3    GD    S1    S2    S3    SD
+=============== ========================================= ===== ===== ===== ===== ===== ===== ===== =====
+single_order    Present rule, one release order           72.1% 70.3% 69.8% 1.5%  76.0% 76.9% 77.2% 4.3%
+depth_table     Present rule, two release orders          72.4% 72.7% 71.6% 1.5%  77.9% 78.7% 78.7% 4.2%
+axi_order       Key reads on two AXI IDs, values on one   77.1% 76.7% 76.9% 1.5%  84.5% 85.3% 84.6% 4.2%
+id_at_last      Read ID free at its last beat             76.7% 77.7% 77.8% 1.6%  84.7% 85.4% 84.7% 4.2%
+run_table       128 runs in the run table                 81.1% 80.6% 81.9% 2.3%  85.4% 85.0% 85.6% 4.2%
+dense_ahead     Planes 1 and 2 ahead of ready runs        83.8% 86.0% 85.4% 1.7%  88.4% 88.8% 90.3% 4.0%
+sure_ahead      Sure runs ahead to plane 11               88.9% 88.6% 88.5% 2.4%  90.3% 91.3% 91.2% 4.6%
+likely_ahead    Likely runs two planes ahead (at 0.25)    88.8% 88.5% 88.5% 2.4%  92.3% 91.9% 92.2% 3.2%
+value_cap       Value reads hold 96 reorder beats         88.7% 90.2% 89.1% 2.2%  91.4% 92.0% 91.4% 3.1%
+sure_first      Sure lookahead first below 16 IDs         90.4% 90.2% 90.3% 2.4%  91.8% 91.6% 91.4% 3.2%
+last_tile       Last tile two planes ahead                91.6% 90.9% 91.4% 3.4%  92.9% 92.4% 92.9% 4.6%
+value_fill      Value reads only with no key run ready    91.6% 90.9% 91.1% 3.4%  93.1% 90.7% 92.4% 5.2%
+weights_4       Weight buffer of four tiles               92.2% 92.5% 92.2% 3.4%  92.9% 92.5% 93.9% 5.2%
+likely_27       Likely at 0.27 of the bound range         92.2% 92.5% 92.2% 3.4%  93.3% 93.0% 93.3% 4.9%
+=============== ========================================= ===== ===== ===== ===== ===== ===== ===== =====
+
+With every rule the worst run is at 92.2% (gqa, seeds 1 and 3), and at most
+4.9% of the scattered job's key beats are discarded, so the model reaches 90%
+with two points to spare on both profiles and all three seeds at 64 IDs and
+256 reorder beats. The margin rests on settings near an edge, as the
+variants below show. A likely point at 0.25 or 0.29 of the bound range
+discards more than 5% of the scattered job's key beats, and those beats are
+part of its ratio, while keeping the last tile's lookahead to likely sectors
+brings the scattered job down to 91.2%. None of these rules is in the RTL
+yet, and ``make perf`` was not run with them.
+
+The following table gives the figures when one rule of the last step is
+changed, and the last step at larger windows and slot counts.
+
+=============== ========================================= ===== ===== ===== ===== ===== ===== ===== =====
+Variant         Change                                    G1    G2    G3    GD    S1    S2    S3    SD
+=============== ========================================= ===== ===== ===== ===== ===== ===== ===== =====
+likely_25       Likely at 0.25 of the bound range         92.2% 92.5% 92.2% 3.4%  92.9% 92.5% 93.9% 5.2%
+likely_29       Likely at 0.29 of the bound range         92.2% 92.3% 92.0% 3.4%  92.1% 91.6% 93.0% 5.4%
+last_floor      Last tile ahead only above the 0.85 point 92.5% 92.5% 92.2% 3.3%  92.4% 91.2% 92.4% 3.3%
+last_tile_3     Last tile three planes ahead              93.5% 93.2% 92.6% 4.4%  93.0% 92.7% 93.4% 5.1%
+sure_first_64   Sure lookahead first at any ID count      87.9% 87.5% 85.5% 3.7%  91.3% 92.4% 91.2% 5.1%
+sure_quota_16   Also while under 16 sure reads in flight  87.4% 91.0% 88.9% 3.8%  93.8% 93.5% 92.6% 4.8%
+youngest_first  Youngest tile first after the last page   91.8% 92.4% 92.6% 3.5%  92.7% 92.8% 92.4% 4.7%
+oldest_first    Oldest tile ahead of younger from plane 3 90.7% 91.5% 89.6% 4.4%  92.4% 92.5% 92.1% 4.8%
+sure_split      Sure sectors in runs of their own         88.4% 85.1% 88.5% 2.9%  93.1% 94.1% 92.0% 3.7%
+key_ids_1       Key reads on one AXI ID                   90.4% 91.6% 90.8% 3.2%  92.9% 92.2% 94.1% 4.6%
+run_table_64    64 runs in the run table                  85.7% 86.0% 86.1% 3.6%  91.3% 92.5% 91.9% 3.8%
+window_96       96 IDs and 384 reorder beats              89.9% 91.1% 89.1% 4.7%  93.7% 92.3% 93.1% 5.6%
+window_128      128 IDs and 512 reorder beats             90.2% 89.3% 91.3% 6.3%  93.1% 93.1% 93.9% 6.1%
+slots_384       384 scoreboard slots                      83.4% 77.7% 80.3% 2.0%  87.4% 88.1% 89.0% 2.1%
+slots_512       512 scoreboard slots                      82.8% 83.0% 85.1% 1.6%  87.5% 87.4% 87.3% 0.1%
+=============== ========================================= ===== ===== ===== ===== ===== ===== ===== =====
+
+Sure lookahead ahead of every ready run, or with a quota of its own, takes
+read IDs that the dense runs of younger tiles need, so tiles open later and
+the gqa figure falls. Splitting sure sectors from their neighbours adds reads
+where read IDs are already short. Near the end of the window the survivors'
+late planes are one-beat reads that take most read IDs, so the tail is bound
+by the read IDs rather than by the port. With every rule the idle slots that
+remain are mostly without a ready run in the gqa job (267 of 432 on average)
+and with every read ID in use in the scattered job (200 of 466).
+
+The larger windows gave lower figures because the memory interleaves the
+bursts of different IDs at random while each stream of the reorder buffer
+releases in issue order. A beat therefore waits until every older burst of
+its stream has completed, and with more reads in flight the oldest one
+completes later, which lengthens every plane's round trip and holds the
+slots longer. In the earlier model a value burst also held back the key
+beats behind it. With key reads on two AXI IDs the present rule gives 77.7%,
+78.1% and 77.9% (gqa) at 128 IDs and 512 reorder beats against 77.1%, 76.7%
+and 76.9% at 64 and 256, so the window no longer lowers the figure. More
+slots still lower it for the gqa job. At 384 slots the present rule with two
+key IDs gives 74.1%, 74.6% and 73.3% (gqa) and 86.6%, 87.2% and 86.3%
+(scattered). The extra tiles open ahead of the translation read-ahead, so AR
+issue waits for block-table fills, which take 277 idle slots of the gqa job
+against none at 256 slots. With every rule the extra tiles' one-beat reads
+also fill the read IDs, which take 516 idle slots. This follows from the
+translation cache and the read IDs and is not a fault of the model. The
+rules were tuned at 64 IDs and 256 reorder beats, and at the larger windows
+they discard more than 5% of the scattered job's key beats, because idle
+lookahead finds more free read IDs.
+
+Every rule is a choice among a few candidates per cycle or a counter compare,
+so a pipelined scheduler at 2.6 ns can make it without searching a RAM. The
+RTL cost of each rule is given in the following table, per read port or per
+cluster as the unit is built.
+
+=============================== ================================================================
+Rule                            RTL cost
+=============================== ================================================================
+Key reads on two AXI IDs        ARID from the stream and a toggle. Several reads share an ID, so
+                                the R channel takes a beat's read record from the head of its
+                                ID's queue instead of indexing by ID. The 64 records stay, in
+                                one queue per ID in use with its pointers.
+Read ID free at its last beat   None beyond the record queues. The credit table returns a read
+                                ID at its last beat, while the model freed it only as the beat
+                                left the reorder buffer before this step.
+128 runs in the run table       The run table and its completion counts double, and run tags
+                                grow to 7 bits. The lookahead search covers 128 entries.
+Planes 1 and 2 ahead            A second lookahead candidate, chosen by a priority encoder over
+                                the run table's eligible entries.
+Sure and likely bits            In the threshold unit, per query, the slot's largest lower bound
+                                is compared with the threshold and with the threshold less 0.27
+                                of the query's bound range at the plane. This takes 16
+                                comparators and 8 subtractors per cluster and a table of 96 range
+                                terms written at query load. Each slot result and each run
+                                record carry 2 more bits.
+Lookahead depth by grade        The depth limit of each run-table entry is looked up from its
+                                grade, plane and last-tile flag.
+Sure lookahead first            A third priority encoder over sure entries, enabled by a compare
+                                of the read ID count with 16.
+Last tile two planes ahead      One last-tile bit per run record.
+Value reads hold 96 beats       A 9-bit count of value beats requested and not yet released.
+Value reads with no key run     The V unit's request is gated by the ready pool's empty flag
+                                and the weight buffer's full flag.
+Weight buffer of four tiles     The weight buffer grows to 512 words of 761 bits in the small
+                                build, 24 more register-file macros per cluster.
+=============================== ================================================================
 
 Measured Figures
 ================
 
 The figures of ``make perf`` on this release are given in the following
-table. The RTL has the tail lookahead of the previous section and not yet
-the depth table, and the read port does not yet count idle slots by cause.
+table. The RTL has the tail lookahead described under Bandwidth Budget and
+not yet the depth table or the rules of Scheduling Policies, and the read
+port does not yet count idle slots by cause.
 The discarded share is taken over the window's beats, as the scheduler
 checker counts discarded beats over the job. The model columns give the
 schedule model at the same memory seed, with the tail lookahead the RTL has
 (``perf_report.py --model-rules tail``) and with the depth table (the
-default of ``make perf``).
+default of ``make perf``). They were computed again with the model's two
+release orders and weight buffer limit, without a new run of the RTL.
 
 ==================== ===== ======== ========= ========== ======== ========
 Case                 Seed  Ratio    Without   Discarded  Model,   Model,
                                     discarded            tail     depth
 ==================== ===== ======== ========= ========== ======== ========
-top_perf_gqa         1     73.9%    67.0%     9.3%       77.5%    72.1%
-top_perf_gqa         2     77.1%    70.6%     8.4%       79.1%    70.3%
-top_perf_gqa         3     77.6%    71.2%     8.3%       80.0%    69.8%
-top_perf_scattered   1     90.6%    80.6%     11.1%      90.6%    76.0%
-top_perf_scattered   2     88.8%    78.8%     11.3%      90.0%    76.9%
-top_perf_scattered   3     90.2%    79.6%     11.7%      91.4%    77.2%
+top_perf_gqa         1     73.9%    67.0%     9.3%       77.5%    72.4%
+top_perf_gqa         2     77.1%    70.6%     8.4%       76.3%    72.7%
+top_perf_gqa         3     77.6%    71.2%     8.3%       80.7%    71.6%
+top_perf_scattered   1     90.6%    80.6%     11.1%      90.5%    77.9%
+top_perf_scattered   2     88.8%    78.8%     11.3%      91.4%    78.7%
+top_perf_scattered   3     90.2%    79.6%     11.7%      91.9%    78.7%
 top_perf_offset_max  1     73.5%    73.5%     0.0%
 top_perf_ports_large 1     19.4%    18.1%     6.4%
 top_perf_long        1     55.4%    51.4%     7.2%
 ==================== ===== ======== ========= ========== ======== ========
 
 The large build's figure joins both ports' key windows. With the RTL's own
-rule the model matches the scattered job within 1.2 points and is 2.0 to 3.6
-points above the gqa job. Both carry more beats than the depth table allows,
-because the tail lookahead discards 6 to 15% of the window's beats.
+rule the model lies between 0.8 points below and 3.6 points above the RTL on
+both jobs. Both carry more beats than the depth table allows, because the
+tail lookahead discards 6 to 15% of the window's beats.
 
 =========
 Timing

@@ -176,11 +176,14 @@ failing the suite. Such tests are listed in section 3.
   case gave 73.5%. The schedule model (``make sched-model``) bounds the
   ratio at 96.5% (grouped) and 97.0% (scattered) with 64 read IDs and 256
   reorder beats, and the port limit sets the bound at every window up to 128
-  and 512. Its own scheduler, with the lookahead depth by plane held to the
-  5% rule, gives 70.7% and 76.7% at 64 and 256 and less at the larger
-  windows, so no window reaches 92% in the model and the read window stays
-  at 64 and 256. Most of the model's idle slots have no ready run, so the
-  miss lies in the run supply. The read port does not yet print its idle
+  and 512. With the lookahead depth by plane held to the 5% rule, its
+  scheduler gives 72.2% and 78.4% at 64 and 256 (mean of the seeds). With
+  the rules of section "Scheduling Policies" of the microarchitecture
+  document its worst run over both profiles and seeds 1 to 3 is 92.2%, with
+  at most 4.9% of the key beats discarded, so the read window stays at 64
+  and 256. The RTL has none of these rules yet. Most of the model's idle
+  slots with the depth table alone have no ready run, so the miss lies in
+  the run supply. The read port does not yet print its idle
   slots by cause, so the top level's loss has not been split by cause.
   Earlier releases gave 71.9% to 78.9% (grouped) and 76.9% to 91.9%
   (scattered) on single seeds.

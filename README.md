@@ -65,7 +65,7 @@ make lint test elab mutants
 | `make test` | unit and top-level testbenches in the simulator on both builds, judged against the known issues |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make perf` | the bandwidth cases of the test plan over their seeds, reported beside the schedule model (outside CI) |
-| `make sched-model` | the schedule model's beat counts, upper bound and figures at three read windows (outside CI) |
+| `make sched-model` | the schedule model's beat counts, upper bound and figures at three read windows, and the scheduling policies beside the present rule (outside CI) |
 | `make top-NAME` | one top-level case; a name ending in `_large` runs on the large build |
 | `make reconfig` | drain times of quiesce, abort and invalidate, and the other queues against a calm rerun (outside CI) |
 | `make synth` | synthesis and slow-corner timing of the small build at 2.604 ns, with cells, registers and area per unit (outside CI) |
@@ -94,7 +94,8 @@ targets are listed unchanged; misses and unbuilt features are in
 | The same, scattered-survivor profile | at least 90% | `make perf` | 90.6%, 88.8% and 90.2% with seeds 1 to 3, missed with seed 2 |
 | The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.5% |
 | The two profiles without discarded lookahead beats | reported beside | `make perf` | 67.0% to 71.2% (grouped), 78.8% to 80.6% (scattered) |
-| The same two profiles in the schedule model with the lookahead depth by plane, with and without discarded lookahead beats, and the upper bound | reported beside | `make sched-model` | 70.7% and 69.9% (grouped), 76.7% and 73.9% (scattered), bound 96.5% and 97.0% |
+| The same two profiles in the schedule model with the lookahead depth by plane, with and without discarded lookahead beats, and the upper bound | reported beside | `make sched-model` | 72.2% and 71.3% (grouped), 78.4% and 75.6% (scattered), bound 96.5% and 97.0% |
+| The same two profiles in the schedule model with the rules of section "Scheduling Policies" of the microarchitecture, worst of seeds 1 to 3 | reported beside | `make sched-model` | 92.2% (grouped), 93.0% (scattered), at most 4.9% of key beats discarded |
 | Block counters KEY_CYCLES and KEY_BEATS against the bus | equal | `make perf` | equal on all three cases |
 | Large build, KEY_CYCLES and KEY_BEATS of both ports against the bus, two clusters on each port | equal | `make test`, `make perf` | equal |
 | Large build, KEY_DATA_BEATS and VALUE_BEATS against the bus | every beat | `make test` | equal (`top_bus_counters_large`) |
