@@ -85,6 +85,7 @@ class Config:
     last_depth: int = 0           # lookahead depth of the last tile's runs
     youngest_first: bool = False  # youngest tile first once every page is open
     value_cap: int = 0            # reorder beats that value reads may hold from request
+    discard_budget: float = 0.0   # lookahead past plane 2 that is not sure stops at this share
     value_fill: bool = False      # value reads only while no key run is ready
     # Reorder release and weight buffer
     stream_release: bool = True   # keys and values leave the reorder buffer in orders of their own
@@ -249,6 +250,7 @@ class PortModel:
         self.axi_next = {"key": 0, "value": 0}
         self.release_turn = 0
         self.sure_out = 0
+        self.speculative = 0
         self.outstanding = []
         self.issue_order = {"key": deque(), "value": deque()}
         self.results = deque()
@@ -468,6 +470,8 @@ class PortModel:
             if run.tile == self.prune.tiles - 1 and run.grade != UNLIKELY:
                 limit = max(limit, self.cfg.last_depth)
             limit = max(limit, (0, self.cfg.likely_ahead, self.cfg.sure_ahead)[max(0, run.grade)])
+            if run.grade != SURE and run.plane >= self.cfg.dense_ahead and self.over_budget():
+                continue
             if oldest and (self.age(run.tile) != 0 or run.plane < self.cfg.oldest_ahead):
                 continue
             depth = run.depth
@@ -480,11 +484,19 @@ class PortModel:
                     best = run
         return best
 
+    def over_budget(self):
+        """Discarded beats, with half the speculative beats in flight, at the budget."""
+        cfg = self.cfg
+        return bool(cfg.discard_budget) and \
+            2 * self.discarded + self.speculative >= 2 * (cfg.discard_budget * self.key_beats + 32)
+
     def lookahead_run(self, parent):
         run = Run(-1, parent.tile, parent.page, parent.first, parent.count, parent.plane + 1,
                   lookahead=True, depth=parent.depth + 1, parent=parent, grade=parent.grade)
         parent.child = run
         self.sure_out += run.grade == SURE
+        if run.grade != SURE:
+            self.speculative += run.count
         return run
 
     def engine_issue(self):
@@ -703,6 +715,8 @@ class PortModel:
         if head.kind == "key":
             self.key_beats += 1
             run = head.run
+            if run.lookahead and run.grade != SURE:
+                self.speculative -= 1
             sector = head.sectors[index]
             live, wasted, grade = self.prune.score(sector, run.plane, self.cfg.likely,
                                                    self.cfg.floor)
@@ -1021,12 +1035,13 @@ STEPS = (
     ("last_tile", "last tile two planes ahead", {"last_depth": 2}),
     ("value_fill", "value reads only with no key run ready", {"value_fill": True}),
     ("weights_4", "weight buffer of four tiles", {"weight_tiles": 4}),
-    ("likely_27", "likely at 0.27 of the bound range", {"likely": 0.27}),
+    ("budget", "lookahead past plane 2 held to 3/64", {"discard_budget": 3 / 64}),
 )
 
 # Each variant changes the last step
 VARIANTS = (
-    ("likely_25", "likely at 0.25 of the bound range", {"likely": 0.25}),
+    ("no_budget_27", "no budget, likely at 0.27", {"discard_budget": 0, "likely": 0.27}),
+    ("likely_20", "likely at 0.20 of the bound range", {"likely": 0.20}),
     ("likely_29", "likely at 0.29 of the bound range", {"likely": 0.29}),
     ("last_floor", "last tile ahead only above the 0.85 point", {"floor": 0.85}),
     ("last_tile_3", "last tile three planes ahead", {"last_depth": 3}),
@@ -1037,6 +1052,7 @@ VARIANTS = (
     ("sure_split", "sure sectors in runs of their own", {"sure_split": True}),
     ("key_ids_1", "key reads on one AXI ID", {"key_ids": 1}),
     ("run_table_64", "64 run-table entries", {"run_table": 64}),
+    ("weights_2", "weight buffer of two tiles", {"weight_tiles": 2}),
     ("window_96", "96 IDs and 384 reorder beats", {"read_ids": 96, "rob_beats": 384}),
     ("window_128", "128 IDs and 512 reorder beats", {"read_ids": 128, "rob_beats": 512}),
     ("slots_384", "384 scoreboard slots", {"slots": 384}),
