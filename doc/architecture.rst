@@ -1015,7 +1015,7 @@ read ID is free again at its last beat. The run table holds 128 runs. Planes
 
 Each scored slot reports two bits besides its live bit. A slot is sure when
 one of its live pairs has a lower bound at or above its tile's threshold, and
-likely when one of them reaches the threshold at 0.27 of the way from its
+likely when one of them reaches the threshold a quarter of the way from its
 lower to its upper bound. A sure sector can still die when its tile's
 threshold rises, so its lookahead can still be discarded. A run whose sectors
 are all sure may run ahead to plane 11, a run whose sectors are all likely
@@ -1023,7 +1023,9 @@ two planes ahead, and every other run keeps the depth table 0, 1, 2, 0, 0, 1,
 1, 1, 2, 2, 2, 2 by plane. Sure lookahead goes before ready runs while fewer
 than 16 read IDs are in use, and any other lookahead past plane 2 is made
 only when no run is ready. Once the last tile is open, its runs may run two
-planes ahead. Value reads may hold at most 96 reorder beats and are requested
+planes ahead. Lookahead past plane 2 for runs that are not sure stops while
+the discarded beats, with half the beats of such lookahead still in flight,
+reach 3/64 of the key beats scored so far plus 32. Value reads may hold at most 96 reorder beats and are requested
 only while no key run is ready, unless the weight buffer is full, and the
 weight buffer holds four tiles.
 
@@ -1050,18 +1052,19 @@ sure_first      Sure lookahead first below 16 IDs         90.4% 90.2% 90.3% 2.4%
 last_tile       Last tile two planes ahead                91.6% 90.9% 91.4% 3.4%  92.9% 92.4% 92.9% 4.6%
 value_fill      Value reads only with no key run ready    91.6% 90.9% 91.1% 3.4%  93.1% 90.7% 92.4% 5.2%
 weights_4       Weight buffer of four tiles               92.2% 92.5% 92.2% 3.4%  92.9% 92.5% 93.9% 5.2%
-likely_27       Likely at 0.27 of the bound range         92.2% 92.5% 92.2% 3.4%  93.3% 93.0% 93.3% 4.9%
+budget          Lookahead past plane 2 held to 3/64       92.2% 92.5% 92.2% 3.4%  93.1% 92.9% 92.9% 4.4%
 =============== ========================================= ===== ===== ===== ===== ===== ===== ===== =====
 
 With every rule the worst run is at 92.2% (gqa, seeds 1 and 3), and at most
-4.9% of the scattered job's key beats are discarded, so the model reaches 90%
+4.4% of the scattered job's key beats are discarded, so the model reaches 90%
 with two points to spare on both profiles and all three seeds at 64 IDs and
-256 reorder beats. The margin rests on settings near an edge, as the
-variants below show. A likely point at 0.25 or 0.29 of the bound range
-discards more than 5% of the scattered job's key beats, and those beats are
-part of its ratio, while keeping the last tile's lookahead to likely sectors
-brings the scattered job down to 91.2%. None of these rules is in the RTL
-yet, and ``make perf`` was not run with them.
+256 reorder beats. The margin is thin, as the variants below show. Without
+the budget the scattered job discards 5.2% of its key beats, and those beats
+are part of its ratio. A likely point at 0.29 of the bound range, or the last
+tile's lookahead kept to sectors above 0.85 of it, brings one scattered run
+under 92%. The budget is a running estimate and does not bound the job's
+share, which reaches 5.2% with a likely point at 0.20. None of these rules is
+in the RTL yet, and ``make perf`` was not run with them.
 
 The following table gives the figures when one rule of the last step is
 changed, and the last step at larger windows and slot counts.
@@ -1069,19 +1072,21 @@ changed, and the last step at larger windows and slot counts.
 =============== ========================================= ===== ===== ===== ===== ===== ===== ===== =====
 Variant         Change                                    G1    G2    G3    GD    S1    S2    S3    SD
 =============== ========================================= ===== ===== ===== ===== ===== ===== ===== =====
-likely_25       Likely at 0.25 of the bound range         92.2% 92.5% 92.2% 3.4%  92.9% 92.5% 93.9% 5.2%
-likely_29       Likely at 0.29 of the bound range         92.2% 92.3% 92.0% 3.4%  92.1% 91.6% 93.0% 5.4%
-last_floor      Last tile ahead only above the 0.85 point 92.5% 92.5% 92.2% 3.3%  92.4% 91.2% 92.4% 3.3%
-last_tile_3     Last tile three planes ahead              93.5% 93.2% 92.6% 4.4%  93.0% 92.7% 93.4% 5.1%
-sure_first_64   Sure lookahead first at any ID count      87.9% 87.5% 85.5% 3.7%  91.3% 92.4% 91.2% 5.1%
-sure_quota_16   Also while under 16 sure reads in flight  87.4% 91.0% 88.9% 3.8%  93.8% 93.5% 92.6% 4.8%
-youngest_first  Youngest tile first after the last page   91.8% 92.4% 92.6% 3.5%  92.7% 92.8% 92.4% 4.7%
-oldest_first    Oldest tile ahead of younger from plane 3 90.7% 91.5% 89.6% 4.4%  92.4% 92.5% 92.1% 4.8%
-sure_split      Sure sectors in runs of their own         88.4% 85.1% 88.5% 2.9%  93.1% 94.1% 92.0% 3.7%
-key_ids_1       Key reads on one AXI ID                   90.4% 91.6% 90.8% 3.2%  92.9% 92.2% 94.1% 4.6%
-run_table_64    64 runs in the run table                  85.7% 86.0% 86.1% 3.6%  91.3% 92.5% 91.9% 3.8%
-window_96       96 IDs and 384 reorder beats              89.9% 91.1% 89.1% 4.7%  93.7% 92.3% 93.1% 5.6%
-window_128      128 IDs and 512 reorder beats             90.2% 89.3% 91.3% 6.3%  93.1% 93.1% 93.9% 6.1%
+no_budget_27    No budget, likely at 0.27                 92.2% 92.5% 92.2% 3.4%  93.3% 93.0% 93.3% 4.9%
+likely_20       Likely at 0.20 of the bound range         92.2% 92.1% 92.0% 3.4%  92.7% 93.0% 92.3% 5.2%
+likely_29       Likely at 0.29 of the bound range         92.2% 92.3% 92.0% 3.4%  91.9% 92.6% 92.4% 4.7%
+last_floor      Last tile ahead only above the 0.85 point 92.5% 92.5% 92.2% 3.3%  92.0% 91.8% 92.1% 3.1%
+last_tile_3     Last tile three planes ahead              93.5% 93.2% 92.6% 4.4%  93.4% 91.9% 93.1% 4.5%
+sure_first_64   Sure lookahead first at any ID count      87.8% 86.8% 85.5% 3.6%  89.6% 90.6% 91.1% 4.6%
+sure_quota_16   Also while under 16 sure reads in flight  87.4% 90.2% 88.5% 3.7%  91.9% 92.1% 92.4% 3.9%
+youngest_first  Youngest tile first after the last page   91.8% 92.4% 92.6% 3.5%  92.5% 92.5% 93.2% 4.7%
+oldest_first    Oldest tile ahead of younger from plane 3 89.5% 89.8% 90.9% 4.7%  92.7% 93.3% 92.0% 5.2%
+sure_split      Sure sectors in runs of their own         88.4% 85.1% 88.5% 2.9%  93.1% 91.7% 92.0% 3.7%
+key_ids_1       Key reads on one AXI ID                   90.2% 91.4% 91.3% 3.3%  92.7% 92.7% 92.7% 5.0%
+run_table_64    64 runs in the run table                  85.7% 86.0% 86.1% 3.6%  91.9% 91.4% 91.5% 3.9%
+weights_2       Weight buffer of two tiles                91.6% 90.9% 91.1% 3.4%  92.5% 93.0% 91.4% 4.8%
+window_96       96 IDs and 384 reorder beats              91.6% 91.3% 91.4% 3.8%  93.5% 94.0% 93.8% 4.9%
+window_128      128 IDs and 512 reorder beats             89.0% 88.8% 89.6% 4.9%  93.7% 91.7% 93.9% 4.7%
 slots_384       384 scoreboard slots                      83.4% 77.7% 80.3% 2.0%  87.4% 88.1% 89.0% 2.1%
 slots_512       512 scoreboard slots                      82.8% 83.0% 85.1% 1.6%  87.5% 87.4% 87.3% 0.1%
 =============== ========================================= ===== ===== ===== ===== ===== ===== ===== =====
@@ -1093,7 +1098,7 @@ where read IDs are already short. Near the end of the window the survivors'
 late planes are one-beat reads that take most read IDs, so the tail is bound
 by the read IDs rather than by the port. With every rule the idle slots that
 remain are mostly without a ready run in the gqa job (267 of 432 on average)
-and with every read ID in use in the scattered job (200 of 466).
+and with every read ID in use in the scattered job (216 of 480).
 
 The larger windows gave lower figures because the memory interleaves the
 bursts of different IDs at random while each stream of the reorder buffer
@@ -1111,9 +1116,9 @@ issue waits for block-table fills, which take 277 idle slots of the gqa job
 against none at 256 slots. With every rule the extra tiles' one-beat reads
 also fill the read IDs, which take 516 idle slots. This follows from the
 translation cache and the read IDs and is not a fault of the model. The
-rules were tuned at 64 IDs and 256 reorder beats, and at the larger windows
-they discard more than 5% of the scattered job's key beats, because idle
-lookahead finds more free read IDs.
+rules were tuned at 64 IDs and 256 reorder beats. At 128 IDs and 512 beats
+the gqa job falls to 88.8% to 89.6%, with 575 idle slots on average without
+a ready run against 267.
 
 Every rule is a choice among a few candidates per cycle or a counter compare,
 so a pipelined scheduler at 2.6 ns can make it without searching a RAM. The
@@ -1135,16 +1140,18 @@ Read ID free at its last beat   None beyond the record queues. The credit table 
 Planes 1 and 2 ahead            A second lookahead candidate, chosen by a priority encoder over
                                 the run table's eligible entries.
 Sure and likely bits            In the threshold unit, per query, the slot's largest lower bound
-                                is compared with the threshold and with the threshold less 0.27
-                                of the query's bound range at the plane. This takes 16
-                                comparators and 8 subtractors per cluster and a table of 96 range
-                                terms written at query load. Each slot result and each run
-                                record carry 2 more bits.
+                                is compared with the threshold and with the threshold less a
+                                quarter of the query's bound range at the plane, which is the
+                                difference of its two margin-table terms. This takes 16
+                                comparators and 16 subtractors per cluster. Each slot result and
+                                each run record carry 2 more bits.
 Lookahead depth by grade        The depth limit of each run-table entry is looked up from its
                                 grade, plane and last-tile flag.
 Sure lookahead first            A third priority encoder over sure entries, enabled by a compare
                                 of the read ID count with 16.
 Last tile two planes ahead      One last-tile bit per run record.
+Discard budget                  Counts of scored key beats, discarded beats and speculative
+                                beats in flight, and a shift-add compare each cycle.
 Value reads hold 96 beats       A 9-bit count of value beats requested and not yet released.
 Value reads with no key run     The V unit's request is gated by the ready pool's empty flag
                                 and the weight buffer's full flag.

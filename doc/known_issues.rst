@@ -180,7 +180,7 @@ failing the suite. Such tests are listed in section 3.
   scheduler gives 72.2% and 78.4% at 64 and 256 (mean of the seeds). With
   the rules of section "Scheduling Policies" of the microarchitecture
   document its worst run over both profiles and seeds 1 to 3 is 92.2%, with
-  at most 4.9% of the key beats discarded, so the read window stays at 64
+  at most 4.4% of the key beats discarded, so the read window stays at 64
   and 256. The RTL has none of these rules yet. Most of the model's idle
   slots with the depth table alone have no ready run, so the miss lies in
   the run supply. The read port does not yet print its idle

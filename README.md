@@ -95,7 +95,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.5% |
 | The two profiles without discarded lookahead beats | reported beside | `make perf` | 67.0% to 71.2% (grouped), 78.8% to 80.6% (scattered) |
 | The same two profiles in the schedule model with the lookahead depth by plane, with and without discarded lookahead beats, and the upper bound | reported beside | `make sched-model` | 72.2% and 71.3% (grouped), 78.4% and 75.6% (scattered), bound 96.5% and 97.0% |
-| The same two profiles in the schedule model with the rules of section "Scheduling Policies" of the microarchitecture, worst of seeds 1 to 3 | reported beside | `make sched-model` | 92.2% (grouped), 93.0% (scattered), at most 4.9% of key beats discarded |
+| The same two profiles in the schedule model with the rules of section "Scheduling Policies" of the microarchitecture, worst of seeds 1 to 3 | reported beside | `make sched-model` | 92.2% (grouped), 92.9% (scattered), at most 4.4% of key beats discarded |
 | Block counters KEY_CYCLES and KEY_BEATS against the bus | equal | `make perf` | equal on all three cases |
 | Large build, KEY_CYCLES and KEY_BEATS of both ports against the bus, two clusters on each port | equal | `make test`, `make perf` | equal |
 | Large build, KEY_DATA_BEATS and VALUE_BEATS against the bus | every beat | `make test` | equal (`top_bus_counters_large`) |
