@@ -1025,9 +1025,9 @@ than 16 read IDs are in use, and any other lookahead past plane 2 is made
 only when no run is ready. Once the last tile is open, its runs may run two
 planes ahead. Lookahead past plane 2 for runs that are not sure stops while
 the discarded beats, with half the beats of such lookahead still in flight,
-reach 3/64 of the key beats scored so far plus 32. Value reads may hold at most 96 reorder beats and are requested
-only while no key run is ready, unless the weight buffer is full, and the
-weight buffer holds four tiles.
+reach 3/64 of the key beats scored so far plus 32. Value reads may hold at
+most 96 reorder beats and are requested only while no key run is ready,
+unless the weight buffer is full, and the weight buffer holds four tiles.
 
 The rules were added one at a time, and ``make sched-model`` prints the
 figures of every step with the steps above it. They are given in the
@@ -1114,7 +1114,8 @@ key IDs gives 74.1%, 74.6% and 73.3% (gqa) and 86.6%, 87.2% and 86.3%
 (scattered). The extra tiles open ahead of the translation read-ahead, so AR
 issue waits for block-table fills, which take 277 idle slots of the gqa job
 against none at 256 slots. With every rule the extra tiles' one-beat reads
-also fill the read IDs, which take 516 idle slots. This follows from the
+also fill the read IDs, which take 516 idle slots of the gqa job at 384
+slots. This follows from the
 translation cache and the read IDs and is not a fault of the model. The
 rules were tuned at 64 IDs and 256 reorder beats. At 128 IDs and 512 beats
 the gqa job falls to 88.8% to 89.6%, with 575 idle slots on average without
