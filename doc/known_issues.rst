@@ -253,7 +253,11 @@ failing the suite. Such tests are listed in section 3.
   259 waiting for reorder space, 65 with every read ID in use and 168 other.
   The schedule model puts the bound of both profiles at about 97%, set by
   the port, and its own schedule at 70.7% and 76.7% with the same depth
-  table, so no change of the window size was made. ``top-top_perf_gqa`` and
+  table, so no change of the window size was made.
+  With the rules of section "Scheduling Policies" of the microarchitecture
+  document the model's worst run over both profiles and seeds 1 to 3 is
+  92.2%, with at most 4.4% of the key beats discarded. The RTL has none of
+  those rules yet. ``top-top_perf_gqa`` and
   ``top-top_perf_scattered`` fail on this miss.
 - The translation cache shares cost the bandwidth jobs a few points. With
   them the grouped and scattered make targets give 72.0% and 87.1%, against
