@@ -19,8 +19,11 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show, each with its failing case. These are findings
 DR-1 to DR-11. The revised plan was reviewed again in the same way, which gave
 findings SR-1 to SR-6. The fetch window revised after the first bandwidth
-measurement was reviewed once more, which gave findings WR-1 to WR-5. Every fix below is part of the interface specification
-and the microarchitecture.
+measurement was reviewed once more, which gave findings WR-1 to WR-5. Its
+third round, with tile-held translations, issue by stream and late-plane
+lookahead, was reviewed against the whole plan, which gave findings DR-23 to
+DR-27. Every fix below is part of the interface specification and the
+microarchitecture, except where the fix column says that it was not built.
 
 The findings are listed in the following table. A test or run marked planned
 is not yet in the suite or has not yet been run. The two Murphi models of
@@ -188,4 +191,50 @@ WR-5   With lookahead a slot freed by death or        Correctness      A run tha
                                                                        run of a chain completes and no beat of the    unit-fetch_sched, passes). No directed
                                                                        chain is in flight. Plane 0 takes no score or  case was added, because no beat can
                                                                        live bit from the scoreboard.                  reach a freed slot.
+
+DR-23  From plane 6 a sector requests planes 6 to 8   Data corruption  A lookahead run covers exactly the sectors of  Fetch scheduler bench, depth-2 lookahead
+       while its neighbour still has planes 7 and 8                    its parent run and is made only after the      round with scarce read IDs (make
+       unissued. With read IDs scarce the longest                      parent has been issued, so every sector in a   unit-fetch_sched, passes). The
+       ready run, plane 7 of two sectors, goes first,                  ready run has its previous plane issued. Each  plane-order assertion of the lane array
+       and the lanes add plane 7 with its margin                       key stream releases beats in issue order, and  checker in every unit and top-level run
+       before plane 6, so a pair that holds the job                    lookups of a stream complete in order. The     (make test, passes). Soundness lemmas of
+       maximum is pruned. A fill replay behind a                       lane array checker asserts that a beat's plane make formal rerun on this release; the
+       younger lookup reorders planes the same way.                    is its slot's next plane.                      lane bound tasks as listed in the formal
+                                                                                                                      README.
+
+DR-24  A sector requests planes 6, 7 and 8 with read  Data corruption  None needed in the RTL. The accumulate and     Lane array bench case with up to 12
+       IDs free. A fixed-latency memory returns them                   compare stages already forward every write of  beats of one slot back to back, three or
+       on consecutive cycles, and planes 7 and 8 both                  the same slot from stages 4 to 8, score and    more on consecutive cycles (make
+       read the score before plane 6 has written it.                   live bits, which is every write that a stage 1 unit-lane_array, passes; three
+                                                                       read can miss, whatever the lookahead depth.   forwarding faults planted in copies are
+                                                                                                                      caught). top_fixed_latency (make test,
+                                                                                                                      passes).
+
+DR-25  Sectors X and X+1 request planes 6 and 7 as    Hang             Each beat counts toward the run it was issued  Fetch scheduler bench round with sectors
+       two-beat runs. X+1 dies at plane 6 and its                      in, by the run's tag. A beat of a sector that  that die under lookahead, and the
+       slot is freed, so its plane-7 beat is stale.                    died under a lookahead run is not scored but   checker's assertion that the run table
+       If stale beats complete no run, the plane-7                     completes its run. Slots and runs are released is empty at every job end (make
+       run never completes and the tile never                          only when the last run of a chain completes,   unit-fetch_sched, make test, pass).
+       retires.                                                        so no beat reaches a reused slot and slots     top_merged_death, seeds 1 to 3 (make
+                                                                       carry no generation. Reads of a dead sector    test, passes).
+                                                                       that have not reached AR issue are not
+                                                                       dropped.
+
+DR-26  Tiles 0 to 12 of a job span all four cache     Hang or loss     The cache is 16 slots of four entries in fixed Translator bench cases for the append
+       lines. An append packet for another sequence                    shares: 14 for the cluster and 2 for the       share and token order (make
+       misses, runs are held for it, and no line can                   append path in the small build, 3 for each     unit-bt_xlate, passes). top_append_long
+       be freed. In the large build four jobs need                     cluster and 4 for the append path in the large and top_append_long_large (make test,
+       eight lines.                                                    build. A fill writes only into its requester's pass). XLATE_MISSES of top_perf_long
+                                                                       share. A job's next line is filled ahead when  (make perf) against the 128 lines the
+                                                                       its head enters the last quarter of a line.    job spans, given in the known issues.
+                                                                       The fetch scheduler keeps each open tile's
+                                                                       page translations, tagged with the epoch, and
+                                                                       looks up again after a flip.
+
+DR-27  The model window of about 7,000 cycles at      Method           The schedule model counts its window's beats   make sched-model (run): beat classes and
+       79.5% carried about 5,560 beats, about 1,100                    by class and computes the limits from those    the bound. make perf (run): both ratios,
+       more than the budget. A read holds its ID for                   counts. The ratio counts every data beat, the  the discarded fraction and the idle
+       about 200 cycles plus its length, and dense                     ratio without discarded beats is given beside  slots by cause, for seeds 1 to 3.
+       and value reads need 50,000 to 67,000                           it, and discarded beats stay under 5% of the
+       ID-cycles, so no limit was shown to bind.                       key beats.
 ====== ============================================== ================ ============================================== ========================================

@@ -417,6 +417,10 @@ The following tests fail and are kept outside ``make test``.
   Block-table fills have four reorder beats of their own but still leave the
   reorder buffer in the order of port 0's first stream, so a key beat of
   that stream that waits on its lanes delays the fills behind it.
+- A lookahead read of a sector that dies while the read still waits ahead
+  of AR issue is not dropped there, as the fetch window's rules ask. It is
+  read and its beat is discarded by the lanes, and it counts among the
+  discarded beats of ``make perf``.
 - Slots carry no generation and a beat is not checked against one. The
   design keeps a chain's slots until its last run completes, so a beat of a
   chain never meets a slot given to another sector and every beat completes
