@@ -24,6 +24,15 @@ failing the suite. Such tests are listed in section 3.
   last run took the netlist of ``make synth`` on this release's RTL before
   the command processor's queue-count parameter and the reorder buffer's
   data-width parameter were added, both with the old values as defaults.
+- ``make test`` was not completed on the RTL of this release's timing
+  changes. Its targets were run in three parts with two jobs each, and 197
+  of the 228 passed and none failed: the model check, every unit bench and
+  182 top-level cases. The small-build case ``top_stress_doorbell_sweep``
+  and 30 large-build stress cases (``top_stress_*_large`` from
+  ``top_stress_reserved_bits_large`` on) were not run. The mutants of the
+  command processor, softmax, V unit, writeback and append unit
+  (``make mutants`` with these units) were all accounted for, 29 killed and
+  row 51 surviving as waived.
 - Queue control now takes the fetch outcome by the queue's own Q_FETCH
   state, and the dispatch's entered flag and the append unit's releases were
   rewritten for timing. The settings, quiesce and append proofs
