@@ -19,7 +19,7 @@ WINDOW_LINE = re.compile(r"^PERF key_phase_cycles=(\d+) beats=(\d+) ratio=")
 BLOCK_LINE  = re.compile(r"^PERF block KEY_CYCLES_P0=(\d+) KEY_BEATS_P0=(\d+)")
 PORT_LINE   = re.compile(r"^PERF port (\d+) key windows (\d+) cycles, (\d+) beats")
 IDLE_LINE   = re.compile(r"^PERF idle port=(\d+) " + " ".join(f"{c}=(\\d+)" for c in CAUSES))
-DISCARD     = re.compile(r"covers tail_lookaheads \d+ gate_holds \d+ discarded_beats (\d+)")
+DISCARD     = re.compile(r"covers (?:tail|deep)_lookaheads \d+ gate_holds \d+ discarded_beats (\d+)")
 ERROR_LINE  = re.compile(r"^ERROR: (.*)")
 TARGET_MISS = re.compile(r"PERF target \d+% missed")
 
