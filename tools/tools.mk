@@ -19,6 +19,12 @@ sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
 # Random start state for the design under test
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
+# sim_batch(file list, top, run list, work folder, jobs): every run of the
+# list from one bench, built once for each seed that the list draws a start
+# state from. Each run leaves its log and a PASS or FAIL status file.
+SIM_TIMEOUT    ?= 0
+sim_batch = python3 tools/sim_batch.py $(3) $(4) $(5) $(SIM_TIMEOUT) -- -f $(1) --top $(2)
+
 # elab_run(top, file list, log prefix): refuse latches, loops, undriven and
 # multiply driven nets
 elab_run = $(SYN) lint --top $(1) --rules chip --no-latches -f $(2) > $(3).log 2>&1 \
