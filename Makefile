@@ -17,7 +17,8 @@ TOP_FILES    := rtl/bsk_small.f -f dv/chk/chk.f -f dv/tb/tb_top.f
 LARGE_TESTS  := $(filter %_large,$(TOP_TESTS) $(PERF_TESTS))
 
 # A case whose name ends in _large runs on the large build
-top_files     = rtl/bsk_$(if $(filter %_large,$(1)),large,small).f -f dv/chk/chk.f -f dv/tb/tb_top.f
+bench_files   = rtl/bsk_$(1).f -f dv/chk/chk.f -f dv/tb/tb_top.f
+top_files     = $(call bench_files,$(if $(filter %_large,$(1)),large,small))
 CASE_DIR     := dv/tests/cases
 CASE_SOURCES := $(wildcard dv/model/*.py)
 
@@ -51,8 +52,16 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Tests: unit benches and top-level cases, judged against known issues
 # ----------------------------------------------------------------------------
 
+JOBS      ?= $(shell nproc)
+SIM_JOBS  ?= 1
+TOP_SMALL := $(filter-out %_large,$(TOP_TESTS))
+TOP_LARGE := $(filter %_large,$(TOP_TESTS))
+
+# The top-level cases run first as one batch for each build, and the suite
+# then judges each case by the runs of that batch (TOP_SHARED)
 test:
-	dv/bin/run_suite.sh $(BUILD_DIR)/suite $(KNOWN_ISSUES) \
+	@$(MAKE) --no-print-directory top-shared
+	SUITE_JOBS=$(JOBS) TOP_SHARED=1 dv/bin/run_suite.sh $(BUILD_DIR)/suite $(KNOWN_ISSUES) \
 	  model-check $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
 model-check:
@@ -66,16 +75,11 @@ sched-model:
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
-	@mkdir -p $(BUILD_DIR)/unit/$*
-	@for seed in $(SEEDS); do \
-	  echo "unit $* seed $$seed"; \
-	  $(call sim_run,dv/unit/$*/tb.f,tb_$*,$$seed,$(call sim_random_state,$$seed,bsk_$*)) \
-	    > $(BUILD_DIR)/unit/$*/seed$$seed.log 2>&1 \
-	    || { tail -30 $(BUILD_DIR)/unit/$*/seed$$seed.log; exit 1; }; \
-	done
-	@echo "unit $* four-state"
-	@$(call sim_run,dv/unit/$*/tb.f,tb_$*,1,) > $(BUILD_DIR)/unit/$*/four_state.log 2>&1 \
-	  || { tail -30 $(BUILD_DIR)/unit/$*/four_state.log; exit 1; }
+	@rm -rf $(BUILD_DIR)/unit/$* && mkdir -p $(BUILD_DIR)/unit/$*
+	@{ for seed in $(SEEDS); do echo "$(BUILD_DIR)/unit/$*/seed$$seed.log $$seed bsk_$*"; done; \
+	   echo "$(BUILD_DIR)/unit/$*/four_state.log 1 -"; } > $(BUILD_DIR)/unit/$*/runs.txt
+	@$(call sim_batch,dv/unit/$*/tb.f,tb_$*,$(BUILD_DIR)/unit/$*/runs.txt,$(BUILD_DIR)/unit/$*/batch,$(SIM_JOBS)) > /dev/null || true
+	@dv/bin/check_runs.sh "unit $*" $(BUILD_DIR)/unit/$*/runs.txt
 
 top: $(addprefix top-,$(TOP_TESTS))
 
@@ -88,17 +92,24 @@ $(CASE_DIR)/%/summary.txt: $(CASE_SOURCES)
 
 cases: $(patsubst %,$(CASE_DIR)/%/summary.txt,$(TOP_TESTS) $(PERF_TESTS))
 
+# A case that runs alone builds its bench for itself
 $(addprefix top-,$(TOP_TESTS) $(PERF_TESTS)): top-%: $(CASE_DIR)/%/summary.txt
-	@mkdir -p $(BUILD_DIR)/top/$*
-	@awk -v name=$* '!/^#/ && $$1 == name' dv/tests/tests.txt | \
-	while read -r name seeds outcome args; do \
-	  for seed in $$(echo $$seeds | tr , ' '); do \
-	    echo "top $$name seed $$seed $$args"; \
-	    log=$(BUILD_DIR)/top/$$name/seed$$seed.log; \
-	    $(call sim_run,$(call top_files,$*),tb_top,$$seed,$(call sim_random_state,$$seed,$(TOP)) +case=dv/tests/cases/$$name $$args) \
-	      > $$log 2>&1 || { tail -30 $$log; exit 1; }; \
-	  done; \
-	done
+ifndef TOP_SHARED
+	@dv/bin/top_runs.sh $(BUILD_DIR)/top $(TOP) $* > /dev/null
+	@$(call sim_batch,$(call top_files,$*),tb_top,$(BUILD_DIR)/top/$*/runs.txt,$(BUILD_DIR)/top/$*/batch,$(SIM_JOBS)) > /dev/null || true
+endif
+	@dv/bin/check_runs.sh "top $*" $(BUILD_DIR)/top/$*/runs.txt
+
+# Every case of a build from one batch. A vector set that cannot be written
+# leaves its case without a pass, so the batch goes on without it.
+.PHONY: top-shared
+top-shared:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(patsubst %,$(CASE_DIR)/%/summary.txt,$(TOP_TESTS)) || true
+	@mkdir -p $(BUILD_DIR)/top
+	@dv/bin/top_runs.sh $(BUILD_DIR)/top $(TOP) $(TOP_SMALL) > $(BUILD_DIR)/top/small.runs
+	@dv/bin/top_runs.sh $(BUILD_DIR)/top $(TOP) $(TOP_LARGE) > $(BUILD_DIR)/top/large.runs
+	@$(call sim_batch,$(call bench_files,small),tb_top,$(BUILD_DIR)/top/small.runs,$(BUILD_DIR)/top/small.batch,$(JOBS)) || true
+	@$(call sim_batch,$(call bench_files,large),tb_top,$(BUILD_DIR)/top/large.runs,$(BUILD_DIR)/top/large.batch,$(JOBS)) || true
 
 perf: $(addprefix top-,$(PERF_TESTS))
 
