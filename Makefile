@@ -391,4 +391,4 @@ MUTANT_UNITS ?= fetch_sched bt_xlate lane_array threshold query_loader scoreboar
 
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit has joined"; exit 1; }
-	python3 dv/mutants/mutate.py run --unit "$(MUTANT_UNITS)"
+	python3 dv/mutants/mutate.py run --unit "$(MUTANT_UNITS)" --jobs $(JOBS)

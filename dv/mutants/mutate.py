@@ -192,8 +192,9 @@ def run(args):
     units = set(args.unit.split())
     rows = [row for row in read_table() if not units or row["unit"] in units]
     os.makedirs(args.work, exist_ok=True)
-    # Each mutant runs in its own copy, so the rows run side by side
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    # Each mutant runs in its own copy, so the rows run side by side, one
+    # simulator build and run at a time in each
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(lambda row: run_one(args, row), rows))
     failures = 0
     with open(os.path.join(args.work, "results.txt"), "w") as report:
@@ -226,7 +227,7 @@ def main():
     run_parser.add_argument("--unit", default="")
     run_parser.add_argument("--work", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=600)
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
