@@ -7,7 +7,8 @@
 draw:  pick lines of a unit's RTL with shuf (half control, half data) and a
        fault for each from the fixed operator list; append rows to the table.
 run:   apply each row of the table to a copy of the repository and run the
-       row's test there; a failing test kills the mutant.
+       row's test there; a failing test kills the mutant, once the same test
+       has passed on an unchanged copy.
 """
 
 import argparse
@@ -188,6 +189,21 @@ def run_one(args, row):
     return result
 
 
+def baseline(args, test):
+    """Whether the test passes on an unchanged copy."""
+    root = os.path.join(args.work, "baseline_" + test)
+    shutil.rmtree(root, ignore_errors=True)
+    shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git", "top_*"))
+    try:
+        result = subprocess.run(["make", "--no-print-directory", test, "BUILD_DIR=build", "SEEDS=1"],
+                                cwd=root, capture_output=True, text=True, timeout=args.timeout)
+        passed = result.returncode == 0
+    except subprocess.TimeoutExpired:
+        passed = False
+    shutil.rmtree(root, ignore_errors=True)
+    return passed
+
+
 def run(args):
     units = set(args.unit.split())
     rows = [row for row in read_table() if not units or row["unit"] in units]
@@ -195,7 +211,15 @@ def run(args):
     # Each mutant runs in its own copy, so the rows run side by side, one
     # simulator build and run at a time in each
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda row: run_one(args, row), rows))
+        tests = sorted({row["test"] for row in rows})
+        passing = dict(zip(tests, pool.map(lambda test: baseline(args, test), tests)))
+
+        # A test that fails without a mutant kills nothing
+        for test in tests:
+            if not passing[test]:
+                print(f"mutants: {test} fails on the unchanged RTL")
+        results = list(pool.map(lambda row: run_one(args, row) if passing[row["test"]]
+                                else "test fails unchanged", rows))
     failures = 0
     with open(os.path.join(args.work, "results.txt"), "w") as report:
         for row, result in zip(rows, results):
