@@ -100,10 +100,15 @@ ifndef TOP_SHARED
 endif
 	@dv/bin/check_runs.sh "top $*" $(BUILD_DIR)/top/$*/runs.txt
 
-# Every case of a build from one batch. A vector set that cannot be written
-# leaves its case without a pass, so the batch goes on without it.
+# Every case of a build from one batch. Stale vectors are written eight cases
+# to a model process, to spare its start-up. A case whose vectors cannot be
+# written is left to fail on its own, so the batch goes on without it.
 .PHONY: top-shared
 top-shared:
+	@for name in $(TOP_TESTS); do \
+	  summary=$(CASE_DIR)/$$name/summary.txt; \
+	  if [ ! -f $$summary ] || [ -n "$$(find $(CASE_SOURCES) -newer $$summary)" ]; then echo $$name; fi; \
+	done | xargs -r -n 8 -P $(JOBS) python3 dv/model/gen_cases.py --out $(CASE_DIR) > /dev/null || true
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(patsubst %,$(CASE_DIR)/%/summary.txt,$(TOP_TESTS)) || true
 	@mkdir -p $(BUILD_DIR)/top
 	@dv/bin/top_runs.sh $(BUILD_DIR)/top $(TOP) $(TOP_SMALL) > $(BUILD_DIR)/top/small.runs
@@ -267,33 +272,52 @@ $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 # ----------------------------------------------------------------------------
 
 COV_DIR     := $(BUILD_DIR)/cov
-COV_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(filter-out $(LARGE_TESTS),$(TOP_TESTS)))
+COV_ALL     := $(filter-out $(LARGE_TESTS),$(TOP_TESTS))
+COV_LIST    := $(shell grep -v '^\#' dv/cov/ci_cases.txt 2>/dev/null)
 COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*/*.sv formal/*/*.sv \
                  dv/tb/* dv/chk/* dv/cov/* dv/unit/*/*)
+COV_FLOOR   := 90
 
-# The benches are short, so the C++ is built without optimization to keep the
-# compile time down
-COV_FLAGS   := --binary --timing --assert --coverage-line --coverage-user \
-               --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-               -j 1 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The top-level bench builds the code that runs every cycle at -O1, which ran
+# a case four times as fast as -O0 for about 70 s more build time. The unit
+# benches run three short seeds each, so they are built at -O0 throughout.
+# Grouping the C++ files into one per job took a quarter off a unit build.
+COV_FLAGS    := --binary --timing --assert --coverage-line --coverage-user \
+                --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+COV_TOP_OPT  := -j $(JOBS) --output-groups $(JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COV_UNIT_OPT := -j 1 --output-groups 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-.PHONY: coverage $(addprefix cov-,$(COV_TARGETS))
+.PHONY: coverage coverage-full cov-report $(addprefix cov-unit-,$(UNIT_TESTS)) $(addprefix cov-top-,$(TOP_TESTS))
 
-coverage: $(addprefix cov-,$(COV_TARGETS))
-	dv/bin/cov_report.py $(COV_DIR) $(KNOWN_ISSUES) dv/cov/exclusions.txt $(COV_TARGETS)
+# CI takes every unit bench and the small-build cases of dv/cov/ci_cases.txt;
+# coverage-full takes every small-build case
+coverage:
+	@test -n "$(COV_LIST)" || { echo "coverage: dv/cov/ci_cases.txt lists no case"; exit 1; }
+	@test -z "$(filter-out $(COV_ALL),$(COV_LIST))" || \
+	  { echo "coverage: not a passing small-build case: $(filter-out $(COV_ALL),$(COV_LIST))"; exit 1; }
+	@$(MAKE) --no-print-directory cov-report COV_TARGETS="$(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(COV_LIST))"
+
+coverage-full:
+	@$(MAKE) --no-print-directory cov-report COV_TARGETS="$(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(COV_ALL))"
+
+# The top-level bench takes longest to build, so its runs go first
+cov-report:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix cov-,$(filter top-%,$(COV_TARGETS)) $(filter-out top-%,$(COV_TARGETS)))
+	dv/bin/cov_report.py --floor $(COV_FLOOR) --plan-covers dv/cov/bsk_cover_top.sv \
+	  $(COV_DIR) $(KNOWN_ISSUES) dv/cov/exclusions.txt $(COV_TARGETS)
 
 # A failed build leaves no binary, so its runs are recorded as failures while
 # the other benches still run
 $(COV_DIR)/top/bench: $(COV_SOURCES)
 	@mkdir -p $(@D)
 	@echo "coverage build tb_top"
-	@verilator $(COV_FLAGS) --top-module tb_top -f $(TOP_FILES) -f dv/cov/cover.f \
+	@verilator $(COV_FLAGS) $(COV_TOP_OPT) --top-module tb_top -f $(TOP_FILES) -f dv/cov/cover.f \
 	  --Mdir $(@D) -o bench > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; rm -f $@; }
 
 $(COV_DIR)/unit/%/bench: $(COV_SOURCES)
 	@mkdir -p $(@D)
 	@echo "coverage build tb_$*"
-	@verilator $(COV_FLAGS) --top-module tb_$* -f dv/unit/$*/tb.f \
+	@verilator $(COV_FLAGS) $(COV_UNIT_OPT) --top-module tb_$* -f dv/unit/$*/tb.f \
 	  --Mdir $(@D) -o bench > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; rm -f $@; }
 
 $(addprefix cov-unit-,$(UNIT_TESTS)): cov-unit-%: $(COV_DIR)/unit/%/bench
@@ -304,13 +328,9 @@ $(addprefix cov-unit-,$(UNIT_TESTS)): cov-unit-%: $(COV_DIR)/unit/%/bench
 
 $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/%/summary.txt
 	@rm -rf $(COV_DIR)/runs/top-$*
-	@awk -v name=$* '!/^#/ && $$1 == name' dv/tests/tests.txt | \
-	while read -r name seeds outcome args; do \
-	  row=$$((row + 1)); \
-	  for seed in $$(echo $$seeds | tr , ' '); do \
-	    dv/bin/cov_run.sh $< $(COV_DIR)/runs/top-$$name/row$$row-seed$$seed $$seed \
-	      +case=dv/tests/cases/$$name $$args; \
-	  done; \
+	@dv/bin/top_runs.sh $(COV_DIR)/lists $(TOP) $* | \
+	while read -r log seed module args; do \
+	  dv/bin/cov_run.sh $< $(COV_DIR)/runs/top-$*/$$(basename $$log .log) $$seed $$args; \
 	done
 
 # ----------------------------------------------------------------------------

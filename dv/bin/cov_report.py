@@ -3,10 +3,13 @@
 # cov_report.py : merge coverage runs and report RTL figures
 # ============================================================================
 #
-# Usage: cov_report.py COV_DIR KNOWN_ISSUES EXCLUSIONS TARGET...
+# Usage: cov_report.py [--floor PERCENT] [--plan-covers FILE]
+#                      COV_DIR KNOWN_ISSUES EXCLUSIONS TARGET...
 # Every figure is computed by verilator_coverage. This script only checks
-# that each run happened, selects the RTL points and applies the exclusions.
+# that each run happened, selects the RTL points, applies the exclusions and
+# fails below the floor or on a missed cover point of FILE.
 
+import argparse
 import fnmatch
 import glob
 import os
@@ -93,10 +96,16 @@ def figure(value):
 
 
 def main():
-    if len(sys.argv) < 5:
-        sys.exit("usage: cov_report.py COV_DIR KNOWN_ISSUES EXCLUSIONS TARGET...")
-    cov_dir, known_path, exclusion_path = sys.argv[1:4]
-    targets = sys.argv[4:]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--floor", type=float, default=0.0)
+    parser.add_argument("--plan-covers")
+    parser.add_argument("cov_dir")
+    parser.add_argument("known_path")
+    parser.add_argument("exclusion_path")
+    parser.add_argument("targets", nargs="+")
+    args = parser.parse_args()
+    cov_dir, known_path, exclusion_path = args.cov_dir, args.known_path, args.exclusion_path
+    targets = args.targets
     if not os.path.isfile(known_path):
         sys.exit(f"missing known-issues list {known_path}")
     with open(known_path) as known_file:
@@ -241,6 +250,20 @@ def main():
                        for row in rows]
 
     # ========================================================================
+    # Floor and plan cover points
+    # ========================================================================
+
+    shortfalls = [f"{kind} coverage {total[kind][0]:.1f}% below the floor of {args.floor:g}%"
+                  for kind in KINDS if total[kind][0] < args.floor]
+    if args.plan_covers:
+        planned = [point for point, _ in user if point.get("f") == args.plan_covers]
+        if not planned:
+            shortfalls.append(f"no cover point of {args.plan_covers} in the data")
+        shortfalls += [f"cover point {point.get('o', '?')} of {args.plan_covers} not hit"
+                       for point, count in user
+                       if point.get("f") == args.plan_covers and count == 0]
+
+    # ========================================================================
     # Report
     # ========================================================================
 
@@ -249,6 +272,7 @@ def main():
         ("Files, lowest first", file_lines),
         (f"Cover points, {user_hit} of {len(user)} hit", user_lines or ["none"]),
         ("Exclusions", exclusion_lines or ["none"]),
+        (f"Floor {args.floor:g}% and plan cover points", shortfalls or ["met"]),
         (f"Runs: {len(passed)} passed, {len(expected_failures)} known failures, "
          f"{len(failures)} failed", expected_failures + failures or ["all passed"]),
     ]
@@ -265,8 +289,12 @@ def main():
     for name in failures:
         print(f"FAIL   {name}")
     print(f"report: {os.path.join(cov_dir, 'report.txt')}, annotated sources: {annotate_dir}")
+    for text in shortfalls:
+        print(f"SHORT  {text}")
     if failures:
         sys.exit(f"coverage: {len(failures)} runs failed or did not run")
+    if shortfalls:
+        sys.exit(f"coverage: {len(shortfalls)} shortfalls")
 
 
 if __name__ == "__main__":
