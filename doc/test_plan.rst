@@ -1256,6 +1256,33 @@ self-check: the plane bounds bracket the exact score, the two BF16 rounding
 paths agree on random and tie quotients, the survivor set equals the rule of
 the specification, and the output of a random job lies within its bound.
 
+The rows of each build run as one batch of the simulator, whose bench is
+built once for every seed and shared by the rows of that seed. A row that
+repeats the seed and plusargs of an earlier row of the same case runs once.
+
+Coverage runs
+-------------
+
+Line and branch coverage are measured in Verilator over the RTL files, with
+the hierarchy dropped so that a line counts once however many instances hold
+it. Each of the two figures must reach 90%. A line that simulation cannot
+reach is listed in ``dv/cov/exclusions.txt`` with its reason. Every cover
+point of ``dv/cov/bsk_cover_top.sv`` must be hit. The cover statements of
+the checkers and of the formal harnesses' simulation benches are reported
+without a requirement.
+
+The following table gives the runs of the two coverage targets.
+
+=========================  ====================================================
+Target                     Runs
+=========================  ====================================================
+``make coverage``          every unit bench with seeds 1 to 3, and the
+                           small-build cases of the cover-point table, which
+                           ``dv/cov/ci_cases.txt`` lists. CI runs this set.
+``make coverage-full``     every unit bench with seeds 1 to 3, and every
+                           small-build case with outcome ``pass``
+=========================  ====================================================
+
 Gate-level Simulation
 =====================
 
