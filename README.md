@@ -56,13 +56,13 @@ register header is `sw/bsk_regs.h`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage
 ```
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | unit and top-level testbenches in the simulator on both builds, judged against the known issues |
+| `make test` | unit and top-level testbenches in the simulator on both builds, judged against the known issues; the top-level cases of a build share one simulator build per seed |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make perf` | the bandwidth cases of the test plan (outside CI) |
 | `make top-NAME` | one top-level case; a name ending in `_large` runs on the large build |
@@ -73,9 +73,10 @@ make lint test elab mutants
 | `make gls` | the small-build netlist of `make synth` from X without timing: control outputs known after reset, and one top-level case (outside CI) |
 | `make pnr` | synthesis, place and route at two corners, and the equivalence check of the routed netlist, for each unit of the small build (outside CI) |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
-| `make coverage` | Verilator line, branch and cover-point coverage over the same runs (outside CI, because it took 51 minutes in its last run) |
+| `make coverage` | Verilator line, branch and cover-point coverage over the unit benches and the small-build cases of the test plan's cover-point table, with a 90% floor on line and branch coverage |
+| `make coverage-full` | the same over every small-build case (outside CI) |
 | `make formal` | SymbiYosys proofs at small sizes (outside CI, because its tasks take longer than the CI budget, see `formal/README.rst`) |
-| `make mutants` | one-line RTL mutants of the units that have joined |
+| `make mutants` | one-line RTL mutants of the units that have joined, each test first run on the unchanged RTL |
 
 The simulator, synthesis, router and equivalence tools, their versions and
 the step each runs are listed in `tools/README.rst`. The Python reference
