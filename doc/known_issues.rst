@@ -327,6 +327,11 @@ The following tests fail and are kept outside ``make test``.
   fetch completeness harness (a buffer wrap, a reused read ID, the progress
   window and others that the bench, which runs the harness at full sizes,
   does not reach) and one of the soundness harness. Every cover point of the
-  top level is hit. ``make coverage`` is outside CI, because its last run
-  took 51 minutes on the shared machine, beyond the half hour that CI aims
-  at together with the other targets.
+  top level is hit. CI runs ``make coverage``, whose top-level cases are
+  only those of the test plan's cover-point table. ``make coverage-full``
+  runs every small-build case and is outside CI.
+- The simulator draws the random start state of a two-state run when it
+  builds the bench, so runs of different seeds cannot share a build. The
+  top-level cases of a build share one build per seed, but each unit bench
+  is still built four times (three seeds and the four-state run), and each
+  mutant twice.
