@@ -1277,8 +1277,10 @@ The following table gives the runs of the two coverage targets.
 Target                     Runs
 =========================  ====================================================
 ``make coverage``          every unit bench with seeds 1 to 3, and the
-                           small-build cases of the cover-point table, which
-                           ``dv/cov/ci_cases.txt`` lists. CI runs this set.
+                           small-build cases of the cover-point table with
+                           the error cases behind its row of fault causes,
+                           which ``dv/cov/ci_cases.txt`` lists. CI runs this
+                           set.
 ``make coverage-full``     every unit bench with seeds 1 to 3, and every
                            small-build case with outcome ``pass``
 =========================  ====================================================
