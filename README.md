@@ -82,6 +82,35 @@ The simulator, synthesis, router and equivalence tools, their versions and
 the step each runs are listed in `tools/README.rst`. The Python reference
 model needs NumPy and ml_dtypes from PyPI.
 
+Every target runs as many jobs as it finds cores (`JOBS`, from `nproc`), so
+a run under `taskset` keeps to the cores it is given. `make test` runs the
+top-level cases of each build as one simulator batch, in which the bench is
+built once per seed and shared by every case of that seed, and then judges
+each case by its own runs. `make top-NAME` alone builds the bench for its
+case. `.ci/run` installs the Debian and Python packages that the targets
+call, and passes with an empty HOME.
+
+The following table gives the time of each target of `.ci/run` on a clean
+clone with an empty HOME, on all 8 cores and on two of them
+(`taskset -c 0,1`). Other jobs shared the machine throughout, at a load
+average of about 30 to 45 on its 8 cores, so both columns lie well above
+what an idle machine gives.
+
+| Target | 8 cores, min | 8 cores, CPU min | 2 cores, min | 2 cores, CPU min |
+|---|---:|---:|---:|---:|
+| `make lint` | 0.5 | 0.5 | 0.7 | 0.6 |
+| `make test` | 21.6 | 63.0 | 41.8 | 63.2 |
+| `make elab` | 0.0 | 0.0 | 0.0 | 0.0 |
+| `make mutants` | 3.6 | 8.9 | 6.8 | 9.6 |
+| `make coverage` | 15.8 | 41.6 | 35.1 | 38.4 |
+| Whole run, packages included | 41.8 | 114 | 84.6 | 112 |
+
+The 2-core run was made before seven error cases joined the coverage set,
+and its `make coverage` failed on the five cover points that they hit.
+Before the shared builds, `make lint test elab mutants` took 26 minutes on
+8 cores and 186 CPU minutes, and `make coverage`, then outside CI, took 51
+minutes.
+
 ## Measured results
 
 Every figure below names the make target that measured it. The requirements'
@@ -103,7 +132,10 @@ targets are listed unchanged; misses and unbuilt features are in
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 1,632,512 elements over the 348 seeded runs of every top-level case of both builds, all bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
-| RTL line and branch coverage in Verilator over the unit and top-level runs | 90% (later floor) | `make coverage` | 98.9% line, 99.3% branch, 70 of 77 cover points (the 7 missed belong to formal harnesses run in simulation, see known issues) |
+| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.7% line, 99.2% branch, every one of the 45 cover points of the test plan, 70 of 77 cover points in all (the 7 missed belong to formal harnesses run in simulation, see known issues) |
+| The same over every small-build case | 90% | `make coverage-full` | not run on this release; the last full run gave 98.9% line, 99.3% branch, 70 of 77 cover points (the 7 missed belong to formal harnesses run in simulation, see known issues) |
+| `.ci/run` on 8 cores, clean clone, empty HOME | under 45 min | `.ci/run` | 41.8 min on a shared machine |
+| `.ci/run` on 2 cores (`taskset -c 0,1`) | under 100 min | `.ci/run` | 84.6 min on a shared machine, one commit before the coverage set was completed |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 85, abort 167, invalidate 452 cycles |
 | Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs of 3 cases |
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal` | not proved: at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits, five of the six induction groups pass (tasks `small_ids`, `small_windows`, `small_stages`, `small_watch`, `small_progress`), and `small_entries` stayed undecided after 50 minutes; with two streams four groups pass and two were not run (see known issues) |
