@@ -17,7 +17,8 @@ TOP_FILES    := rtl/bsk_small.f -f dv/chk/chk.f -f dv/tb/tb_top.f
 LARGE_TESTS  := $(filter %_large,$(TOP_TESTS) $(PERF_TESTS))
 
 # A case whose name ends in _large runs on the large build
-top_files     = rtl/bsk_$(if $(filter %_large,$(1)),large,small).f -f dv/chk/chk.f -f dv/tb/tb_top.f
+bench_files   = rtl/bsk_$(1).f -f dv/chk/chk.f -f dv/tb/tb_top.f
+top_files     = $(call bench_files,$(if $(filter %_large,$(1)),large,small))
 CASE_DIR     := dv/tests/cases
 CASE_SOURCES := $(wildcard dv/model/*.py)
 
@@ -51,8 +52,16 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Tests: unit benches and top-level cases, judged against known issues
 # ----------------------------------------------------------------------------
 
+JOBS      ?= $(shell nproc)
+SIM_JOBS  ?= 1
+TOP_SMALL := $(filter-out %_large,$(TOP_TESTS))
+TOP_LARGE := $(filter %_large,$(TOP_TESTS))
+
+# The top-level cases run first as one batch for each build, and the suite
+# then judges each case by the runs of that batch (TOP_SHARED)
 test:
-	dv/bin/run_suite.sh $(BUILD_DIR)/suite $(KNOWN_ISSUES) \
+	@$(MAKE) --no-print-directory top-shared
+	SUITE_JOBS=$(JOBS) TOP_SHARED=1 dv/bin/run_suite.sh $(BUILD_DIR)/suite $(KNOWN_ISSUES) \
 	  model-check $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
 model-check:
@@ -85,16 +94,11 @@ perf: $(patsubst %,$(CASE_DIR)/%/summary.txt,$(PERF_TESTS))
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
-	@mkdir -p $(BUILD_DIR)/unit/$*
-	@for seed in $(SEEDS); do \
-	  echo "unit $* seed $$seed"; \
-	  $(call sim_run,dv/unit/$*/tb.f,tb_$*,$$seed,$(call sim_random_state,$$seed,bsk_$*)) \
-	    > $(BUILD_DIR)/unit/$*/seed$$seed.log 2>&1 \
-	    || { tail -30 $(BUILD_DIR)/unit/$*/seed$$seed.log; exit 1; }; \
-	done
-	@echo "unit $* four-state"
-	@$(call sim_run,dv/unit/$*/tb.f,tb_$*,1,) > $(BUILD_DIR)/unit/$*/four_state.log 2>&1 \
-	  || { tail -30 $(BUILD_DIR)/unit/$*/four_state.log; exit 1; }
+	@rm -rf $(BUILD_DIR)/unit/$* && mkdir -p $(BUILD_DIR)/unit/$*
+	@{ for seed in $(SEEDS); do echo "$(BUILD_DIR)/unit/$*/seed$$seed.log $$seed bsk_$*"; done; \
+	   echo "$(BUILD_DIR)/unit/$*/four_state.log 1 -"; } > $(BUILD_DIR)/unit/$*/runs.txt
+	@$(call sim_batch,dv/unit/$*/tb.f,tb_$*,$(BUILD_DIR)/unit/$*/runs.txt,$(BUILD_DIR)/unit/$*/batch,$(SIM_JOBS)) > /dev/null || true
+	@dv/bin/check_runs.sh "unit $*" $(BUILD_DIR)/unit/$*/runs.txt
 
 top: $(addprefix top-,$(TOP_TESTS))
 
@@ -107,17 +111,29 @@ $(CASE_DIR)/%/summary.txt: $(CASE_SOURCES)
 
 cases: $(patsubst %,$(CASE_DIR)/%/summary.txt,$(TOP_TESTS) $(PERF_TESTS))
 
+# A case that runs alone builds its bench for itself
 $(addprefix top-,$(TOP_TESTS) $(PERF_TESTS)): top-%: $(CASE_DIR)/%/summary.txt
-	@mkdir -p $(BUILD_DIR)/top/$*
-	@awk -v name=$* '!/^#/ && $$1 == name' dv/tests/tests.txt | \
-	while read -r name seeds outcome args; do \
-	  for seed in $$(echo $$seeds | tr , ' '); do \
-	    echo "top $$name seed $$seed $$args"; \
-	    log=$(BUILD_DIR)/top/$$name/seed$$seed.log; \
-	    $(call sim_run,$(call top_files,$*),tb_top,$$seed,$(call sim_random_state,$$seed,$(TOP)) +case=dv/tests/cases/$$name $$args) \
-	      > $$log 2>&1 || { tail -30 $$log; exit 1; }; \
-	  done; \
-	done
+ifndef TOP_SHARED
+	@dv/bin/top_runs.sh $(BUILD_DIR)/top $(TOP) $* > /dev/null
+	@$(call sim_batch,$(call top_files,$*),tb_top,$(BUILD_DIR)/top/$*/runs.txt,$(BUILD_DIR)/top/$*/batch,$(SIM_JOBS)) > /dev/null || true
+endif
+	@dv/bin/check_runs.sh "top $*" $(BUILD_DIR)/top/$*/runs.txt
+
+# Every case of a build from one batch. Stale vectors are written eight cases
+# to a model process, to spare its start-up. A case whose vectors cannot be
+# written is left to fail on its own, so the batch goes on without it.
+.PHONY: top-shared
+top-shared:
+	@for name in $(TOP_TESTS); do \
+	  summary=$(CASE_DIR)/$$name/summary.txt; \
+	  if [ ! -f $$summary ] || [ -n "$$(find $(CASE_SOURCES) -newer $$summary)" ]; then echo $$name; fi; \
+	done | xargs -r -n 8 -P $(JOBS) python3 dv/model/gen_cases.py --out $(CASE_DIR) > /dev/null || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(patsubst %,$(CASE_DIR)/%/summary.txt,$(TOP_TESTS)) || true
+	@mkdir -p $(BUILD_DIR)/top
+	@dv/bin/top_runs.sh $(BUILD_DIR)/top $(TOP) $(TOP_SMALL) > $(BUILD_DIR)/top/small.runs
+	@dv/bin/top_runs.sh $(BUILD_DIR)/top $(TOP) $(TOP_LARGE) > $(BUILD_DIR)/top/large.runs
+	@$(call sim_batch,$(call bench_files,small),tb_top,$(BUILD_DIR)/top/small.runs,$(BUILD_DIR)/top/small.batch,$(JOBS)) || true
+	@$(call sim_batch,$(call bench_files,large),tb_top,$(BUILD_DIR)/top/large.runs,$(BUILD_DIR)/top/large.batch,$(JOBS)) || true
 
 
 # ----------------------------------------------------------------------------
@@ -288,33 +304,52 @@ $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 # ----------------------------------------------------------------------------
 
 COV_DIR     := $(BUILD_DIR)/cov
-COV_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(filter-out $(LARGE_TESTS),$(TOP_TESTS)))
+COV_ALL     := $(filter-out $(LARGE_TESTS),$(TOP_TESTS))
+COV_LIST    := $(shell grep -v '^\#' dv/cov/ci_cases.txt 2>/dev/null)
 COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*/*.sv formal/*/*.sv \
                  dv/tb/* dv/chk/* dv/cov/* dv/unit/*/*)
+COV_FLOOR   := 90
 
-# The benches are short, so the C++ is built without optimization to keep the
-# compile time down
-COV_FLAGS   := --binary --timing --assert --coverage-line --coverage-user \
-               --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-               -j 1 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The top-level bench builds the code that runs every cycle at -O1, which ran
+# a case four times as fast as -O0 for about 70 s more build time. The unit
+# benches run three short seeds each, so they are built at -O0 throughout.
+# Grouping the C++ files into one per job took a quarter off a unit build.
+COV_FLAGS    := --binary --timing --assert --coverage-line --coverage-user \
+                --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+COV_TOP_OPT  := -j $(JOBS) --output-groups $(JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COV_UNIT_OPT := -j 1 --output-groups 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-.PHONY: coverage $(addprefix cov-,$(COV_TARGETS))
+.PHONY: coverage coverage-full cov-report $(addprefix cov-unit-,$(UNIT_TESTS)) $(addprefix cov-top-,$(TOP_TESTS))
 
-coverage: $(addprefix cov-,$(COV_TARGETS))
-	dv/bin/cov_report.py $(COV_DIR) $(KNOWN_ISSUES) dv/cov/exclusions.txt $(COV_TARGETS)
+# CI takes every unit bench and the small-build cases of dv/cov/ci_cases.txt;
+# coverage-full takes every small-build case
+coverage:
+	@test -n "$(COV_LIST)" || { echo "coverage: dv/cov/ci_cases.txt lists no case"; exit 1; }
+	@test -z "$(filter-out $(COV_ALL),$(COV_LIST))" || \
+	  { echo "coverage: not a passing small-build case: $(filter-out $(COV_ALL),$(COV_LIST))"; exit 1; }
+	@$(MAKE) --no-print-directory cov-report COV_TARGETS="$(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(COV_LIST))"
+
+coverage-full:
+	@$(MAKE) --no-print-directory cov-report COV_TARGETS="$(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(COV_ALL))"
+
+# The top-level bench takes longest to build, so its runs go first
+cov-report:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix cov-,$(filter top-%,$(COV_TARGETS)) $(filter-out top-%,$(COV_TARGETS)))
+	dv/bin/cov_report.py --floor $(COV_FLOOR) --plan-covers dv/cov/bsk_cover_top.sv \
+	  $(COV_DIR) $(KNOWN_ISSUES) dv/cov/exclusions.txt $(COV_TARGETS)
 
 # A failed build leaves no binary, so its runs are recorded as failures while
 # the other benches still run
 $(COV_DIR)/top/bench: $(COV_SOURCES)
 	@mkdir -p $(@D)
 	@echo "coverage build tb_top"
-	@verilator $(COV_FLAGS) --top-module tb_top -f $(TOP_FILES) -f dv/cov/cover.f \
+	@verilator $(COV_FLAGS) $(COV_TOP_OPT) --top-module tb_top -f $(TOP_FILES) -f dv/cov/cover.f \
 	  --Mdir $(@D) -o bench > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; rm -f $@; }
 
 $(COV_DIR)/unit/%/bench: $(COV_SOURCES)
 	@mkdir -p $(@D)
 	@echo "coverage build tb_$*"
-	@verilator $(COV_FLAGS) --top-module tb_$* -f dv/unit/$*/tb.f \
+	@verilator $(COV_FLAGS) $(COV_UNIT_OPT) --top-module tb_$* -f dv/unit/$*/tb.f \
 	  --Mdir $(@D) -o bench > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; rm -f $@; }
 
 $(addprefix cov-unit-,$(UNIT_TESTS)): cov-unit-%: $(COV_DIR)/unit/%/bench
@@ -325,13 +360,9 @@ $(addprefix cov-unit-,$(UNIT_TESTS)): cov-unit-%: $(COV_DIR)/unit/%/bench
 
 $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/%/summary.txt
 	@rm -rf $(COV_DIR)/runs/top-$*
-	@awk -v name=$* '!/^#/ && $$1 == name' dv/tests/tests.txt | \
-	while read -r name seeds outcome args; do \
-	  row=$$((row + 1)); \
-	  for seed in $$(echo $$seeds | tr , ' '); do \
-	    dv/bin/cov_run.sh $< $(COV_DIR)/runs/top-$$name/row$$row-seed$$seed $$seed \
-	      +case=dv/tests/cases/$$name $$args; \
-	  done; \
+	@dv/bin/top_runs.sh $(COV_DIR)/lists $(TOP) $* | \
+	while read -r log seed module args; do \
+	  dv/bin/cov_run.sh $< $(COV_DIR)/runs/top-$*/$$(basename $$log .log) $$seed $$args; \
 	done
 
 # ----------------------------------------------------------------------------
@@ -394,4 +425,4 @@ MUTANT_UNITS ?= fetch_sched bt_xlate lane_array threshold query_loader scoreboar
 
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit has joined"; exit 1; }
-	python3 dv/mutants/mutate.py run --unit "$(MUTANT_UNITS)"
+	python3 dv/mutants/mutate.py run --unit "$(MUTANT_UNITS)" --jobs $(JOBS)

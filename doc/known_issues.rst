@@ -502,11 +502,9 @@ The following tests fail and are kept outside ``make test``.
   16 beats per stream hit the buffer wrap and the read ID reuse, but issued
   fewer watched beats and lost the key beat cover, and was not kept.
   ``dv/bin/cov_report.py`` applies exclusions to RTL lines only, so ``make
-  coverage`` still counts these two as missed. The threshold bench and the
-  top level were not run again. ``make coverage`` was not run as a whole in
-  this round. ``make coverage`` is outside CI, because its last run took 51
-  minutes on the shared machine, beyond the half hour that CI aims at
-  together with the other targets.
+  coverage`` still counts these two as missed. CI runs ``make coverage``, whose
+  top-level cases are only those of the test plan's cover-point table, and
+  ``make coverage-full`` runs every small-build case outside CI.
 - The scoreboard's banks read in every cycle out of reset, whether or not
   the lanes or retirement asked for a word, so that no request logic drives
   the macros' enable pins. The power of these reads has not been estimated.
@@ -514,3 +512,8 @@ The following tests fail and are kept outside ``make test``.
   cycle after the fetch scheduler, because of the registers at the
   cluster's border. The small build has no such registers, so only the
   ``_large`` cases of ``make test`` cover this lag.
+- The simulator draws the random start state of a two-state run when it
+  builds the bench, so runs of different seeds cannot share a build. The
+  top-level cases of a build share one build per seed, but each unit bench
+  is still built four times (three seeds and the four-state run), and each
+  mutant twice.

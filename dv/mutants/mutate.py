@@ -7,7 +7,8 @@
 draw:  pick lines of a unit's RTL with shuf (half control, half data) and a
        fault for each from the fixed operator list; append rows to the table.
 run:   apply each row of the table to a copy of the repository and run the
-       row's test there; a failing test kills the mutant.
+       row's test there; a failing test kills the mutant, once the same test
+       has passed on an unchanged copy.
 """
 
 import argparse
@@ -188,13 +189,37 @@ def run_one(args, row):
     return result
 
 
+def baseline(args, test):
+    """Whether the test passes on an unchanged copy."""
+    root = os.path.join(args.work, "baseline_" + test)
+    shutil.rmtree(root, ignore_errors=True)
+    shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git", "top_*"))
+    try:
+        result = subprocess.run(["make", "--no-print-directory", test, "BUILD_DIR=build", "SEEDS=1"],
+                                cwd=root, capture_output=True, text=True, timeout=args.timeout)
+        passed = result.returncode == 0
+    except subprocess.TimeoutExpired:
+        passed = False
+    shutil.rmtree(root, ignore_errors=True)
+    return passed
+
+
 def run(args):
     units = set(args.unit.split())
     rows = [row for row in read_table() if not units or row["unit"] in units]
     os.makedirs(args.work, exist_ok=True)
-    # Each mutant runs in its own copy, so the rows run side by side
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(args, row), rows))
+    # Each mutant runs in its own copy, so the rows run side by side, one
+    # simulator build and run at a time in each
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        tests = sorted({row["test"] for row in rows})
+        passing = dict(zip(tests, pool.map(lambda test: baseline(args, test), tests)))
+
+        # A test that fails without a mutant kills nothing
+        for test in tests:
+            if not passing[test]:
+                print(f"mutants: {test} fails on the unchanged RTL")
+        results = list(pool.map(lambda row: run_one(args, row) if passing[row["test"]]
+                                else "test fails unchanged", rows))
     failures = 0
     with open(os.path.join(args.work, "results.txt"), "w") as report:
         for row, result in zip(rows, results):
@@ -226,7 +251,7 @@ def main():
     run_parser.add_argument("--unit", default="")
     run_parser.add_argument("--work", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=600)
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
