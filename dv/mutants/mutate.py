@@ -228,6 +228,8 @@ def run(args):
                                               and expected in ("waived", "equivalent"))
             if result == "does not build" and expected == "does not build":
                 accepted = True
+            if result == "line gone" and expected == "line gone":
+                accepted = True
             if not accepted:
                 failures += 1
             line = f"{row['id']:>3} {row['unit']:<12} {result:<15} {row['file']}:{row['line']}"
