@@ -26,6 +26,7 @@ module bsk_lane_array_chk
 
     input logic                 sb_stall,
     input logic                 sb_rd_valid,
+    input logic                 sb_rd_request,
     input logic                 sb_wr_valid,
     input logic [SB_SLOT_W-1:0] sb_wr_slot,
     input logic                 sb_wr_copies_agree,
@@ -43,7 +44,7 @@ module bsk_lane_array_chk
     input logic [PLANE_W-1:0]                write_plane,
     input logic [  LANES-1:0]                write_live_in,
 
-    input logic                                   index_copies_agree,
+    input logic                                   select_copies_agree,
     input logic                                   advance,
     input logic signed [BOUND_W-1:0]              lower_6   [LANES],
     input logic        [  GROUP-1:0]              lb_present,
@@ -67,12 +68,14 @@ module bsk_lane_array_chk
   // Key beat handshake
   // ==========================================================================
 
-  // A stop drops the offered beat in its own cycle
+  // A stop drops the offered beat in its own cycle. In the large build the
+  // lanes see the stop a cycle after the fetch scheduler, so a dropped beat
+  // must be followed by the stop within a cycle.
   a_key_hold :
-  assert property (key_valid && !key_ready && !job_stop |=> key_valid || job_stop);
+  assert property (key_valid && !key_ready && !job_stop ##1 !key_valid && !job_stop |=> job_stop);
 
   a_key_stable :
-  assert property (key_valid && !key_ready && !job_stop |=> $stable(
+  assert property (key_valid && !key_ready && !job_stop ##1 key_valid |-> $stable(
       key_data
   ) && $stable(
       key_plane
@@ -100,6 +103,10 @@ module bsk_lane_array_chk
 
   a_no_read_in_stall :
   assert property (sb_stall |-> !sb_rd_valid);
+
+  a_read_request :
+  assert property (sb_rd_valid == (sb_rd_request && !sb_stall && !job_stop))
+  else $error("the scoreboard read valid is not the request outside a stall");
 
   a_no_write_in_stall :
   assert property (sb_stall |-> !sb_wr_valid);
@@ -132,19 +139,36 @@ module bsk_lane_array_chk
   // Slot occupancy
   // ==========================================================================
 
-  // At most two beats of one slot may be in flight (plane k and its lookahead)
-  for (genvar stage = 1; stage <= 8; stage++) begin : g_occupancy
-    logic [3:0] same_count;
-    always_comb begin
-      same_count = '0;
-      for (int other = 1; other <= 8; other++) begin
-        if (stage_valid[other] && stage_slot[other] == stage_slot[stage]) begin
-          same_count = same_count + 1'b1;
+  // A beat's plane is its slot's next plane, and plane 0 starts a slot. No
+  // beat reaches the lanes marked as not to be scored, so every beat is
+  // checked.
+  logic [SB_SLOTS-1:0][PLANE_W-1:0] plane_last;
+  logic [SB_SLOTS-1:0]              plane_known;
+  logic                             key_take;
+
+  assign key_take = key_valid && key_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_stop) begin
+      plane_known <= '0;
+    end else if (key_take) begin
+      for (int n = 0; n < SLOTS_PER_BEAT_MAX; n++) begin
+        if (n < int'(key_slot_count)) begin
+          plane_last[key_slots[n]]  <= key_plane;
+          plane_known[key_slots[n]] <= 1'b1;
         end
       end
     end
-    a_two_beats_per_slot :
-    assert property (stage_valid[stage] |-> same_count <= 4'd2);
+  end
+
+  for (genvar n = 0; n < SLOTS_PER_BEAT_MAX; n++) begin : g_plane_order
+    a_plane_order :
+    assert property (key_take && n < int'(key_slot_count) && key_plane != '0
+                     |-> plane_known[key_slots[n]]
+                         && key_plane == plane_last[key_slots[n]] + 1'b1)
+    else $error("slot %0d takes plane %0d after plane %0d (known %0b)", $sampled(key_slots[n]),
+                $sampled(key_plane), $sampled(plane_last[key_slots[n]]),
+                $sampled(plane_known[key_slots[n]]));
   end
 
   // Live bits of every slot written since the last plane-0 write
@@ -168,9 +192,9 @@ module bsk_lane_array_chk
   assert property (sb_rd_valid |-> sb_rd_slot_agrees)
   else $error("the scoreboard read slot differs from the stage 1 slot");
 
-  a_beat_index_copies :
-  assert property (index_copies_agree)
-  else $error("a lane-group copy of the beat index differs from the beat index");
+  a_select_copies :
+  assert property (select_copies_agree)
+  else $error("a lane-group key select differs from the beat index and head size");
 
   a_dead_stays_dead :
   assert property (
@@ -243,6 +267,7 @@ bind bsk_lane_array bsk_lane_array_chk #(
     .key_run(key_beat.run),
     .sb_stall(sb.stall),
     .sb_rd_valid(sb.rd_valid),
+    .sb_rd_request(sb.rd_request),
     .sb_wr_valid(sb.wr_valid),
     .sb_wr_slot(sb.wr_slot),
     .sb_wr_copies_agree(sb.wr_slot_copy == {SB_WRITE_COPIES{sb.wr_slot}}),
@@ -266,7 +291,9 @@ bind bsk_lane_array bsk_lane_array_chk #(
     }),
     .write_plane(stage_item[6].plane),
     .write_live_in(live_in_6),
-    .index_copies_agree(beat_index_lanes == {LANE_GROUPS{beat_index}}),
+    .select_copies_agree(!beat_valid
+                         || (select_h128_lanes == {LANE_GROUPS{query.h128 ? SLOTS_PER_BEAT_MAX'(1) << beat_index : SLOTS_PER_BEAT_MAX'(0)}}
+                             && select_h64_lanes == {LANE_GROUPS{query.h128 ? SLOTS_PER_BEAT_MAX'(0) : SLOTS_PER_BEAT_MAX'(1) << beat_index}})),
     .advance(advance),
     .lower_6(lower_6),
     .lb_present(lb.lb_present),
