@@ -6,6 +6,7 @@ dv/chk/bsk_xlate_lookup_chk.sv
 dv/chk/bsk_cmd_proc_chk.sv
 dv/chk/bsk_fetch_complete_chk.sv
 dv/chk/bsk_fetch_sched_chk.sv
+dv/chk/bsk_fault_merge_chk.sv
 dv/chk/bsk_kv_append_chk.sv
 dv/chk/bsk_lane_array_chk.sv
 dv/chk/bsk_query_loader_chk.sv
