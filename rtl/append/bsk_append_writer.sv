@@ -43,6 +43,7 @@ module bsk_append_writer
   localparam int unsigned ELEMENT_BITS = 16;
   localparam int unsigned BEAT_ELEMENTS = DATA_W / ELEMENT_BITS;
   localparam int unsigned PLANE_LAST = PLANES - 1;
+  localparam int unsigned PADDED_BITS = 16;
 
   typedef struct packed {
     logic              key;
@@ -226,10 +227,13 @@ module bsk_append_writer
   logic [STRB_W-1:0] next_strb;
   logic              next_last;
 
-  // Plane k holds bit 11 - k of every element
+  // Plane k holds bit 11 - k of every element. The element is padded to 16
+  // bits so that the select covers every value of the 4-bit plane count.
   always_comb begin
     for (int h = 0; h < H_MAX; h++) begin
-      plane_bits[h] = row_elements[w_sel][h][4'(PLANE_LAST)-w_plane];
+      logic [PADDED_BITS-1:0] element;
+      element       = PADDED_BITS'(row_elements[w_sel][h]);
+      plane_bits[h] = element[4'(PLANE_LAST)-w_plane];
     end
   end
 
