@@ -592,6 +592,13 @@ keeps IDs 0 to 14. Translation faults, format errors and the first write error
 of a packet each produce one fault record, passed through a one-record
 register per cause to the fault merge.
 
+The fault merge takes the records of the fetch scheduler, the translator,
+writeback and the append unit in rotation. Its grant is a register, chosen
+a cycle ahead and kept while the granted record waits for the command
+processor. A source's valid and record therefore reach the command
+processor through one select and not through the arbiter, and a record
+whose source does not hold the grant waits one cycle.
+
 The fetch scheduler compares every translated key and value run with the
 table in the cycle that AR issue takes it, so a packet registered while the
 run waits for a read ID still holds it. A run taken by AR issue raises

@@ -340,10 +340,11 @@ The following tests fail and are kept outside ``make test``.
   the fault merge nor the fault buffer waits for a write response. The merge
   serves its four sources in rotation and the buffer takes a record in every
   cycle except one that takes a descriptor fetch fault or a failed fault ring
-  write. The record is therefore taken within six cycles: three for the other
-  sources, one for a descriptor fetch fault, one for a failed fault ring
-  write whose response was taken before the wait began, and its own. This
-  bound was found by reading the RTL and has not been measured. Writeback
+  write. The record is therefore taken within seven cycles: one for the
+  merge's grant register to reach its source, three for the other sources,
+  one for a descriptor fetch fault, one for a failed fault ring write whose
+  response was taken before the wait began, and its own. This bound was
+  found by reading the RTL and has not been measured. Writeback
   itself no longer lowers ``m_axi_bready``, so append responses do not wait
   for its RECORD_WRITE records.
 - A trial fault that leaves a fill sent in the flip cycle of an invalidate
