@@ -12,14 +12,16 @@ failing the suite. Such tests are listed in section 3.
 -----------
 
 - ``make pnr`` lays out the small build unit by unit, and the large build is
-  not laid out. In this release every unit but the fetch scheduler, the
-  query loader and the lane array was laid out on the 64-word tiles,
-  together with the glue unit ``bsk_attn_glue`` (the block's own logic and
-  the append unit). The fetch scheduler was not laid out, because its RTL
-  was being changed, and the query loader and lane array wait for
-  ``bsk_lane_core``. Every layout took the RTL of the release before the
-  timing changes of the other units, and none has been repeated on them. A
-  path that crosses a unit border is timed in layout only against the port
+  not laid out. In this release every unit but the fetch scheduler was laid
+  out on the 64-word tiles, the query loader and lane array together as
+  ``bsk_lane_core``, and with them the glue unit ``bsk_attn_glue`` (the
+  block's own logic and the append unit). The fetch scheduler was not laid
+  out, because its RTL was being changed. The lane core and the glue unit
+  were laid out on the RTL of commits c6ddaf3 and 9f170b2, and the other
+  units on the RTL of the release before the timing changes of the other
+  units, and none of those has been repeated on the later RTL. The whole
+  ``make pnr`` target, which lays out every unit in one run, has not been
+  run. A path that crosses a unit border is timed in layout only against the port
   budget of ``syn/bsk_unit.sdc`` (40% of the period on each side, a quarter
   for the reset), and across the whole block only by the estimate of
   ``make synth``.
@@ -76,9 +78,6 @@ failing the suite. Such tests are listed in section 3.
   and live bits across their whole pipeline (``make unit-lane_array``, up to
   twelve beats of one slot back to back). No top-level case runs a
   fixed-latency memory with deeper lookahead.
-- ``make pnr`` lays out the query loader and the lane array apart and not
-  their wrapper ``bsk_lane_core``, which has 9,176 ports in the small build
-  against 20,282 for the query loader alone.
 
 2. Missed Targets
 -----------------
@@ -171,29 +170,6 @@ failing the suite. Such tests are listed in section 3.
   ahead of the arbiter, or taking the job fields from a register in the
   unit, would take the job port off the ready outputs.
 
-- Setup of the glue unit at the WC corner (``make pnr``, ``bsk_attn_glue``),
-  missed by 44.8 ps in the first of its two layouts, which routed without a
-  violation, met hold at both corners and passed the equivalence check. The
-  worst path runs from a fault source's valid, an input from a box, through
-  the round-robin grant and record select of ``bsk_fault_merge`` to the
-  command processor's ``fault.valid``. It passes 16 cells and two port
-  buffers (53 ps) from input to output, where ``syn/bsk_unit.sdc`` leaves a
-  fifth of the period, and a few bits of ``fault.rec`` miss by up to 3.2 ps
-  on the same path. The second layout, without port buffers on this unit,
-  missed by 89.9 ps at the same end. A register at the merge's output, or
-  for its grant, would take the path off both borders.
-
-- Layout of the query loader (``bsk_query_loader``, 81,974 cells and 20,282
-  ports). Three runs of the previous release as a unit of its own stopped
-  before detailed routing: at pin placement with pins on every second track
-  of M4 and M5, in the clock tree step at the cap of an added hold repair,
-  and after 106,736 hold buffers under 50 ps of hold uncertainty with a
-  global route overflow of 353,126. The query loader is now to be laid out
-  with the lane array as one unit, ``bsk_lane_core``, which ``PNR_UNITS``
-  names but the RTL does not yet hold. ``make pnr`` therefore fails on that
-  unit, and neither the query loader nor the lane array has a figure in
-  this release.
-
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
   4,096 tokens, group 8, H = 128, 200-cycle memory), missed by the grouped
   decode profile with 73.9% (``top-top_perf_gqa``) on the merged release.
@@ -263,8 +239,9 @@ The following tests fail and are kept outside ``make test``.
   the unshared branches of the clock tree that the propagated clock does not
   model. The figure is an allowance, because the platform's libraries carry
   no derate to take it from. Under it the hold repairs of the scoreboard
-  inserted 20,385 buffers (27% of its 75,634 routed cells) and those of the
-  V unit 28,767 (6% of 452,892). With 50 ps the V unit's layout of the
+  inserted 20,385 buffers (27% of its 75,634 routed cells), those of the
+  V unit 28,767 (6% of 452,892) and those of the lane core 32,161 (9% of
+  357,721). With 50 ps the V unit's layout of the
   previous release had 99,074 (19%).
 - ``syn/bsk_unit.sdc`` leaves the hold of paths from an input straight to an
   output (``set_false_path -hold``) to the block, where nothing times it yet.
@@ -290,11 +267,17 @@ The following tests fail and are kept outside ``make test``.
 
 - The equivalence jobs of the softmax, the V unit, the writeback and the
   glue unit use ``golden_x: dont_care``, because their references hold an x
-  constant. The netlist may give any value there. In the glue unit synthesis
-  names two reads that can pass the end of an array, in
-  ``bsk_fault_merge`` (``request``) and ``bsk_append_writer``
-  (``row_elements``). The source of the x constants of the V unit and the
-  writeback in the RTL has not been traced.
+  constant. The netlist may give any value there. The two reads that could
+  pass the end of an array in the glue unit are gone. The fault merge no
+  longer indexes its request vector, and the append writer's plane select
+  reads an element padded to 16 bits (its plane count wraps at 11, so that
+  read never passed the end). The glue's reference still holds x constants,
+  as the default of nine selects that feed registers of the append unit
+  with a reset and an enable (the intake's packet state on ``take`` and the
+  writer's loader on its buffer read), so its job keeps ``dont_care``.
+  Whether such an x can reach a register's input has not been traced, and
+  neither has the source of the x constants of the V unit and the
+  writeback.
 
 - In the large build each read port carried data on only 17.6% and 21.0% of
   the cycles of its key windows (``make perf``, ``top_perf_ports_large``,

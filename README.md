@@ -193,8 +193,8 @@ the top among the boxes, and the result is proved equal to the top's RTL
 with the same boxes.
 
 The query loader has 20,282 ports and is not a layout unit of its own. It is
-laid out together with the lane array as `bsk_lane_core`, which the unit list
-names. Until that wrapper is part of the RTL, `make pnr` fails on it.
+laid out together with the lane array as `bsk_lane_core`, which keeps the
+query rows and margin tables between the two inside and has 9,176 ports.
 
 `pnr/results.py` collects the figures below into `build/pnr/results.txt`.
 The target fails on a missing figure, an open net, a router DRC violation,
@@ -206,7 +206,10 @@ with three threads.
 The following table gives the figures of each unit laid out in this release,
 each by `make pnr-<unit> equiv-<unit>`. Commit 342236f holds the release's
 RTL with the 64-word tiles, before the timing changes of the fetch
-scheduler and the other units that followed it.
+scheduler and the other units that followed it. Commit c6ddaf3 adds the
+lane core and the later changes of the lane array and scoreboard, and
+commit 9f170b2 adds the fault merge's grant register and the append
+writer's padded plane select to it.
 
 | Unit | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|
@@ -217,7 +220,8 @@ scheduler and the other units that followed it.
 | Threshold (`bsk_threshold`) | 342236f | 90,364 | 12 | 114,537 | 0 | 0 | 801.8 | 35.9 | 1,050.9 | 19.4 | pass | 5.2 | 1.6 |
 | V unit (`bsk_v_unit`) | 342236f | 349,225 | 244 | 452,892 | 0 | 0 | 186.0 | 39.4 | 412.7 | 11.4 | pass | 28.6 | 5.6 |
 | Writeback (`bsk_writeback`) | 342236f | 111,250 | 8 | 136,514 | 0 | 0 | 126.6 | 40.5 | 239.2 | 13.7 | pass | 6.2 | 1.8 |
-| Glue and append unit (`bsk_attn_glue`) | 342236f | 26,331 | 8 | 38,332 | 0 | 0 | −44.8 | 27.0 | 172.5 | 20.5 | pass | 2.5 | 0.7 |
+| Query loader and lane array (`bsk_lane_core`) | c6ddaf3 | 287,472 | 0 | 357,721 | 0 | 0 | 39.1 | 33.3 | 166.1 | 18.9 | pass | 23.1 | 4.5 |
+| Glue and append unit (`bsk_attn_glue`) | 9f170b2 | 26,728 | 8 | 38,500 | 0 | 0 | 111.7 | 25.2 | 249.1 | 20.0 | pass | 1.8 | 0.7 |
 
 The scoreboard routed without a violation on the 64-word tiles, where its
 two layouts of the previous release on the 128-word tiles did not converge.
@@ -225,17 +229,27 @@ The V unit's first layout in this release missed setup at WC by 80.0 ps on
 the path from the reset input through the unit's reset tree to the
 accumulator's valid output (`acc.valid`). The reset now keeps the quarter
 period of the block's own constraints, and the row gives the second layout.
-The glue unit misses setup at WC by 44.8 ps on the fault merge's path from
-a fault source's valid to the command processor (`fault.valid`), which
-passes the merge's arbiter from input to output (see the known issues). Its
-row is the better of its two layouts, and the second, without port buffers
-on this unit, missed by 89.9 ps.
+The lane core met every criterion in its first layout. Its worst setup
+path at WC runs from the scoreboard's stall input to the key beat's ready
+output (`key_beat.ready`), which has a fifth of the period between the
+port budgets.
+
+The glue unit's two layouts on commit 342236f missed setup at WC by 44.8 ps
+and 89.9 ps (the second without port buffers). The worst path ran from a
+fault source's valid through the fault merge's round-robin arbiter and
+record select to the command processor (`fault.valid`). The merge now
+chooses its grant a cycle ahead in a register, so a source's valid passes
+only one select on its way to the output. In the third layout, the one in
+the table, the worst path at WC still ends at `fault.valid`, now after four
+cells and two buffers, with 111.7 ps to spare.
 
 The fetch scheduler was not laid out in this release, because its RTL was
-being changed. The query loader and the lane array wait for `bsk_lane_core`,
-which is not yet in the RTL, so `make pnr` fails on that unit. Their layouts
-of the previous release used the 128-word tiles and 50 ps of hold
-uncertainty and are not repeated here.
+being changed. It has no figure, so `make pnr-results` over every unit
+fails on it, and the whole `make pnr` target has not been run. The query
+loader and the lane array were laid out apart in the previous release, on
+the 128-word tiles and with 50 ps of hold uncertainty, where the query
+loader's three runs stopped before detailed routing. Those layouts are not
+repeated.
 
 The RTL is about 18,000 lines of SystemVerilog and the testbenches, checkers,
 harnesses and models about 33,800 lines.
