@@ -221,31 +221,34 @@ failing the suite. Such tests are listed in section 3.
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
   4,096 tokens, group 8, H = 128, 200-cycle memory), missed by both profiles.
-  With the lookahead depth by plane, the per-stream issue lanes and the kept
-  translations, ``top-top_perf_gqa`` gives 69.8% with seed 1 and 70.0% and
-  73.0% with seeds 2 and 3 (69.0%, 69.1% and 72.2% without discarded beats,
-  which are 1.4% to 1.6% of the job's key beats). ``top-top_perf_scattered``
-  gives 77.7%, 78.5% and 78.8% (74.5%, 75.2% and 75.5% without discarded
-  beats, 4.8% discarded). The offset-maximum case gives 73.1%. Before this
-  round the same targets gave 73.9% (gqa, seed 1, with 522 discarded beats,
-  9.3% of the window's beats) and 85.7% (scattered, with 544 discarded
-  beats). The drop comes from the depth table, which allows no lookahead
-  below plane 5 and so lengthens the last tiles' chains, but keeps the
-  discarded beats under 5%. Other tables tried on the same seeds either
-  discard more than 5% on the scattered profile or give the same figures
-  within two points. The idle slots of the gqa window with seed 1 are 1,040
-  with no request on the way to AR issue, 665 with a burst in translation,
-  259 waiting for reorder space, 65 with every read ID in use and 168 other.
-  The schedule model puts the bound of both profiles at about 97%, set by
-  the port, and its own schedule at 70.7% and 76.7% with the same depth
-  table, so no change of the window size was made.
-  With the rules of section "Scheduling Policies" of the microarchitecture
-  document the model's worst run over both profiles and seeds 1 to 3 is
-  92.2%, with at most 4.4% of the key beats discarded. The RTL has none of
-  those rules yet. ``top-top_perf_gqa`` and
+  On the merged release, with the lookahead
+  depth by plane, the per-stream issue lanes, the kept translations and the
+  translation cache shares, ``top-top_perf_gqa`` gives 70.1%, 71.7% and
+  71.8% with seeds 1 to 3 (69.3% to 70.9% without discarded beats, which are
+  1.2% of the window's beats), and ``top-top_perf_scattered`` gives 79.4%,
+  76.7% and 78.4% (73.5% to 76.1% without discarded beats, 4.1% to 4.2%).
+  The offset-maximum case gives 73.1%. Before this round the same targets
+  gave 73.9%, 77.1% and 77.6% (gqa) and 90.6%, 88.8% and 90.2% (scattered),
+  with 8% to 12% of the window's beats discarded. The drop comes from the
+  depth table, which keeps the discarded beats under 5% of the key beats
+  but allows no lookahead below plane 5 and so lengthens the last tiles'
+  chains. The idle slots of the gqa window with seed 1 are 895 with no
+  ready run, 721 waiting for translation, 264 for reorder space, 72 with
+  every read ID in use and 211 other. The schedule model bounds the ratio
+  at 96.5% (grouped) and 97.0% (scattered), set by the port at every window
+  up to 128 IDs and 512 reorder beats, so the window stays at 64 and 256.
+  Its own schedule with the same depth table gives 71.6% to 72.7% and 77.9%
+  to 78.7%, within two points of the RTL, but it counts no translation wait,
+  which the RTL shows in about a tenth of the window. A search of scheduling
+  rules in the model found rules that reach a worst run of 92.2% over both
+  profiles and seeds 1 to 3 with at most 4.4% of the key beats discarded
+  (section "Scheduling Policies" of the microarchitecture document, ``make
+  sched-model``). The RTL has none of those rules, and the largest of them
+  needs a weight buffer of four tiles. ``top-top_perf_gqa`` and
   ``top-top_perf_scattered`` fail on this miss.
-- The translation cache shares cost the bandwidth jobs a few points. With
-  them the grouped and scattered make targets give 72.0% and 87.1%, against
+- The translation cache shares cost the bandwidth jobs a few points,
+  measured on the translator's changes alone, before the fetch scheduler's
+  changes of this round were merged. With them the grouped and scattered make targets give 72.0% and 87.1%, against
   73.9% and 90.6% for the release before, run again on a copy of it, so
   ``top-top_perf_scattered`` now misses the target too. The simulator with
   seeds 2 and 3 gave 77.6% and 73.7% (grouped) and 87.5% and 87.0%
@@ -382,8 +385,11 @@ The following tests fail and are kept outside ``make test``.
   of port 0's 68,365 cycles and 51,679 of port 1's 72,542 to translation:
   the four clusters' open pages do not fit the 64-entry cache, and each miss
   stalls the lookups of its port for a fill. With the kept translations the
-  ports carry 41.7% and 45.7%, and the four jobs take 26,692 and 32,429
-  key-window cycles. Translation still holds 11,730 and 10,512 idle slots,
+  ports carry 41.7% and 45.7% on the fetch scheduler's changes alone, and
+  the four jobs take 26,692 and 32,429 key-window cycles. With the
+  translation cache shares merged, in which a large-build cluster owns three
+  quarter-line slots, they carry 33.1% and 27.0%, and translation holds
+  17,890 and 33,958 idle slots. Translation still holds 11,730 and 10,512 idle slots,
   for the first lookup of each page and for value bursts, which always look
   up and wait in order behind a miss. No target is set for the large build.
 - At H = 64 the V unit pairs only queries of opposite parity, because even and
@@ -431,20 +437,19 @@ The following tests fail and are kept outside ``make test``.
   moved in this round (the reset of the translation stage and the append
   hazard term), so those two mutants no longer apply as written.
 - On a 131,072-token job of the grouped decode profile (``make
-  top-top_perf_long``, 200-cycle memory) read port 0 carried data on 58.9% of
-  the key-phase cycles, against 72.0% for the 4,096-token job of
-  ``top-top_perf_gqa`` in the same build. No target is set for long jobs.
-  The translation cache answered 20,170 lookups with 291 misses, and read
-  336 block-table lines (124 of them ahead) where the job's table spans 128.
-  The aim of reading each line once, with XLATE_MISSES near 128, is not met.
-  The fetch scheduler looks a page up again at every run, and the open tiles
-  of a job span up to 64 pages, more than the job's share of 56 entries, so
-  the older tiles' lookups miss. The fill ahead is therefore made only when
-  the head enters the last quarter of a line. Made at the first lookup of a
-  line, it gave 788 line reads, 662 misses and 38.8% port use.
-  A job whose pages are looked up once in token order, as in the translator
-  bench, reads every line once. Holding a tile's translations with the tile
-  in the fetch scheduler would give the long job that order.
+  top-top_perf_long``, 200-cycle memory) read port 0 carries data on 54.9%
+  of the key-phase cycles on the merged release, against 70.1% for the
+  4,096-token job of ``top-top_perf_gqa``. No target is set for long jobs.
+  With the tile's key translations kept in the fetch scheduler the
+  translation cache answers 2,584 lookups, against 20,170 before, but
+  XLATE_MISSES is 266 where the job's table spans 128 lines, so the aim of
+  reading each line once is not met. Translation holds 55,056 idle slots of
+  the key window, about one fill's latency per miss. Value bursts still look
+  up every time, and the fill ahead is made only when a job's head enters
+  the last quarter of a line, which was chosen before the translations were
+  kept with the tile. On the translator's changes alone, a fill ahead at the
+  first lookup of a line gave 788 line reads, 662 misses and 38.8% port use,
+  because the fetch scheduler then looked each page up again at every run.
 - A large-build cluster owns three slots of four entries, less than a line,
   so a job that reads its table in token order reads each line twice in the
   translator bench. The large build's long-job figures have not been
