@@ -850,7 +850,7 @@ Margin table             6,144, 12,288       Flip-flops   Written a query at a t
                                                           a plane at a time for all queries
 Value sector buffers     12,288              Flip-flops   Every cycle reads two 64-bit slices of all 12
                                                           planes at positions set by the pair
-Threshold tile maxima     4,224, 8,448        RAM          One tile read and written per lower bound, and
+Threshold tile maxima    4,224, 8,448        RAM          One tile read and written per lower bound, and
                          (two copies)                     the oldest tile read for a commit
 Threshold running maxima 4,224, 8,448        Flip-flops   Every tile index is read and written every cycle
 Threshold broadcast      4,352, 8,704        Flip-flops   Every lane compares against every open tile's
@@ -1285,35 +1285,46 @@ Weight buffer of four tiles     The weight buffer grows to 512 words of 761 bits
 Measured Figures
 ================
 
-The figures measured with the third round of the window are given in the
-following table, for seed 1 of each make target. The ratio counts every read
-beat in the key window, as KEY_BEATS_P0 does. The figure without discarded
-beats takes away DISCARD_BEATS, and the discarded fraction is DISCARD_BEATS
-over KEY_DATA_BEATS. The model column is the schedule model's own schedule
-with the same depth table (``make sched-model``). The known issues give
-seeds 2 and 3 and the figures of the second round.
+The figures of ``make perf`` on the merged release are given in the
+following table, for seeds 1 to 3. The ratio counts every read beat in the
+key window, as KEY_BEATS_P0 does. The figure without discarded beats takes
+away the discarded lookahead beats that the scheduler checker counts, and
+the discarded fraction is taken over the window's beats. The model column
+is the schedule model's own schedule with the same depth table at the same
+memory seed.
 
-=============== ========== ================== ========== ========== ============
-Profile         make perf  Without discarded  Discarded  Target     Model
-=============== ========== ================== ========== ========== ============
-gqa             69.8%      69.0%              1.4%       90%        70.7%
-scattered       77.7%      74.5%              4.8%       90%        76.7%
-offset_max      73.1%      73.1%              0%         reported   not modelled
-=============== ========== ================== ========== ========== ============
+=============== ==== ========== ================== ========== ========
+Profile         Seed make perf  Without discarded  Discarded  Model
+=============== ==== ========== ================== ========== ========
+gqa             1    70.1%      69.3%              1.2%       72.4%
+gqa             2    71.7%      70.9%              1.2%       72.7%
+gqa             3    71.8%      70.9%              1.2%       71.6%
+scattered       1    79.4%      76.1%              4.2%       77.9%
+scattered       2    76.7%      73.5%              4.1%       78.7%
+scattered       3    78.4%      75.2%              4.1%       78.7%
+offset_max      1    73.1%      73.1%              0%         
+=============== ==== ========== ================== ========== ========
 
-The idle slots of the same runs are given in the following table, by the
-counters KEY_IDLE_AR_P0 to KEY_IDLE_OTHER_P0.
+The idle slots of the seed 1 runs are given in the following table, by the
+counters KEY_IDLE_AR_P0 to KEY_IDLE_OTHER_P0, with the model's beside them.
 
-=============== ====== ====== ====== ====== ====== ====== ======
-Profile         Window AR     IDs    ROB    Xlate  No run Other
-=============== ====== ====== ====== ====== ====== ====== ======
-gqa             7,481  0      65     259    665    1,040  168
-scattered       8,059  0      0      318    349    948    98
-offset_max      30,208 0      0      35     2,745  4,385  876
-=============== ====== ====== ====== ====== ====== ====== ======
+================== ======= ====== ====== ====== ====== ====== ======
+Profile            Window  AR     IDs    ROB    Xlate  No run Other
+================== ======= ====== ====== ====== ====== ====== ======
+gqa                7,447   0      72     264    721    895    211
+gqa, model                 0      143    57     0      1,726  380
+scattered          7,883   0      0      278    409    836    98
+scattered, model           0      9      124    0      1,545  276
+offset_max         30,243  0      0      84     2,766  4,335  879
+================== ======= ====== ====== ====== ====== ====== ======
 
-In the large build (``make top-top_perf_ports_large``) the two ports carry
-41.7% and 45.7% of their key windows.
+The model has no translation wait, while the RTL loses about a tenth of
+the window to it. The model's "no ready run" slots are about twice the
+RTL's, because the model also counts there a request still on its way from
+the run engine to AR issue. In the large build (``make
+top-top_perf_ports_large``) the two ports carry 33.1% and 27.0% of their
+key windows, and translation holds most of their idle slots (17,890 and
+33,958).
 
 =========
 Timing
