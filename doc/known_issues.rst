@@ -103,33 +103,41 @@ failing the suite. Such tests are listed in section 3.
 2. Missed Targets
 -----------------
 
-- Small build timing before placement (``make synth``). The layout estimate
-  meets the 2,604 ps clock with a period of 2,372 ps, but the static report
-  before placement, which times wires by fan-out without buffers, still
-  shows negative slack in seven units and in the append unit at the top
-  level. Their worst endpoints in the last run are given in the following
+- Small build timing before placement (``make synth``). On this release's
+  RTL the layout estimate meets the 2,604 ps clock with a period of
+  2,272 ps, but the static report before placement, which times wires by
+  fan-out without buffers, still shows negative slack in six units, the top
+  level and a RAM wrapper. Their worst endpoints are given in the following
   table.
 
   ================== ============ ==============================================
   Unit               Worst slack  Path
   ================== ============ ==============================================
-  Fetch scheduler    −819 ps      Record RAM of the reorder buffer into its
-                                  burst record register
-  Writeback          −501 ps      Count of the write data slice into the beat
-                                  buffer's read pointer
-  V unit             −223 ps      Issue's mask flag into the registered picks
-                                  of the lower half row
-  Top level          −138 ps      Append writer's load select into its row
+  Fetch scheduler    −925 ps      Slot word register of the tile ring into the
+                                  write data of its beat slot RAM
+  V unit             −911 ps      Stage buffer's read address register into
+                                  the address pins of its 64-word tiles
+  Writeback          −563 ps      Normalizer mantissa into its midpoint
+                                  product
+  Threshold          −526 ps      Lane array's stage 8 item into the oldest
+                                  tile mask
+  Command processor  −239 ps      Reorder buffer's output read pointer of
+                                  the fetch scheduler into a counter
+  Translator         −103 ps      Fill read pointer into the slot lines
+  Top level          −87 ps       Append writer's load select into its row
                                   registers
-  Threshold          −134 ps      Lane array's stage item into the oldest
-                                  mask
-  Command processor  −83 ps       Completion ring tail into its space flag
-  Scoreboard         −44 ps       Dispatch's stop register into a score RAM
-  Translator         −3 ps        Epoch register into the epoch counts
   ================== ============ ==============================================
 
-  The lane array (+59 ps), softmax (+150 ps) and query loader (+233 ps) meet
-  the clock in that report. Two attempts were made on the command
+  The lane array (+79 ps) and the softmax (+65 ps) meet the clock in that
+  report, and the scoreboard and the query loader have no endpoint among
+  its 20,000 worst, which reach +342 ps. The register-file tiles of 64 words
+  double the macros that one address register drives, which lengthens the
+  fan-out paths into the RAM pins. The paragraphs below give the figures of
+  the runs made during this release on the units' own branches.
+
+  On the timing changes' own branch, before the other units' changes were
+  merged, the lane array (+59 ps), softmax (+150 ps) and query loader
+  (+233 ps) met the clock. Two attempts were made on the command
   processor, the V unit, the writeback, the append unit and the softmax in
   this release, each measured by ``make synth``. The run before them gave
   the command processor −655 ps (reorder buffer's output read pointer into

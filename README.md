@@ -150,10 +150,10 @@ targets are listed unchanged; misses and unbuilt features are in
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40; the pdr tasks were stopped undecided in an earlier round and were not rerun (see known issues) |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes in an earlier round and was not rerun (see known issues) |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 56 rows: 55 killed, 1 waived with its reason (30 drawn first, 26 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test, a draw over the split writeback and the header hold) |
-| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 232 ps to spare (2,372 ps). The static report before placement still shows negative slack in seven units and in the append unit at the top level (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
+| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 332 ps to spare (2,272 ps). The static report before placement still shows negative slack in six units, the top level and a RAM wrapper (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 7 s, 1.7 GiB |
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,940 cycles in 1 min 31 s, 2.4 GiB. Survivors are not compared on the netlist |
-| Small build size | | `make synth` | 1,063,523 cells, 174,284 registers, 311 register-file macros, 183,629 um2 |
+| Small build size | | `make synth` | 1,115,502 cells, 178,503 registers, 417 register-file macros, 207,522 um2 |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 63 ps (2,667 ps), latest path inside the V unit, from the MAC's accumulator valid register to its `acc` output. Missed |
 | Large build size | | `make synth-large` | 4,053,849 cells, 681,990 registers, 1,224 register-file macros, 705,164 um2 |
 | Peak memory of synthesis | | `make synth`, `make synth-large` | 4.0 GiB (small, two threads, 19 min), 3.7 GiB (large, two threads, 11 min) |
@@ -162,28 +162,28 @@ targets are listed unchanged; misses and unbuilt features are in
 
 The following table gives registers, area and the worst slack of the static
 report before placement per unit, with the unit borders kept in synthesis.
-The small-build columns are from the last run of `make synth`, on this
-release's command processor, V unit, writeback, softmax and append
-changes, without the fetch, translator, lane and RAM tile changes. The
-large-build columns are from the last run of `make synth-large` with the
-job link registered at each cluster's border, without the other changes
-of this release. At the start of
+The small-build columns are from `make synth` on this release's RTL, with
+the 64-word register-file tiles. A unit that has no endpoint among the
+20,000 worst of the report is given as +342 ps or more, the slack of the
+last endpoint listed. The large-build columns are from the last run of
+`make synth-large`, with the job link registered at each cluster's border,
+before the other changes of this release. At the start of
 this release's storage and fan-out changes `make synth` gave the small
 build 1,186,480 cells, 177,034 registers and 192,836 um2.
 
 | Unit | Small registers | Small area um2 | Small worst slack ps | Large registers | Large area um2 |
 |---|---:|---:|---:|---:|---:|
-| V unit | 58,495 | 70,428 | −223 | 226,148 | 287,127 |
-| Lane array | 23,293 | 30,303 | 59 | 97,624 | 117,692 |
-| Fetch scheduler | 20,106 | 20,846 | −819 | 63,177 | 66,466 |
-| Writeback | 17,296 | 15,342 | −501 | 17,137 | 15,476 |
-| Scoreboard | 5,177 | 11,651 | −44 | 23,928 | 48,360 |
-| Threshold | 10,082 | 9,302 | −134 | 80,360 | 71,203 |
-| Query loader | 16,884 | 9,028 | 233 | 132,000 | 69,265 |
-| Top level, append unit and glue | 7,359 | 5,820 | −138 | 10,076 | 6,703 |
-| Command processor | 8,113 | 5,468 | −83 | 11,132 | 6,858 |
-| Softmax | 3,688 | 3,010 | 150 | 15,772 | 12,859 |
-| Translator | 3,791 | 2,430 | −3 | 4,636 | 3,155 |
+| V unit | 58,500 | 78,377 | −911 | 226,148 | 287,127 |
+| Lane array | 23,374 | 31,557 | +79 | 97,624 | 117,692 |
+| Fetch scheduler | 23,392 | 28,448 | −925 | 63,177 | 66,466 |
+| Writeback | 17,296 | 14,966 | −563 | 17,137 | 15,476 |
+| Scoreboard | 5,201 | 17,703 | +342 or more | 23,928 | 48,360 |
+| Threshold | 10,082 | 9,240 | −526 | 80,360 | 71,203 |
+| Query loader | 16,884 | 9,026 | +342 or more | 132,000 | 69,265 |
+| Top level, append unit and glue | 7,359 | 5,472 | −87 | 10,076 | 6,703 |
+| Command processor | 8,113 | 5,490 | −239 | 11,132 | 6,858 |
+| Softmax | 3,688 | 3,047 | +65 | 15,772 | 12,859 |
+| Translator | 4,614 | 4,197 | −103 | 4,636 | 3,155 |
 
 Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
