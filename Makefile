@@ -204,10 +204,16 @@ GLS_NETLIST ?= $(SYNTH_DIR)/small.v
 GLS_CELLS   ?= $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 GLS_CASE    ?= top_main_offset_max
 GLS_SOURCES := rtl/pkg/bsk_pkg.sv $(wildcard rtl/common/macros/*.sv) $(GLS_CELLS) $(GLS_NETLIST)
+GLS_BUILD   ?= 0
 
-.PHONY: gls gls-reset gls-case
+.PHONY: gls gls-large gls-reset gls-case
 
 gls: gls-reset gls-case
+
+# The large build's netlist of make synth-large, with its own case
+gls-large:
+	$(MAKE) --no-print-directory gls GLS_NETLIST=$(SYNTH_DIR)/large.v GLS_BUILD=1 \
+	  GLS_CASE=top_main_offset_max_large GLS_DIR=$(BUILD_DIR)/gls_large
 
 # The reset check also runs once without reset, where it must fail, so that
 # an unknown output is seen to be caught on this netlist
@@ -217,13 +223,13 @@ gls-reset:
 	@mkdir -p $(GLS_DIR)
 	@echo "gls reset check on $(GLS_NETLIST)"
 	@/usr/bin/time -v -o $(GLS_DIR)/reset.time \
-	  $(call gls_run,$(GLS_SOURCES) -f dv/gls/tb_gls_reset.f,tb_gls_reset,1,) \
+	  $(call gls_run,$(GLS_SOURCES) -f dv/gls/tb_gls_reset.f -GBUILD=$(GLS_BUILD),tb_gls_reset,1,) \
 	  > $(GLS_DIR)/reset.log 2>&1 || { tail -30 $(GLS_DIR)/reset.log; exit 1; }
 	@grep -q '^PASS gls reset' $(GLS_DIR)/reset.log || { tail -30 $(GLS_DIR)/reset.log; exit 1; }
 	@grep -h '^GLS reset' $(GLS_DIR)/reset.log
 	@dv/gls/gls_times.sh $(GLS_DIR)/reset.time
 	@echo "gls reset check without reset, must fail"
-	@if $(call gls_run,$(GLS_SOURCES) -f dv/gls/tb_gls_reset.f,tb_gls_reset,1,+no_reset) \
+	@if $(call gls_run,$(GLS_SOURCES) -f dv/gls/tb_gls_reset.f -GBUILD=$(GLS_BUILD),tb_gls_reset,1,+no_reset) \
 	  > $(GLS_DIR)/no_reset.log 2>&1; then \
 	  echo "gls: the reset check passed without reset"; exit 1; fi
 	@grep -q 'FAIL gls reset' $(GLS_DIR)/no_reset.log \
@@ -234,7 +240,7 @@ gls-case: $(CASE_DIR)/$(GLS_CASE)/summary.txt
 	@mkdir -p $(GLS_DIR)
 	@echo "gls case $(GLS_CASE) on $(GLS_NETLIST)"
 	@/usr/bin/time -v -o $(GLS_DIR)/case.time \
-	  $(call gls_run,$(GLS_SOURCES) -f dv/gls/tb_gls_top.f,tb_top,1,+case=$(CASE_DIR)/$(GLS_CASE)) \
+	  $(call gls_run,$(GLS_SOURCES) -f dv/gls/tb_gls_top.f -GBUILD=$(GLS_BUILD),tb_top,1,+case=$(CASE_DIR)/$(GLS_CASE)) \
 	  > $(GLS_DIR)/case.log 2>&1 || { tail -30 $(GLS_DIR)/case.log; exit 1; }
 	@grep -q '^PASS ' $(GLS_DIR)/case.log || { tail -30 $(GLS_DIR)/case.log; exit 1; }
 	@grep -h '^PASS \|^CHECK ' $(GLS_DIR)/case.log
