@@ -196,6 +196,13 @@ module bsk_fetch_sched_chk
     assert property (@(posedge clk) disable iff (!checking)
       g_port[p].u_port.u_xlate.release_owed[0] < 8'd200 && g_port[p].u_port.u_xlate.release_owed[1] < 8'd200);
 
+    // Dropped translations waiting for their reads stay well inside the banks
+    a_dropped_owed :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_port.u_xlate.open_owed[0] < 8'd200 && g_port[p].u_port.u_xlate.open_owed[1] < 8'd200
+        && g_port[p].u_port.u_xlate.closed_owed[0] < 8'd200
+        && g_port[p].u_port.u_xlate.closed_owed[1] < 8'd200);
+
     // A held burst always finds room in the replay queue
     a_replay_room :
     assert property (@(posedge clk) disable iff (!checking)

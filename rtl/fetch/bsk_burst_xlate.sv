@@ -187,9 +187,9 @@ module bsk_burst_xlate
   // A request once shown is held, with its source, until it is taken
   assign from_replay = lookup_held ? held_replay : replay_ready;
   assign lookup_req = from_replay ? rq_head : in_req;
-  // A key burst of a page whose translation its stream keeps skips the
-  // lookup and waits in order with the others. A request already shown to
-  // the translator stays there until taken.
+  // A burst of a page whose translation its stream keeps skips the lookup
+  // and waits in order with the others. A request already shown to the
+  // translator stays there until taken.
   assign lookup_valid = lookup_held || (replay_ready && !hold && replay_room)
                        || (in_valid && !in_kept && !hold && room);
   assign lookup_take = lookup_valid && xl_req_ready;
@@ -399,11 +399,12 @@ module bsk_burst_xlate
   logic [ KEPT_W-1:0]                                  install_index;
   logic                                                replace_valid;
   logic                                                replace_epoch;
-  logic                                                drop_event;
   logic [        1:0][RELEASE_W-1:0]                   drop_owed;
-  logic [        1:0][RELEASE_W-1:0]                   pending;
-  logic [ RD_IDS-1:0]                                  pending_ids;
-  logic                                                pending_flush;
+  logic [        1:0][RELEASE_W-1:0]                   open_owed;
+  logic [        1:0][RELEASE_W-1:0]                   closed_owed;
+  logic [ RD_IDS-1:0]                                  closed_ids;
+  logic                                                closed_flush;
+  logic                                                bank_close;
 
   always_comb begin
     int unsigned stream;
@@ -412,19 +413,20 @@ module bsk_burst_xlate
     index = in_req.lpage[KEPT_W-1:0];
     kept_hit_epoch = kept_epoch[stream][index];
     kept_hit_ppn = kept_ppn[stream][index];
-    in_kept = (in_req.kind == CL_KEY) && !lookup_held && kept_valid[stream][index]
+    in_kept = !lookup_held && kept_valid[stream][index]
            && (kept_tag[stream][index] == in_req.lpage[LPAGE_W-1:KEPT_W])
            && (kept_epoch[stream][index] == epoch_now) && !kept_clear[stream];
   end
 
   // A key lookup installs its translation when its page has none in the
-  // current epoch. The entry then holds the lookup's count. An entry it
-  // replaces belongs to a tile that has retired, whose reads have all
-  // returned, so that count is given back at once.
+  // current epoch. The entry then holds the lookup's count. The value reads
+  // of a retired tile can still use an entry that is replaced, so its count
+  // is given back as for a drop.
+  assign install_index = head_req.lpage[KEPT_W-1:0];
+
   always_comb begin
     int unsigned stream;
     stream = stream_of(head_req.cluster);
-    install_index = head_req.lpage[KEPT_W-1:0];
     install = rsp_take && !rsp_drop && (head_req.kind == CL_KEY) && (xl_rsp_epoch == epoch_now)
            && !kept_clear[stream] && !flip;
     install_new = install && !(kept_valid[stream][install_index]
@@ -437,41 +439,55 @@ module bsk_burst_xlate
 
   assign head_owned = !head_kept && !install_new;
 
-  // A flip drops every entry of the old epoch, and a stream that ends or
-  // stops its job drops all of its own. Their counts are given back once
-  // every read in flight at the drop has returned, because such a read may
-  // use one of them.
+  // A flip drops every entry of the old epoch, a stream that ends or stops
+  // its job drops all of its own, and an install drops the entry it
+  // replaces. Their counts are given back once every read in flight at the
+  // drop has returned, because such a read may use one of them.
   assign flip = (epoch_now != epoch_last);
 
   always_comb begin
-    drop_owed  = '0;
-    drop_event = flip;
+    drop_owed = '0;
     for (int t = 0; t < STREAMS; t++) begin
       for (int e = 0; e < 2; e++) begin
         if (kept_clear[t] || (flip && (e[0] == epoch_last))) begin
           drop_owed[e] = drop_owed[e] + RELEASE_W'(kept_count[t][e]);
         end
       end
-      if (kept_clear[t] && (kept_valid[t] != '0)) begin
-        drop_event = 1'b1;
-      end
+    end
+    if (replace_valid) begin
+      drop_owed[replace_epoch] = drop_owed[replace_epoch] + RELEASE_W'(1);
     end
   end
 
-  assign pending_flush = (pending_ids == '0) && (pending != '0);
+  // Drops gather in an open bank. It closes with the read IDs then in use
+  // and is given back when they are all free, so a stream of replacements
+  // cannot hold back its own release. Every read that used a dropped entry
+  // was issued before the drop, because a burst whose entry is dropped in
+  // this cycle is not issued.
+  assign closed_flush = (closed_ids == '0) && (closed_owed != '0);
+  assign bank_close   = (closed_owed == '0) || closed_flush;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       epoch_last  <= 1'b0;
       kept_valid  <= '0;
       kept_count  <= '0;
-      pending     <= '0;
-      pending_ids <= '0;
+      open_owed   <= '0;
+      closed_owed <= '0;
+      closed_ids  <= '0;
     end else begin
-      epoch_last  <= epoch_now;
-      pending_ids <= drop_event ? ids_busy : (pending_ids & ids_busy);
-      for (int e = 0; e < 2; e++) begin
-        pending[e] <= (pending_flush ? '0 : pending[e]) + drop_owed[e];
+      epoch_last <= epoch_now;
+      if (bank_close) begin
+        closed_ids <= ids_busy;
+        open_owed  <= '0;
+        for (int e = 0; e < 2; e++) begin
+          closed_owed[e] <= open_owed[e] + drop_owed[e];
+        end
+      end else begin
+        closed_ids <= closed_ids & ids_busy;
+        for (int e = 0; e < 2; e++) begin
+          open_owed[e] <= open_owed[e] + drop_owed[e];
+        end
       end
       for (int t = 0; t < STREAMS; t++) begin
         if (install_new && (stream_of(head_req.cluster) == t)) begin
@@ -531,15 +547,31 @@ module bsk_burst_xlate
   end
 
   // Value bursts of a cluster with a held value burst queue up behind it. A
-  // burst that uses a kept translation of an earlier epoch, or of a stream
-  // that has dropped its own, goes back for a lookup of its own.
+  // burst that uses a kept translation goes back for a lookup of its own
+  // when the entry is of an earlier epoch, or is dropped or replaced. A key
+  // response at the head may replace an entry at the end of this
+  // cycle. It is taken from the response valid rather than the install,
+  // because the install depends on the lanes leaving.
+  logic replace_near;
+
+  assign replace_near = xl_rsp_valid && !head_kept && (head_req.kind == CL_KEY);
+
   for (genvar j = 0; j < ISSUE_LANES; j++) begin : g_lane
-    logic stale;
-    assign stale = (out_req[j].kind == CL_KEY) && !out_xlate[j].translated
-                && ((out_xlate[j].epoch != epoch_now)
-                    || kept_clear[stream_of(
-        out_req[j].cluster
-    )]);
+    logic                     stale;
+    logic                     alive;
+    logic        [KEPT_W-1:0] index;
+    int unsigned              stream;
+
+    assign stream = stream_of(out_req[j].cluster);
+    assign index = out_req[j].lpage[KEPT_W-1:0];
+    assign alive  = kept_valid[stream][index]
+                 && (kept_tag[stream][index] == out_req[j].lpage[LPAGE_W-1:KEPT_W])
+                 && !(replace_near && (stream_of(
+        head_req.cluster
+    ) == stream) && (install_index == index) &&
+        (head_req.lpage[LPAGE_W-1:KEPT_W] != out_req[j].lpage[LPAGE_W-1:KEPT_W]));
+    assign stale  = !out_xlate[j].translated
+                 && ((out_xlate[j].epoch != epoch_now) || kept_clear[stream] || !alive);
     assign out_behind[j] = (out_req[j].kind == CL_VALUE) && !out_replay[j]
                         && (rq_values[cluster_index(
         out_req[j].cluster
@@ -632,8 +664,7 @@ module bsk_burst_xlate
                          + RELEASE_W'(rsp_drop && (xl_rsp_epoch == e[0]))
                          + RELEASE_W'(release_hazard && (out_xlate[held_lane].epoch == e[0]))
                          + RELEASE_W'(beat_release_valid && (beat_release_epoch == e[0]))
-                         + RELEASE_W'(replace_valid && (replace_epoch == e[0]))
-                         + (pending_flush ? pending[e] : '0)
+                         + (closed_flush ? closed_owed[e] : '0)
                          - RELEASE_W'(xl_release_valid && (release_pick == e[0]));
       end
     end
