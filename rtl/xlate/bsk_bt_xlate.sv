@@ -61,10 +61,11 @@ module bsk_bt_xlate
   localparam int unsigned JOB_SHARE = (SLOTS - 2) / CLUSTERS;
   localparam int unsigned APPEND_SHARE = SLOTS - JOB_SHARE * CLUSTERS;
 
-  // The next line is asked for when a job's head enters the last quarter of
-  // a line. Asked for earlier, it pushed out quarters that the job's older
-  // tiles still read, because every run looks its page up again.
-  localparam int unsigned AHEAD_QUARTER = 3;
+  // The next line is asked for when a job's head enters the second quarter
+  // of a line, so that it arrives before the job's first lookup of it. A
+  // share of less than two lines waits for the last quarter instead,
+  // because an earlier fill pushes out the quarters that the job still reads.
+  localparam int unsigned AHEAD_QUARTER = (JOB_SHARE >= 2 * QUARTERS) ? 1 : QUARTERS - 1;
 
   // A one-cluster build indexes its single entry with a constant. Builds with
   // fewer than four clusters leave upper bits of the field unused.

@@ -1035,6 +1035,8 @@ module tb_bt_xlate_bench
   // A fill sent in the flip cycle reads the table before the rewrite that
   // the invalidate covers. It must count as stale, so the lookup waiting on
   // it is replayed and served with the new entry.
+  // The lookups stay in the first quarter of their line, because a head in a
+  // later quarter fills the next line ahead and the next round would hit it.
   task automatic test_flip_cycle_fill();
     longint addr;
     int     flips_before;
@@ -1044,13 +1046,13 @@ module tb_bt_xlate_bench
     new_jobs();
     flips_before = flip_fills;
     for (int round = 0; round < 3; round++) begin
-      addr = table_base(2) + 4 * (6 + 16 * round);
+      addr = table_base(2) + 4 * (2 + 16 * round);
       host_write(addr, make_entry(1, table_tenant(2), 500 + round));
       invalidate(1'b1, 0, 0);
       wait_drained("flip fill setup");
       fill_ready_on_flip = 1'b1;
-      lookup(0, 0, 2, 6 + 16 * round);
-      if (round == 1) lookup(APPEND, 0, 2, 6 + 16 * round);
+      lookup(0, 0, 2, 2 + 16 * round);
+      if (round == 1) lookup(APPEND, 0, 2, 2 + 16 * round);
       repeat (12) @(posedge clk);
       started_before = inv_started;
       host_write_at_start(addr, make_entry(1, table_tenant(2), 600 + round));
@@ -1059,8 +1061,8 @@ module tb_bt_xlate_bench
       @(negedge clk);
       fill_ready_on_flip = 1'b0;
       wait_drained("flip fill");
-      lookup(0, 0, 2, 6 + 16 * round);
-      lookup(APPEND, 0, 2, 6 + 16 * round);
+      lookup(0, 0, 2, 2 + 16 * round);
+      lookup(APPEND, 0, 2, 2 + 16 * round);
       wait_drained("flip fill reread");
       check_records("flip fill");
     end
