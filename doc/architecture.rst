@@ -466,7 +466,8 @@ starts or stops. Slots of a job's share from the head to the end of the next
 line are kept. The others are spare, and a fill takes spare slots in turn
 from the share's pointer, those not read or written since the last periodic
 clear first. The used marks are cleared every 1,024 cycles. When the head
-enters the last quarter of a line, the next line is requested ahead. The
+enters the second quarter of a line, the next line is requested ahead, or
+the last quarter where a share holds less than two lines. The
 request waits in a register per cluster until the share has a spare slot that
 is not marked used, and it is dropped when the line's first quarter is cached
 or being filled. Misses take the fill port before fills ahead. A fill for a
@@ -475,30 +476,33 @@ line before the head's line installs only its own quarter, because the older
 tiles that cause it read the rest of their line from slots that are still
 cached or no longer needed.
 
-The fill ahead waits for the last quarter, and not for the first lookup of a
-line, because the fetch scheduler looks a page up again at every run. The
-open tiles of a job span up to 64 pages, so its older tiles keep reading
-lines up to four behind the head, which is more than a share holds, and a
-line installed a whole line early pushed out their quarters. The results of
-the choices on ``make top-top_perf_long`` (131,072 tokens, 128 lines) are
-given in the following table. Fills are those
-that the translator checker reports, except for the release before, whose
-fills were counted by a trace monitor on the same run.
+The fetch scheduler looks each page up once, when its tile opens, and its
+value bursts use the kept translations, so the lookups of a job reach the
+translator in token order. A fill ahead from the second quarter then arrives
+before the first lookup of its line. In the large build a share of three
+slots cannot hold the quarters that such a fill would keep, so the fill
+ahead waits for the last quarter. The choices were run on ``make
+top-top_perf_long`` (131,072 tokens, 128 lines), and the results are given
+in the following table. Fills are those that the translator checker
+reports.
 
-=============================================== ======== =========== ============
-Rule                                            Fills    Misses      Port use
-=============================================== ======== =========== ============
-Release before, four lines, next-tile read      388      327         55.4%
-Fill ahead at the first lookup of a line        788      662         38.8%
-Fill ahead at the last quarter (adopted)        336      291         58.9%
-=============================================== ======== =========== ============
+=================================================== ======== =========== ============
+Rule                                                Fills    Misses      Port use
+=================================================== ======== =========== ============
+Last quarter, value bursts look up                  303      266         54.9%
+Second quarter, value bursts look up                327      200         55.1%
+First lookup of a line, value bursts look up        329      202         54.8%
+Last quarter, value bursts use kept translations    128      113         78.2%
+Second quarter, kept translations (adopted)         128      1           85.5%
+=================================================== ======== =========== ============
 
 Misses are XLATE_MISSES and port use is KEY_BEATS_P0 / KEY_CYCLES_P0. Of the
-336 fills, 124 are fills ahead and the rest are misses behind the head.
+128 fills of the adopted rule, 127 are fills ahead. With value bursts looking
+up, the older tiles' value lookups missed on lines that had left the share.
 
-A job whose lookups follow token order, as the translator bench's own case
-has them, reads each line once in the small build. The large-build share of
-three slots is smaller than a line, so such a job reads each line twice.
+A job whose lookups follow token order reads each line once in the small
+build. The large-build share of three slots is smaller than a line, so such
+a job reads each line up to twice.
 
 Every translation carries a one-bit epoch, and the translator counts per
 epoch the lookups, fills, translated reads and append writes still
@@ -926,14 +930,18 @@ translation stage.
 The translation stage looks each page up in order. Every stream of the port
 keeps the translation of each page of its open tiles, indexed by the page's
 place in the tile ring (64 entries of 30 bits in flip-flops), so the later key
-bursts of a page skip the lookup and wait in order with the looked-up ones.
-An entry holds the epoch count of the lookup that installed it. A replaced
-entry returns its count at once, because the tile that used it has retired.
-An epoch flip drops every entry of the old epoch, and a stream whose job
-ends, stops or fails drops all of its entries. Their counts are returned when
-every read ID in use at the drop has been freed, and a burst that still
-carries a dropped translation goes back for a lookup of its own. Value bursts
-always look their page up.
+and value bursts of a page skip the lookup and wait in order with the
+looked-up ones. Only key lookups install an entry, which holds the epoch
+count of its lookup. A key lookup of a newer tile replaces the entry at its
+place in the ring. An epoch flip drops every entry of the old epoch, and a
+stream whose job ends, stops or fails drops all of its entries. A burst
+whose entry is of an old epoch, dropped or being replaced when it reaches
+its lane goes back for a lookup of its own. The value reads of a retired
+tile can still use a replaced entry, so the counts of replaced and dropped
+entries are gathered in an open bank. The bank closes with the read IDs then
+in use, and its counts are returned when all of those IDs have been freed.
+Further drops gather in a new open bank meanwhile, so steady replacements
+never hold back a release.
 
 Translated bursts wait at AR issue in two lanes per stream, one for key runs
 and one for value runs, each with its own append hazard check. AR issue takes

@@ -1211,9 +1211,11 @@ The block follows the head of each job, which is the furthest quarter that
 the job's served lookups have reached. The following rules apply to a job's
 share.
 
-1. When the head enters the last quarter of a line, the next line of the
+1. When the head enters the second quarter of a line, the next line of the
    job's block table is filled ahead, unless its first page lies at or past
-   bt_length or its first quarter is already cached or being filled.
+   bt_length or its first quarter is already cached or being filled. A
+   share of less than two lines (the large build) waits for the last
+   quarter instead.
 2. The quarters from the head to the end of the next line are never
    replaced, except by a fill of their own line.
 3. A fill ahead waits until the share holds a slot outside rule 2 that has
@@ -1227,9 +1229,10 @@ share.
 
 In the small build, a job whose lookups follow token order therefore reads
 every line of its block table once, and the fill of each line after the
-first is sent before the job's first lookup of that line. A large-build share is smaller than a line, so such a job reads each
-line up to twice. The append path installs the quarters from the missed one
-on, as far as its share allows, and fills nothing ahead.
+first is sent before the job's first lookup of that line. A large-build
+share is smaller than a line, so such a job reads each line up to twice.
+The append path installs the quarters from the missed one on, as far as its
+share allows, and fills nothing ahead.
 
 Quiesce and Abort
 =================

@@ -39,6 +39,18 @@ failing the suite. Such tests are listed in section 3.
   command processor, softmax, V unit, writeback and append unit
   (``make mutants`` with these units) were all accounted for, 29 killed and
   row 51 surviving as waived.
+- ``make test`` was not run on the kept value translations and the earlier
+  fill ahead. ``make lint``, ``make elab-small elab-large``, the translator
+  and fetch scheduler unit benches and 98 top-level runs of 42 cases passed.
+  The cases are those whose names begin with top_inv\_ or top_append, the
+  entry-invalid, tenant-mismatch, pool-bound, fill and value read error,
+  contexts and main offset-maximum cases, the invalidate stress cases with
+  quiesce remap and append reads in both builds, the translation thrash
+  stress in both builds, the two translator pipeline cases, the quiesce
+  abort, many-reads and large-build fence quiesce cases, the fence values
+  stress, the fork append case and the abort of other queues. The other
+  unit benches and top-level cases, the formal tasks, the mutants, synthesis
+  and layout were not run on these changes.
 - Queue control now takes the fetch outcome by the queue's own Q_FETCH
   state, and the dispatch's entered flag and the append unit's releases were
   rewritten for timing. The settings, quiesce and append proofs
@@ -248,7 +260,12 @@ failing the suite. Such tests are listed in section 3.
   With the lookahead depth by plane, the per-stream issue lanes and the kept
   translations, ``top-top_perf_gqa`` gives 69.8% with seed 1 and 70.0% and
   73.0% with seeds 2 and 3 (69.0%, 69.1% and 72.2% without discarded beats,
-  which are 1.4% to 1.6% of the job's key beats). ``top-top_perf_scattered``
+  which are 1.4% to 1.6% of the job's key beats). With value bursts on the
+  kept translations and the fill ahead at the second quarter, seeds 1 to 3
+  give 72.5%, 72.9% and 72.7%, against 70.1%, 71.7% and 71.8% run on the
+  tree before, and seed 1 charges 627 idle slots to translation instead of
+  721. The other profiles were not run again.
+  ``top-top_perf_scattered``
   gives 77.7%, 78.5% and 78.8% (74.5%, 75.2% and 75.5% without discarded
   beats, 4.8% discarded). The offset-maximum case gives 73.1%. Before this
   round the same targets gave 73.9% (gqa, seed 1, with 522 discarded beats,
@@ -399,11 +416,14 @@ The following tests fail and are kept outside ``make test``.
   clusters on each port, 200-cycle memory). The idle counters charged 53,270
   of port 0's 68,365 cycles and 51,679 of port 1's 72,542 to translation:
   the four clusters' open pages do not fit the 64-entry cache, and each miss
-  stalls the lookups of its port for a fill. With the kept translations the
-  ports carry 41.7% and 45.7%, and the four jobs take 26,692 and 32,429
-  key-window cycles. Translation still holds 11,730 and 10,512 idle slots,
-  for the first lookup of each page and for value bursts, which always look
-  up and wait in order behind a miss. No target is set for the large build.
+  stalls the lookups of its port for a fill. With key translations kept
+  per tile and value bursts looking up, the ports carried 33.1% and 27.0%
+  (29.3% together) in 34,240 and 54,940 key-window cycles, with 17,890 and
+  33,958 idle slots charged to translation. Value bursts now use the kept
+  translations as well, and the ports carry 61.1% and 59.5% (60.2%
+  together) in 18,238 and 24,968 cycles. Translation holds 2,552 and 2,546
+  idle slots, and the translator reads 32 block-table lines, 12 of them
+  ahead. No target is set for the large build.
 - At H = 64 the V unit pairs only queries of opposite parity, because even and
   odd queries keep their accumulators in separate RAM banks. A slot whose
   remaining kept pairs all lie in queries of one parity takes one cycle per
@@ -440,33 +460,33 @@ The following tests fail and are kept outside ``make test``.
   handshake. The schedule model charges such a cycle to "other". The
   translation cause also covers the fixed latency of the lookup pipeline,
   about five cycles a burst, where the model counts it as no ready run.
-- The count of kept translations owed to the translator after a drop is 8
-  bits wide, as are the other owed counts of the translation stage. A port
-  keeps at most 128 entries, so one drop fits, but several drops while the
-  same reads stay in flight could in principle overflow it. No case reaches
-  this and no assertion checks it.
+- The counts of dropped and replaced translations owed to the translator
+  are 8 bits wide, as are the other owed counts of the translation stage. A
+  port keeps at most 128 entries, so one flip fits, but a read that stays
+  in flight while many tiles open behind it could in principle overflow the
+  open bank. The fetch scheduler checker asserts that both banks stay
+  below 200, and no case reaches that.
 - ``dv/mutants/mutants.tsv`` names lines of ``bsk_burst_xlate.sv`` that have
   moved in this round (the reset of the translation stage and the append
   hazard term), so those two mutants no longer apply as written.
 - On a 131,072-token job of the grouped decode profile (``make
-  top-top_perf_long``, 200-cycle memory) read port 0 carried data on 58.9% of
-  the key-phase cycles, against 72.0% for the 4,096-token job of
-  ``top-top_perf_gqa`` in the same build. No target is set for long jobs.
-  The translation cache answered 20,170 lookups with 291 misses, and read
-  336 block-table lines (124 of them ahead) where the job's table spans 128.
-  The aim of reading each line once, with XLATE_MISSES near 128, is not met.
-  The fetch scheduler looks a page up again at every run, and the open tiles
-  of a job span up to 64 pages, more than the job's share of 56 entries, so
-  the older tiles' lookups miss. The fill ahead is therefore made only when
-  the head enters the last quarter of a line. Made at the first lookup of a
-  line, it gave 788 line reads, 662 misses and 38.8% port use.
-  A job whose pages are looked up once in token order, as in the translator
-  bench, reads every line once. Holding a tile's translations with the tile
-  in the fetch scheduler would give the long job that order.
+  top-top_perf_long``, 200-cycle memory, seed 1) read port 0 carries data on
+  85.5% of the key-phase cycles. No target is set for long jobs. The
+  translation cache answers 2,048 lookups, one a page, with one miss, and
+  the translator reads the 128 block-table lines of the job once each, 127
+  of them ahead. The idle counters charge 6,152 slots to translation. Before
+  the value bursts used the kept translations and the fill ahead moved to
+  the second quarter, the same case gave 54.9%, 2,584 lookups, 266 misses,
+  303 line reads and 55,056 translation slots. The value lookups of the
+  older tiles missed on lines that had left the job's share. The fill ahead
+  alone at the second quarter gave 55.1% and 200 misses, and at the first
+  lookup of a line 54.8% and 202 misses. The kept value translations alone,
+  with the fill ahead at the last quarter, gave 78.2% and 113 misses.
 - A large-build cluster owns three slots of four entries, less than a line,
   so a job that reads its table in token order reads each line twice in the
-  translator bench. The large build's long-job figures have not been
-  measured.
+  translator bench, and its fill ahead still waits for the last quarter.
+  Made at the second quarter it read a line up to five times in the bench.
+  The large build's long-job figures have not been measured.
 - The value-path stall cycles of the bandwidth job are counted by
   VALUE_STALLS but not reported by ``make perf``.
 - While an APPEND_WRITE record waits to be passed on, responses to output
