@@ -269,30 +269,29 @@ failing the suite. Such tests are listed in section 3.
   a single response register 84.1%. The cause has not been found.
 
 - Large build timing (``make synth-large``): the layout estimate misses the
-  2,604 ps clock by 63 ps, a period of about 2,667 ps, in the run on this
-  release's RTL. Its latest path runs inside the V unit, from the MAC's
-  accumulator valid register to the unit's ``acc`` output. The run before gave
-  2,834 ps with its latest path from the dispatch's stop register of a cluster
-  into that cluster's lane array, which the registers of the job link at each
-  cluster's border now cut. Among the top-level paths of the estimate, which
-  end at unit ports, the worst, at −46 ps each, run from a cluster's
-  registered job context into the threshold unit's offset, from the
-  scoreboard's stall register into the lane array, and inside the fetch
-  scheduler. The estimate does not give the slack of whole paths across unit
-  borders. The static report before placement shows negative slack in every
-  unit, worst in the threshold unit (−1,234 ps, from the oldest tile index
-  through the commit's selects into ``m_valid``) and the fetch scheduler
-  (−1,130 ps). A register copy of the offset per tile in the threshold unit,
-  and the commit's selects registered a cycle ahead, have not been tried. Two
-  earlier runs gave 2,839 ps, with the latest path inside the fetch
-  scheduler's run engine, and 2,933 ps, with it from ``m_axi_arready`` into
-  the fetch scheduler. The ready of the read clients now comes from a skid pair at each client, which passes a
-  request through when empty. On the same memory seed ``top-top_perf_gqa``
+  2,604 ps clock by 90 ps, a period of about 2,694 ps, on this release's
+  RTL. Its latest path runs inside the V unit, from the MAC's accumulator
+  valid register to the unit's ``acc`` output. A run with only the
+  registers of the job link at each cluster's border gave 2,667 ps, the
+  best figure, with the same latest path, and the release before gave
+  2,834 ps, with its latest path from the dispatch's stop register of a
+  cluster into that cluster's lane array, which those registers now cut.
+  The estimate does not give the slack of whole paths across unit borders.
+  The static report before placement shows negative slack in every unit,
+  worst in the fetch scheduler (−5,666 ps, from the read clock of port 1's
+  reorder record tiles into the record load register, through the row
+  select of the 64-word tiles) and the V unit (−1,831 ps). A register copy
+  of the offset per tile in the threshold unit, and the commit's selects
+  registered a cycle ahead, have not been tried. Two earlier runs gave
+  2,839 ps, with the latest path inside the fetch scheduler's run engine,
+  and 2,933 ps, with it from ``m_axi_arready`` into the fetch scheduler.
+  The ready of the read clients now comes from a skid pair at each client,
+  which passes a request through when empty. On the same memory seed ``top-top_perf_gqa``
   gave 69.8% with it and 68.1% without it, and ``top-top_perf_scattered``
   77.7% and 77.9%, so it costs no bandwidth within the spread of one run. An
   earlier register slice at the read arbiter's output had lowered the gqa
-  figure by about two points. Neither change has been through synthesis
-  yet. The slot gate now decodes its in-flight counts from a register of
+  figure by about two points. Both synthesis runs above include the skid
+  pairs. The slot gate now decodes its in-flight counts from a register of
   the slot at its read pointer. No flop array of the fetch scheduler
   exceeds 4,096 bits. The largest are the reorder buffer's entry tags
   (2,816 bits in four banks) and the kept translations of a stream (1,920

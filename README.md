@@ -154,9 +154,9 @@ targets are listed unchanged; misses and unbuilt features are in
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 7 s, 1.7 GiB |
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,940 cycles in 1 min 31 s, 2.4 GiB. Survivors are not compared on the netlist |
 | Small build size | | `make synth` | 1,115,502 cells, 178,503 registers, 417 register-file macros, 207,522 um2 |
-| Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 63 ps (2,667 ps), latest path inside the V unit, from the MAC's accumulator valid register to its `acc` output. Missed |
-| Large build size | | `make synth-large` | 4,053,849 cells, 681,990 registers, 1,224 register-file macros, 705,164 um2 |
-| Peak memory of synthesis | | `make synth`, `make synth-large` | 4.0 GiB (small, two threads, 19 min), 3.7 GiB (large, two threads, 11 min) |
+| Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 90 ps (2,694 ps), latest path inside the V unit, from the MAC's accumulator valid register to its `acc` output. Missed (best figure 2,667 ps, on the RTL with only the cluster border registers of this release) |
+| Large build size | | `make synth-large` | 4,299,992 cells, 706,483 registers, 1,664 register-file macros, 811,806 um2 |
+| Peak memory of synthesis | | `make synth`, `make synth-large` | 4.0 GiB (small, two threads, 18 min), 3.9 GiB (large, two threads, 19 min) |
 
 ### Size per unit
 
@@ -165,25 +165,23 @@ report before placement per unit, with the unit borders kept in synthesis.
 The small-build columns are from `make synth` on this release's RTL, with
 the 64-word register-file tiles. A unit that has no endpoint among the
 20,000 worst of the report is given as +342 ps or more, the slack of the
-last endpoint listed. The large-build columns are from the last run of
-`make synth-large`, with the job link registered at each cluster's border,
-before the other changes of this release. At the start of
+last endpoint listed. The large-build columns are from `make synth-large` on the same RTL. At the start of
 this release's storage and fan-out changes `make synth` gave the small
 build 1,186,480 cells, 177,034 registers and 192,836 um2.
 
 | Unit | Small registers | Small area um2 | Small worst slack ps | Large registers | Large area um2 |
 |---|---:|---:|---:|---:|---:|
-| V unit | 58,500 | 78,377 | −911 | 226,148 | 287,127 |
-| Lane array | 23,374 | 31,557 | +79 | 97,624 | 117,692 |
-| Fetch scheduler | 23,392 | 28,448 | −925 | 63,177 | 66,466 |
-| Writeback | 17,296 | 14,966 | −563 | 17,137 | 15,476 |
-| Scoreboard | 5,201 | 17,703 | +342 or more | 23,928 | 48,360 |
-| Threshold | 10,082 | 9,240 | −526 | 80,360 | 71,203 |
-| Query loader | 16,884 | 9,026 | +342 or more | 132,000 | 69,265 |
-| Top level, append unit and glue | 7,359 | 5,472 | −87 | 10,076 | 6,703 |
-| Command processor | 8,113 | 5,490 | −239 | 11,132 | 6,858 |
-| Softmax | 3,688 | 3,047 | +65 | 15,772 | 12,859 |
-| Translator | 4,614 | 4,197 | −103 | 4,636 | 3,155 |
+| V unit | 58,500 | 78,377 | −911 | 236,600 | 342,453 |
+| Lane array | 23,374 | 31,557 | +79 | 97,624 | 117,978 |
+| Fetch scheduler | 23,392 | 28,448 | −925 | 75,289 | 91,912 |
+| Writeback | 17,296 | 14,966 | −563 | 17,345 | 15,048 |
+| Scoreboard | 5,201 | 17,703 | +342 or more | 23,960 | 72,735 |
+| Threshold | 10,082 | 9,240 | −526 | 80,360 | 71,336 |
+| Query loader | 16,884 | 9,026 | +342 or more | 132,000 | 68,879 |
+| Top level, append unit and glue | 7,359 | 5,472 | −87 | 10,081 | 6,336 |
+| Command processor | 8,113 | 5,490 | −239 | 11,699 | 7,109 |
+| Softmax | 3,688 | 3,047 | +65 | 15,772 | 12,954 |
+| Translator | 4,614 | 4,197 | −103 | 5,753 | 5,067 |
 
 Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
