@@ -1304,13 +1304,13 @@ memory seed.
 =============== ==== ========== ================== ========== ========
 Profile         Seed make perf  Without discarded  Discarded  Model
 =============== ==== ========== ================== ========== ========
-gqa             1    70.1%      69.3%              1.2%       72.4%
-gqa             2    71.7%      70.9%              1.2%       72.7%
-gqa             3    71.8%      70.9%              1.2%       71.6%
-scattered       1    79.4%      76.1%              4.2%       77.9%
-scattered       2    76.7%      73.5%              4.1%       78.7%
-scattered       3    78.4%      75.2%              4.1%       78.7%
-offset_max      1    73.1%      73.1%              0%         
+gqa             1    72.5%      71.6%              1.2%       72.4%
+gqa             2    72.8%      71.9%              1.2%       72.7%
+gqa             3    72.7%      71.8%              1.2%       71.6%
+scattered       1    77.9%      74.7%              4.1%       77.9%
+scattered       2    80.3%      77.0%              4.2%       78.7%
+scattered       3    76.2%      73.1%              4.0%       78.7%
+offset_max      1    73.0%      73.0%              0%         
 =============== ==== ========== ================== ========== ========
 
 The idle slots of the seed 1 runs are given in the following table, by the
@@ -1319,20 +1319,19 @@ counters KEY_IDLE_AR_P0 to KEY_IDLE_OTHER_P0, with the model's beside them.
 ================== ======= ====== ====== ====== ====== ====== ======
 Profile            Window  AR     IDs    ROB    Xlate  No run Other
 ================== ======= ====== ====== ====== ====== ====== ======
-gqa                7,447   0      72     264    721    895    211
+gqa                7,197   0      123    140    627    870    173
 gqa, model                 0      143    57     0      1,726  380
-scattered          7,883   0      0      278    409    836    98
+scattered          8,032   0      0      353    414    804    117
 scattered, model           0      9      124    0      1,545  276
-offset_max         30,243  0      0      84     2,766  4,335  879
+offset_max         30,347  0      0      3      2,075  5,126  912
 ================== ======= ====== ====== ====== ====== ====== ======
 
-The model has no translation wait, while the RTL loses about a tenth of
+The model has no translation wait, while the RTL loses about a twelfth of
 the window to it. The model's "no ready run" slots are about twice the
 RTL's, because the model also counts there a request still on its way from
 the run engine to AR issue. In the large build (``make
-top-top_perf_ports_large``) the two ports carry 33.1% and 27.0% of their
-key windows, and translation holds most of their idle slots (17,890 and
-33,958).
+top-top_perf_ports_large``) the two ports carry 61.1% and 59.5% of their
+key windows, and a 131,072-token job (``make top-top_perf_long``) 85.4%.
 
 =========
 Timing

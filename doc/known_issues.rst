@@ -242,24 +242,25 @@ failing the suite. Such tests are listed in section 3.
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
   4,096 tokens, group 8, H = 128, 200-cycle memory), missed by both profiles.
   On the merged release, with the lookahead
-  depth by plane, the per-stream issue lanes, the kept translations and the
-  translation cache shares, ``top-top_perf_gqa`` gives 70.1%, 71.7% and
-  71.8% with seeds 1 to 3 (69.3% to 70.9% without discarded beats, which are
-  1.2% of the window's beats), and ``top-top_perf_scattered`` gives 79.4%,
-  76.7% and 78.4% (73.5% to 76.1% without discarded beats, 4.1% to 4.2%).
-  The offset-maximum case gives 73.1%. Before this round the same targets
+  depth by plane, the per-stream issue lanes, the kept translations of key
+  and value bursts and the translation cache shares, ``top-top_perf_gqa``
+  gives 72.5%, 72.8% and 72.7% with seeds 1 to 3 (71.6% to 71.9% without
+  discarded beats, which are 1.2% of the window's beats), and
+  ``top-top_perf_scattered`` gives 77.9%, 80.3% and 76.2% (73.1% to 77.0%
+  without discarded beats, 4.0% to 4.2%). The offset-maximum case gives
+  73.0%. Before this round the same targets
   gave 73.9%, 77.1% and 77.6% (gqa) and 90.6%, 88.8% and 90.2% (scattered),
   with 8% to 12% of the window's beats discarded. The drop comes from the
   depth table, which keeps the discarded beats under 5% of the key beats
   but allows no lookahead below plane 5 and so lengthens the last tiles'
-  chains. The idle slots of the gqa window with seed 1 are 895 with no
-  ready run, 721 waiting for translation, 264 for reorder space, 72 with
-  every read ID in use and 211 other. The schedule model bounds the ratio
+  chains. The idle slots of the gqa window with seed 1 are 870 with no
+  ready run, 627 waiting for translation, 140 for reorder space, 123 with
+  every read ID in use and 173 other. The schedule model bounds the ratio
   at 96.5% (grouped) and 97.0% (scattered), set by the port at every window
   up to 128 IDs and 512 reorder beats, so the window stays at 64 and 256.
   Its own schedule with the same depth table gives 71.6% to 72.7% and 77.9%
-  to 78.7%, within two points of the RTL, but it counts no translation wait,
-  which the RTL shows in about a tenth of the window. A search of scheduling
+  to 78.7%, within three points of the RTL, but it counts no translation
+  wait, which the RTL shows in about a twelfth of the window. A search of scheduling
   rules in the model found rules that reach a worst run of 92.2% over both
   profiles and seeds 1 to 3 with at most 4.4% of the key beats discarded
   (section "Scheduling Policies" of the microarchitecture document, ``make

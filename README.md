@@ -121,18 +121,18 @@ targets are listed unchanged; misses and unbuilt features are in
 
 | Figure | Target | Measured by | Result |
 |---|---|---|---|
-| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 70.1%, 71.7% and 71.8% with seeds 1 to 3, missed |
-| The same, scattered-survivor profile | at least 90% | `make perf` | 79.4%, 76.7% and 78.4% with seeds 1 to 3, missed |
-| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.1% |
-| The two profiles without discarded lookahead beats, and the discarded beats over the window's beats | reported beside | `make perf` | 69.3% to 70.9% with 1.2% discarded (grouped), 73.5% to 76.1% with 4.1% to 4.2% discarded (scattered) |
-| Idle slots of the key window by cause (AR stall, read IDs, reorder space, translation, no ready run, other), seed 1, beside the schedule model | reported beside | `make perf` | grouped 0, 72, 264, 721, 895, 211 (model 0, 143, 57, 0, 1,726, 380); scattered 0, 0, 278, 409, 836, 98 (model 0, 9, 124, 0, 1,545, 276) |
+| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 72.5%, 72.8% and 72.7% with seeds 1 to 3, missed |
+| The same, scattered-survivor profile | at least 90% | `make perf` | 77.9%, 80.3% and 76.2% with seeds 1 to 3, missed |
+| The same, offset at its maximum (paced by the MACs) | reported beside | `make perf` | 73.0% |
+| The two profiles without discarded lookahead beats, and the discarded beats over the window's beats | reported beside | `make perf` | 71.6% to 71.9% with 1.2% discarded (grouped), 73.1% to 77.0% with 4.0% to 4.2% discarded (scattered) |
+| Idle slots of the key window by cause (AR stall, read IDs, reorder space, translation, no ready run, other), seed 1, beside the schedule model | reported beside | `make perf` | grouped 0, 123, 140, 627, 870, 173 (model 0, 143, 57, 0, 1,726, 380); scattered 0, 0, 353, 414, 804, 117 (model 0, 9, 124, 0, 1,545, 276) |
 | The same two profiles in the schedule model with the lookahead depth by plane, with and without discarded lookahead beats, and the upper bound | reported beside | `make sched-model` | 72.2% and 71.3% (grouped), 78.4% and 75.6% (scattered), bound 96.5% and 97.0% |
 | The same two profiles in the schedule model with the rules of section "Scheduling Policies" of the microarchitecture, worst of seeds 1 to 3 | reported beside | `make sched-model` | 92.2% (grouped), 92.9% (scattered), at most 4.4% of key beats discarded |
 | Block counters KEY_CYCLES and KEY_BEATS against the bus | equal | `make perf` | equal on all three cases |
 | Large build, KEY_CYCLES and KEY_BEATS of both ports against the bus, two clusters on each port | equal | `make test`, `make perf` | equal |
 | Large build, KEY_DATA_BEATS and VALUE_BEATS against the bus | every beat | `make test` | equal (`top_bus_counters_large`) |
-| Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 33.1% and 27.0%, with 17,890 and 33,958 idle slots waiting for translation |
-| A 131,072-token job of the grouped profile, key-phase ratio and translation misses | reported beside | `make perf` | 54.9%, 266 misses in 2,584 lookups for a table of 128 lines |
+| Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 61.1% and 59.5%, with 2,552 and 2,546 idle slots waiting for translation |
+| A 131,072-token job of the grouped profile, key-phase ratio and translation misses | reported beside | `make perf` | 85.4%, 1 miss in 2,048 lookups for a table of 128 lines, each line read once |
 | Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 9 to 17 cycles |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 1,632,512 elements over the 348 seeded runs of every top-level case of both builds, all bit-exact |
