@@ -25,28 +25,17 @@ failing the suite. Such tests are listed in section 3.
   budget of ``syn/bsk_unit.sdc`` (40% of the period on each side, a quarter
   for the reset), and across the whole block only by the estimate of
   ``make synth``.
-- The gate-level run (``make gls``) covers the small build's synthesized
-  netlist only, without timing, with the reset check and one top-level case.
-  The survivor monitor cannot be bound in the netlist, so survivors and scores
-  are not compared there. The large build's netlist has not been run. The
-  last run took the netlist of ``make synth`` on this release's RTL before
-  the command processor's queue-count parameter and the reorder buffer's
-  data-width parameter were added, both with the old values as defaults.
-- ``make test`` was not completed on the RTL of this release's timing
-  changes. Its targets were run in three parts with two jobs each, and 197
-  of the 228 passed and none failed: the model check, every unit bench and
-  182 top-level cases. The small-build case ``top_stress_doorbell_sweep``
-  and 30 large-build stress cases (``top_stress_*_large`` from
-  ``top_stress_reserved_bits_large`` on) were not run. The mutants of the
-  command processor, softmax, V unit, writeback and append unit
-  (``make mutants`` with these units) were all accounted for, 29 killed and
-  row 51 surviving as waived.
+- The gate-level runs (``make gls``, ``make gls-large``) take the
+  synthesized netlists of both builds without timing, with the reset check
+  and one top-level case each. The survivor monitor cannot be bound in the
+  netlist, so survivors and scores are not compared there. The routed
+  netlists of ``make pnr`` have not been simulated.
 - Queue control now takes the fetch outcome by the queue's own Q_FETCH
   state, and the dispatch's entered flag and the append unit's releases were
-  rewritten for timing. The settings, quiesce and append proofs
-  (``make formal``) read these modules and have not been rerun on this RTL.
-  The command processor's checker asserts in simulation that the queue of
-  every fetch outcome is the only queue in Q_FETCH.
+  rewritten for timing. The settings, quiesce and append tasks of ``make
+  formal`` pass on this RTL. The command processor's checker asserts in
+  simulation that the queue of every fetch outcome is the only queue in
+  Q_FETCH.
 - The quiesce, abort and fence bounds (``make formal``, tasks of
   ``quiesce.sby``) hold for queue control and dispatch only, with the
   descriptor fetch, arbiter and record writer replaced by assumptions. The

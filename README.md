@@ -72,6 +72,7 @@ make lint test elab mutants coverage formal
 | `make synth-large` | the same for the large build (outside CI) |
 | `make synth-units` | prints the unit table of the last small-build run, running it first if the sources changed |
 | `make gls` | the small-build netlist of `make synth` from X without timing: control outputs known after reset, and one top-level case (outside CI) |
+| `make gls-large` | the same for the large-build netlist of `make synth-large` (outside CI) |
 | `make pnr` | synthesis, place and route at two corners, and the equivalence check of the routed netlist, for each unit of the small build (outside CI) |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the unit benches and the small-build cases of the test plan's cover-point table, with a 90% floor on line and branch coverage |
@@ -151,8 +152,10 @@ targets are listed unchanged; misses and unbuilt features are in
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes in an earlier round and was not rerun (see known issues) |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 56 rows: 55 killed, 1 waived with its reason (30 drawn first, 26 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test, a draw over the split writeback and the header hold) |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 332 ps to spare (2,272 ps). The static report before placement still shows negative slack in six units, the top level and a RAM wrapper (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
-| Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 7 s, 1.7 GiB |
-| Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,024 elements bit-exact and the record equal, 8,940 cycles in 1 min 31 s, 2.4 GiB. Survivors are not compared on the netlist |
+| Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 10 s, 1.7 GiB, on the netlist of this release's `make synth` |
+| Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,048 checks, 8,919 cycles in 3 min 23 s, 2.3 GiB. Survivors are not compared on the netlist |
+| Large-build netlist of `make synth-large`, started from X, control outputs after reset | every one known | `make gls-large` | known from the first cycle after reset; the same check without reset fails as it must. 24 s, 5.8 GiB |
+| Large-build netlist, one top-level case against the model, no timing | passes | `make gls-large` | top_main_offset_max_large passes, 2,072 checks, 15,497 cycles in 5 min 43 s, 7.2 GiB |
 | Small build size | | `make synth` | 1,115,502 cells, 178,503 registers, 417 register-file macros, 207,522 um2 |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 90 ps (2,694 ps), latest path inside the V unit, from the MAC's accumulator valid register to its `acc` output. Missed (best figure 2,667 ps, on the RTL with only the cluster border registers of this release) |
 | Large build size | | `make synth-large` | 4,299,992 cells, 706,483 registers, 1,664 register-file macros, 811,806 um2 |
