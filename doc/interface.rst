@@ -1230,7 +1230,8 @@ share.
 In the small build, a job whose lookups follow token order therefore reads
 every line of its block table once, and the fill of each line after the
 first is sent before the job's first lookup of that line. A large-build
-share is smaller than a line, so such a job reads each line up to twice.
+share is smaller than a line, so such a job reads a line more than once,
+up to three times in the translator bench.
 The append path installs the quarters from the missed one on, as far as its
 share allows, and fills nothing ahead.
 

@@ -25,6 +25,14 @@ failing the suite. Such tests are listed in section 3.
   budget of ``syn/bsk_unit.sdc`` (40% of the period on each side, a quarter
   for the reset), and across the whole block only by the estimate of
   ``make synth``.
+- In the large build a job that reads its block table in token order reads
+  a line more than once, because its share of three quarter-line slots
+  holds less than a line. The datasheet first gave two reads as the most,
+  and the translator bench checked that, until the bench's coverage run in
+  ``make coverage`` (seed 1, a different random stream from the simulator's
+  run of the same seed) read line 1 of cluster 1 three times. The bench now
+  allows three reads in the large build. That figure is what the bench has
+  seen, and no bound has been derived from the share rules.
 - The gate-level runs (``make gls``, ``make gls-large``) take the
   synthesized netlists of both builds without timing, with the reset check
   and one top-level case each. The survivor monitor cannot be bound in the

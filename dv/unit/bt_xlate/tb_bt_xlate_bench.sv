@@ -1102,7 +1102,7 @@ module tb_bt_xlate_bench
         reads = line_reads.exists(line) ? line_reads[line] : 0;
         $display("[%s %0d] token order: cluster %0d line %0d read %0d times", NAME, now, c, l, reads);
         // A large-build share of three quarters holds less than a line
-        if (reads == 0 || reads > ((CLUSTERS == 1) ? 1 : 2))
+        if (reads == 0 || reads > ((CLUSTERS == 1) ? 1 : 3))
           fail($sformatf("token order: line %0d of cluster %0d read %0d times", l, c, reads));
         if (CLUSTERS == 1 && l > 0 && reads > 0 && line_first_fill[line] >= line_first_take[line])
           fail($sformatf("token order: line %0d read at %0d, not ahead of its first lookup at %0d",

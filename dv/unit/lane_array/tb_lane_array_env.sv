@@ -265,7 +265,9 @@ module tb_lane_array_env
     group_size    = random_range(1, GROUP);
     if (job_case inside {CASE_TREE_MAX, CASE_TREE_SUM}) group_size = GROUP;
     lookahead_on  = (sectors <= 2) || ($urandom % 2);
-    unique case ($urandom % 4)
+    // Draw once, because a unique case may evaluate its expression again
+    pick = $urandom % 4;
+    unique case (pick)
       0:       lookahead_depth = 2;
       1:       lookahead_depth = 3;
       2:       lookahead_depth = 4;
