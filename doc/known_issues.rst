@@ -33,23 +33,19 @@ failing the suite. Such tests are listed in section 3.
   run of the same seed) read line 1 of cluster 1 three times. The bench now
   allows three reads in the large build. That figure is what the bench has
   seen, and no bound has been derived from the share rules.
+- ``.ci/run`` with ``make formal`` took 40.7 minutes on 8 cores, but it was
+  not timed on 2 cores. On 2 cores the run without ``make formal`` took
+  84.6 minutes, and the formal set takes about 17 CPU minutes, so the whole
+  run may come close to the 100 minutes allowed there.
 - The gate-level runs (``make gls``, ``make gls-large``) take the
   synthesized netlists of both builds without timing, with the reset check
   and one top-level case each. The survivor monitor cannot be bound in the
   netlist, so survivors and scores are not compared there. The routed
   netlists of ``make pnr`` have not been simulated.
-- ``make test`` was not run on the kept value translations and the earlier
-  fill ahead. ``make lint``, ``make elab-small elab-large``, the translator
-  and fetch scheduler unit benches and 98 top-level runs of 42 cases passed.
-  The cases are those whose names begin with top_inv\_ or top_append, the
-  entry-invalid, tenant-mismatch, pool-bound, fill and value read error,
-  contexts and main offset-maximum cases, the invalidate stress cases with
-  quiesce remap and append reads in both builds, the translation thrash
-  stress in both builds, the two translator pipeline cases, the quiesce
-  abort, many-reads and large-build fence quiesce cases, the fence values
-  stress, the fork append case and the abort of other queues. The
-  synthesis, gate-level and layout figures of this release were taken on
-  the RTL before these changes.
+- The synthesis, gate-level and layout figures of this release were taken
+  on the RTL before the value bursts used the kept translations and before
+  the fill ahead moved to the second quarter of a line. ``.ci/run`` passed
+  on the final RTL.
 - Queue control now takes the fetch outcome by the queue's own Q_FETCH
   state, and the dispatch's entered flag and the append unit's releases were
   rewritten for timing. The settings, quiesce and append tasks of ``make
@@ -494,6 +490,9 @@ The following tests fail and are kept outside ``make test``.
   changes its set, as section "Cluster Fence" of the datasheet now says.
   The rule was read from the RTL's requeue path, which rewinds SQ_HEAD so
   that the descriptor is fetched and checked again. No case covers it.
+- ``make coverage`` on the final tree hits 71 of 77 cover points. The six
+  it misses are cover statements of the fetch completeness harness in its
+  simulation bench, which runs the harness at full sizes.
 - Cover points of the formal harnesses in their simulation benches. In this
   round the two benches were run alone (``make cov-unit-fetch_complete_fv``,
   ``make cov-unit-soundness_fv``, three seeds each). The soundness bench now

@@ -106,9 +106,14 @@ what an idle machine gives.
 | `make elab` | 0.0 | 0.0 | 0.0 | 0.0 |
 | `make mutants` | 3.6 | 8.9 | 6.8 | 9.6 |
 | `make coverage` | 15.8 | 41.6 | 35.1 | 38.4 |
-| Whole run, packages included | 41.8 | 114 | 84.6 | 112 |
+| Whole run without `make formal`, packages included | 41.8 | 114 | 84.6 | 112 |
+| `make formal` (the `ci` set, 2 jobs, in the final run) | 11.1 | 16.8 | not measured | |
 
-The 2-core run was made before seven error cases joined the coverage set,
+With `make formal` added, `.ci/run` on the final tree, on a clean clone
+with an empty HOME and all 8 cores, took 40.7 minutes, with another coverage build
+beside it for its first seven minutes. It was not repeated on two cores, so
+the 2-core figure with `make formal` is not measured. The 2-core run above
+was made before seven error cases joined the coverage set,
 and its `make coverage` failed on the five cover points that they hit.
 Before the shared builds, `make lint test elab mutants` took 26 minutes on
 8 cores and 186 CPU minutes, and `make coverage`, then outside CI, took 51
@@ -138,7 +143,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 1,632,512 elements over the 348 seeded runs of every top-level case of both builds, all bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
-| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.7% line, 99.2% branch, every one of the 45 cover points of the test plan, 70 of 77 cover points in all (the 7 missed belong to formal harnesses run in simulation, see known issues) |
+| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.8% line, 99.1% branch, every one of the 45 cover points of the test plan, 71 of 77 cover points in all (the 6 missed are cover statements of the fetch completeness harness in its simulation bench, see known issues) |
 | The same over every small-build case | 90% | `make coverage-full` | not run on this release; the last full run gave 98.9% line, 99.3% branch, 70 of 77 cover points (the 7 missed belong to formal harnesses run in simulation, see known issues) |
 | `.ci/run` on 8 cores, clean clone, empty HOME | under 45 min | `.ci/run` | 41.8 min on a shared machine |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | under 100 min | `.ci/run` | 84.6 min on a shared machine, one commit before the coverage set was completed |
