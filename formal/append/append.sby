@@ -5,8 +5,7 @@
 [tasks]
 prove
 deep
-pdr
-pdr_header pdr header
+induction
 cover
 
 [options]
@@ -15,17 +14,17 @@ prove: mode bmc
 prove: depth 24
 deep: mode bmc
 deep: depth 40
+induction: mode prove
+induction: depth 4
 cover: mode cover
 cover: depth 40
-pdr: mode prove
 
 [engines]
-~pdr: smtbmc bitwuzla
-pdr: abc pdr
+smtbmc bitwuzla
 
 [script]
-~header: read_slang --top bsk_kv_append_fv -G ENTRIES=2 bsk_pkg.sv bsk_xlate_if.sv bsk_append_table_if.sv bsk_fault_if.sv bsk_ram_1r1w.sv bsk_append_intake.sv bsk_append_writer.sv bsk_append_resp.sv bsk_kv_append.sv bsk_kv_append_fv.sv
-header: read_slang --top bsk_kv_append_fv -G ENTRIES=2 -G RESPONSES=0 bsk_pkg.sv bsk_xlate_if.sv bsk_append_table_if.sv bsk_fault_if.sv bsk_ram_1r1w.sv bsk_append_intake.sv bsk_append_writer.sv bsk_append_resp.sv bsk_kv_append.sv bsk_kv_append_fv.sv
+~induction: read_slang --top bsk_kv_append_fv -G ENTRIES=2 bsk_pkg.sv bsk_xlate_if.sv bsk_append_table_if.sv bsk_fault_if.sv bsk_ram_1r1w.sv bsk_append_intake.sv bsk_append_writer.sv bsk_append_resp.sv bsk_kv_append.sv bsk_kv_append_fv.sv
+induction: read_slang --top bsk_kv_append_fv -G ENTRIES=2 -G INVARIANTS=1 bsk_pkg.sv bsk_xlate_if.sv bsk_append_table_if.sv bsk_fault_if.sv bsk_ram_1r1w.sv bsk_append_intake.sv bsk_append_writer.sv bsk_append_resp.sv bsk_kv_append.sv bsk_kv_append_fv.sv
 prep -top bsk_kv_append_fv
 
 [files]

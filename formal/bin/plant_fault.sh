@@ -88,6 +88,23 @@ case "$fault" in
     old="assign run_drained = run_valid && (epoch_count[!epoch] == '0);"
     new="assign run_drained = run_valid && (epoch_count[!epoch] == '0) && (epoch_count[epoch] == '0);"
     ;;
+  append_live)
+    # A header is taken into the table with its slot not live
+    source=rtl/append/bsk_kv_append.sv
+    proof=append
+    tasks="induction"
+    old="        live[tail]          <= 1'b1;"
+    new="        live[tail]          <= 1'b0;"
+    ;;
+  append_short)
+    # A packet whose value writes are split counts one response too few, so
+    # its slot stops being live before its last write is answered
+    source=rtl/append/bsk_append_resp.sv
+    proof=append
+    tasks="induction"
+    old="resp_split ? RESPONSE_W'(PLANES + 2)"
+    new="resp_split ? RESPONSE_W'(PLANES + 1)"
+    ;;
   *)
     echo "plant_fault: unknown fault $fault"
     exit 2
