@@ -38,6 +38,10 @@ module bsk_bt_xlate_chk
     input logic                      inv_done,
     input logic [  RD_PORTS:0]       release_valid,
     input logic [  RD_PORTS:0]       release_epoch,
+    input logic [         3:0]       fill_valid,
+    input logic [         3:0]       fill_epoch,
+    input logic                      fault_valid,
+    input logic                      fault_ready,
 
     // Slots, shares and job heads
     input logic [   SLOTS-1:0]                 slot_valid,
@@ -206,6 +210,35 @@ module bsk_bt_xlate_chk
       release_valid[p] |-> held[release_epoch[p]] != '0);
   end
 
+  // Drain bound: a running drain ends at most one cycle after the first
+  // cycle in which it waits neither on memory for a fill of the old epoch,
+  // nor on a client for a translation of it, nor on the fault sink. A flip
+  // that ends one drain starts the next, so the count restarts there.
+  logic       drain_waits;
+  logic [1:0] drain_idle;
+
+  always_comb begin
+    drain_waits = (fault_valid && !fault_ready) || (held[old_epoch] != '0);
+    for (int f = 0; f < FILLS; f++) begin
+      drain_waits = drain_waits || (fill_valid[f] && (fill_epoch[f] == old_epoch));
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      drain_waits = drain_waits || (rsp_valid[p] && !rsp_ready[p] && (rsp_epoch[p] == old_epoch));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running || drain_waits || inv_flip) begin
+      drain_idle <= '0;
+    end else if (drain_idle != '1) begin
+      drain_idle <= drain_idle + 2'd1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!checking) running |-> drain_idle < 2'd2)
+  else $error("invalidate drain still running two cycles after its last wait");
+
   a_drained_running :
   assert property (@(posedge clk) disable iff (!checking) inv_drained |-> running);
 
@@ -323,6 +356,10 @@ bind bsk_bt_xlate bsk_bt_xlate_chk #(
     .inv_done      (inv_done),
     .release_valid (release_valid),
     .release_epoch (release_epoch),
+    .fill_valid    (fill_valid),
+    .fill_epoch    (fill_epoch),
+    .fault_valid   (fault.valid),
+    .fault_ready   (fault.ready),
     .slot_valid    (slot_valid),
     .slot_position (slot_position),
     .slot_write    (slot_write),

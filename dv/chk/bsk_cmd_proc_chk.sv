@@ -83,6 +83,11 @@ module bsk_cmd_proc_chk
     input logic [QUEUES-1:0] quiesce_pend,
     input logic [QUEUES-1:0] quiesce_done,
     input logic [QUEUES-1:0] abort_pend,
+    input logic              qrec_valid,
+
+    // Fence of each cluster
+    input logic [3:0] fence,
+    input logic [3:0] fence_done,
 
     // Dispatch readiness and the queue state it is registered from
     input logic [QUEUES-1:0] dispatch_ready,
@@ -472,6 +477,84 @@ module bsk_cmd_proc_chk
   end
 
   // ==========================================================================
+  // Abort and fence bounds
+  // ==========================================================================
+
+  // An abort waits as a quiesce does, and a parked job under abort also
+  // waits for the record slot, which only the record writer empties
+  logic [QUEUES-1:0] abort_wait;
+
+  always_comb begin
+    abort_wait = fetch_open;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if ((stop[c] || stop_seen[c]) && !cluster_idle[c]) begin
+        abort_wait[job[c].qid] = 1'b1;
+      end
+    end
+    for (int q = 0; q < QUEUES; q++) begin
+      if (parked[q] && (qrec_valid || u_queue_ctrl.qrec_fill)) begin
+        abort_wait[q] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_abort
+    logic [7:0] waited;
+    logic       pending_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !abort_pend[q] || abort_wait[q]) begin
+        waited <= '0;
+      end else if (waited != 8'hFF) begin
+        waited <= waited + 8'd1;
+      end
+      pending_q <= rst_n && abort_pend[q];
+    end
+
+    a_abort_bound :
+    assert property (@(posedge clk) disable iff (!active) abort_pend[q] |-> waited < 8'(QUIESCE_BOUND))
+    else $error("abort of queue %0d not done %0d cycles after its last wait", q, QUIESCE_BOUND);
+
+    a_abort_done :
+    assert property (@(posedge clk) disable iff (!active) pending_q && !abort_pend[q] |->
+                     u_queue_ctrl.abort_done[q])
+    else $error("abort of queue %0d ended without setting abort_done", q);
+  end
+
+  // A fence waits on writeback for a job that has entered it, on its cluster
+  // going idle after a stop or while free, and on the record writer for a
+  // record held on the cluster
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_fence
+    logic       pending;
+    logic       fence_wait;
+    logic [7:0] waited;
+
+    assign pending = fence[c] && !fence_done[c];
+
+    always_comb begin
+      case (u_dispatch.state[c])
+        3'd0:    fence_wait = !cluster_idle[c];
+        3'd2:    fence_wait = u_dispatch.entered[c];
+        3'd3:    fence_wait = u_dispatch.stop_armed[c] && !cluster_idle[c];
+        3'd4:    fence_wait = 1'b1;
+        default: fence_wait = 1'b0;
+      endcase
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !pending || fence_wait) begin
+        waited <= '0;
+      end else if (waited != 8'hFF) begin
+        waited <= waited + 8'd1;
+      end
+    end
+
+    a_fence_bound :
+    assert property (@(posedge clk) disable iff (!active) pending |-> waited < 8'(QUIESCE_BOUND))
+    else $error("fence of cluster %0d not done %0d cycles after its last wait", c, QUIESCE_BOUND);
+  end
+
+  // ==========================================================================
   // Dispatch readiness
   // ==========================================================================
 
@@ -552,6 +635,9 @@ bind bsk_cmd_proc bsk_cmd_proc_chk #(
     .quiesce_pend  (quiesce_pend),
     .quiesce_done  (u_queue_ctrl.quiesce_done),
     .abort_pend    (abort_pend),
+    .qrec_valid    (qrec_valid),
+    .fence         (fence),
+    .fence_done    (fence_done),
     .dispatch_ready(dispatch_ready),
     .parked        (u_queue_ctrl.parked),
     .fence_met     (u_queue_ctrl.fence_met),
