@@ -379,7 +379,7 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/
 # undecided at its limit fails unless the known issues name it.
 FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_JOBS   ?= 2
-FORMAL_FAULTS ?= twice stream stale loader_stop loader_error report bank drain
+FORMAL_FAULTS ?= twice stream stale loader_stop loader_error report bank drain stale_fill append_live append_short
 
 .PHONY: formal formal-long formal-faults
 

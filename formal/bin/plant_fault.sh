@@ -84,9 +84,17 @@ case "$fault" in
     # The drain also waits for the new epoch's count to reach zero
     source=rtl/xlate/bsk_xlate_inv.sv
     proof=invalidate
-    tasks="drain"
+    tasks="drain drain_induction"
     old="assign run_drained = run_valid && (epoch_count[!epoch] == '0);"
     new="assign run_drained = run_valid && (epoch_count[!epoch] == '0) && (epoch_count[epoch] == '0);"
+    ;;
+  stale_fill)
+    # A fill made stale by a flip still serves and installs its line
+    source=rtl/xlate/bsk_bt_xlate.sv
+    proof=invalidate
+    tasks="induction bmc"
+    old="assign ret_current = !fill_stale[fill_rd_ptr] && !inv_flip;"
+    new="assign ret_current = !inv_flip;"
     ;;
   append_live)
     # A header is taken into the table with its slot not live

@@ -8,7 +8,8 @@ module bsk_invalidate_fv
     parameter int unsigned LINES     = 2,
     parameter int unsigned FILLS     = 2,
     parameter bit          DRAIN     = 1'b0,
-    parameter int unsigned DRAIN_MAX = 2
+    parameter int unsigned DRAIN_MAX = 2,
+    parameter bit          INVARIANTS = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,24 +51,16 @@ module bsk_invalidate_fv
   // Reset and watched entry
   // ==========================================================================
 
-  // One reset at the start, then none
+  // One reset cycle at the start, then none. The reset is synchronous, so a
+  // longer one ends in the same state.
   logic first_cycle = 1'b1;
-  logic reset_released = 1'b0;
 
   always_ff @(posedge clk) begin
     first_cycle <= 1'b0;
-    if (rst_n) begin
-      reset_released <= 1'b1;
-    end
   end
 
-  always @(posedge clk) begin
-    if (first_cycle) begin
-      assume (!rst_n);
-    end
-    if (reset_released) begin
-      assume (rst_n);
-    end
+  always @(*) begin
+    assume (rst_n == !first_cycle);
   end
 
   logic [4:0] watch;
@@ -154,7 +147,6 @@ module bsk_invalidate_fv
   // ==========================================================================
 
   logic [VERSION_W-1:0] version;
-  logic [VERSION_W-1:0] version_before;
   logic [1:0]           commands;
   logic                 command_covers;
 
@@ -170,10 +162,8 @@ module bsk_invalidate_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       version        <= '0;
-      version_before <= '0;
       commands       <= '0;
     end else begin
-      version_before <= version;
       if (rewrite_in) begin
         version <= version + 1'b1;
       end
@@ -182,7 +172,7 @@ module bsk_invalidate_fv
   end
 
   always @(posedge clk) begin
-    if (reset_released) begin
+    if (rst_n) begin
       assume (!inv_go_in || (commands < 2'd2));
       assume (version != '1 || !rewrite_in);
     end
@@ -193,7 +183,6 @@ module bsk_invalidate_fv
   logic [1:0] queue_started;
   logic [1:0][VERSION_W-1:0] queue_version;
   logic [1:0] queue_count;
-  logic       epoch_seen;
   logic [VERSION_W-1:0] floor;
 
   always_ff @(posedge clk) begin
@@ -202,7 +191,6 @@ module bsk_invalidate_fv
       queue_started <= '0;
       queue_version <= '0;
       queue_count   <= '0;
-      epoch_seen    <= 1'b0;
       floor         <= '0;
     end else begin
       logic [1:0] covers_next;
@@ -226,15 +214,15 @@ module bsk_invalidate_fv
         count_next      = count_next - 2'd1;
       end
 
-      // A flip at the last edge started the oldest waiting command. It
-      // covers the rewrites made before that edge.
-      if (epoch != epoch_seen) begin
+      // A flip starts the oldest waiting command. It covers the rewrites
+      // made before the flip edge.
+      if (u_xlate.u_inv.flip) begin
         if (!started_next[0]) begin
           started_next[0] = 1'b1;
-          version_next[0] = version_before;
+          version_next[0] = version;
         end else begin
           started_next[1] = 1'b1;
-          version_next[1] = version_before;
+          version_next[1] = version;
         end
       end
 
@@ -248,7 +236,6 @@ module bsk_invalidate_fv
       queue_started <= started_next;
       queue_version <= version_next;
       queue_count   <= count_next;
-      epoch_seen    <= epoch;
     end
   end
 
@@ -309,7 +296,7 @@ module bsk_invalidate_fv
 
   // The table lies in the first 128 bytes
   always @(posedge clk) begin
-    if (reset_released && fill_rd.req_valid) begin
+    if (rst_n && fill_rd.req_valid) begin
       assume (fill_rd.req_addr[ADDR_W-1:7] == '0);
     end
   end
@@ -405,7 +392,7 @@ module bsk_invalidate_fv
   // Once an invalidate covering the watched entry has completed, no client
   // holds, and no port offers, a translation older than the table at its start
   always @(posedge clk) begin
-    if (!DRAIN && reset_released && rst_n) begin
+    if (!DRAIN && rst_n) begin
       for (int p = 0; p < PORTS; p++) begin
         for (int s = 0; s < SLOTS; s++) begin
           assert (!(held[p][s] && held_watch[p][s] && (held_version[p][s] < floor)));
@@ -418,7 +405,7 @@ module bsk_invalidate_fv
 
   // Reachability
   always @(posedge clk) begin
-    if (!DRAIN && reset_released && rst_n) begin
+    if (!DRAIN && rst_n) begin
       cover (inv_done && (floor != '0));
       cover (rsp_valid[0] && !rsp_fault[0] && (rsp_lpage[0] == watch) && (floor != '0));
     end
@@ -470,10 +457,231 @@ module bsk_invalidate_fv
   end
 
   always @(posedge clk) begin
-    if (DRAIN && reset_released && rst_n) begin
+    if (DRAIN && rst_n) begin
       assert (!drain_running || (drain_idle < DRAIN_MAX));
       cover (drain_running && (drain_idle == DRAIN_MAX - 1));
       cover (u_xlate.u_inv.run_drained && drain_waited);
+    end
+  end
+
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+
+  // Lookup pipeline of each port: cache stage, response and second register
+  logic [PORTS-1:0] stage_valid;
+  logic [PORTS-1:0] stage_epoch;
+  logic [PORTS-1:0] second_valid;
+  logic [PORTS-1:0] second_epoch;
+  logic [PORTS-1:0] release_pending;
+  logic [PORTS-1:0] release_pending_epoch;
+
+  assign stage_valid[0]  = u_xlate.g_port[0].g_sched.u_lookup.s2_valid;
+  assign stage_epoch[0]  = u_xlate.g_port[0].g_sched.u_lookup.s2_epoch;
+  assign second_valid[0] = u_xlate.g_port[0].g_sched.u_lookup.second_valid;
+  assign second_epoch[0] = u_xlate.g_port[0].g_sched.u_lookup.second_epoch;
+  assign stage_valid[1]  = u_xlate.g_port[1].g_append.u_lookup.s2_valid;
+  assign stage_epoch[1]  = u_xlate.g_port[1].g_append.u_lookup.s2_epoch;
+  assign second_valid[1] = u_xlate.g_port[1].g_append.u_lookup.second_valid;
+  assign second_epoch[1] = u_xlate.g_port[1].g_append.u_lookup.second_epoch;
+  assign release_pending       = u_xlate.release_valid_q;
+  assign release_pending_epoch = u_xlate.release_epoch_q;
+
+  // Translations of each epoch: fills, lookups past the accept stage,
+  // responses, translations held and releases on their way
+  logic [1:0][15:0] epoch_items;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      epoch_items[e] = '0;
+      for (int f = 0; f < FILLS; f++) begin
+        epoch_items[e] = epoch_items[e] + 16'(fill_open[f] && (fill_epoch[f] == e[0]));
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        epoch_items[e] = epoch_items[e]
+                       + 16'(stage_valid[p] && (stage_epoch[p] == e[0]))
+                       + 16'(rsp_valid[p] && (rsp_epoch[p] == e[0]))
+                       + 16'(second_valid[p] && (second_epoch[p] == e[0]))
+                       + 16'(release_pending[p] && (release_pending_epoch[p] == e[0]));
+        for (int s = 0; s < SLOTS; s++) begin
+          epoch_items[e] = epoch_items[e] + 16'(held[p][s] && (held_epoch[p][s] == e[0]));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (INVARIANTS && rst_n) begin
+
+      // Epoch counts
+      assert (epoch_count[0] == epoch_items[0]);
+      assert (epoch_count[1] == epoch_items[1]);
+      if (!u_xlate.u_inv.run_valid) begin
+        assert (epoch_items[!epoch] == '0);
+      end
+
+      // Memory model: open fills run from the head
+      assert (fill_tail == FILL_W'(fill_head + FILL_W'(fill_count)));
+      assert (fill_count <= (FILL_W + 1)'(FILLS));
+      for (int f = 0; f < FILLS; f++) begin
+        assert (fill_open[f] == ((FILL_W + 1)'(FILL_W'(FILL_W'(f) - fill_head)) < fill_count));
+      end
+
+      // Fill table against the memory model
+      assert (u_xlate.fill_rd_ptr == fill_head);
+      assert (u_xlate.fill_wr_ptr == fill_tail);
+      assert (u_xlate.fill_valid == fill_open);
+      assert (u_xlate.fill_count == fill_count + (FILL_W + 1)'(u_xlate.fill_req_valid));
+      assert (u_xlate.fill_count <= (FILL_W + 1)'(FILLS));
+      for (int f = 0; f < FILLS; f++) begin
+        if (fill_open[f]) begin
+          assert (u_xlate.fill_epoch[f] == fill_epoch[f]);
+        end
+      end
+
+      // Responses leave in order, so an older one is never of a later epoch
+      for (int p = 0; p < PORTS; p++) begin
+        assert (!second_valid[p] || rsp_valid[p]);
+        assert (!(second_valid[p] && (second_epoch[p] != epoch) && (rsp_epoch[p] == epoch)));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Version bound of each epoch
+  // ==========================================================================
+
+  // A covering command raises the bound of the epoch it starts to the
+  // version at its flip. Any other flip carries the bound over.
+  logic [1:0][VERSION_W-1:0] epoch_bound;
+  logic                      flip_covers;
+
+  assign flip_covers = queue_started[0] ? queue_covers[1] : queue_covers[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_bound <= '0;
+    end else if (u_xlate.u_inv.flip) begin
+      epoch_bound[!epoch] <= flip_covers ? version : epoch_bound[epoch];
+    end
+  end
+
+  // Lookups and responses of each port, and the watched word in the cache
+  logic [PORTS-1:0]                 accept_valid;
+  logic [PORTS-1:0][ADDR_W-1:0]     accept_addr;
+  logic [PORTS-1:0][7:0]            accept_tag;
+  logic [PORTS-1:0][ADDR_W-1:0]     stage_addr;
+  logic [PORTS-1:0][7:0]            stage_tag;
+  logic [PORTS-1:0]                 second_fault;
+  logic [PORTS-1:0][31:0]           second_entry;
+  logic [PORTS-1:0][7:0]            second_tag;
+  logic [PORTS-1:0][7:0]            rsp_tag;
+
+  assign accept_valid[0] = u_xlate.g_port[0].g_sched.u_lookup.s1_valid;
+  assign accept_addr[0]  = u_xlate.g_port[0].g_sched.u_lookup.s1_entry_addr;
+  assign accept_tag[0]   = u_xlate.g_port[0].g_sched.u_lookup.s1_tag;
+  assign stage_addr[0]   = u_xlate.g_port[0].g_sched.u_lookup.s2_entry_addr;
+  assign stage_tag[0]    = u_xlate.g_port[0].g_sched.u_lookup.s2_tag;
+  assign second_fault[0] = u_xlate.g_port[0].g_sched.u_lookup.second_fault;
+  assign second_entry[0] = u_xlate.g_port[0].g_sched.u_lookup.second_entry;
+  assign second_tag[0]   = u_xlate.g_port[0].g_sched.u_lookup.second_tag;
+  assign rsp_tag[0]      = xlate[0].rsp_tag;
+  assign accept_valid[1] = u_xlate.g_port[1].g_append.u_lookup.s1_valid;
+  assign accept_addr[1]  = u_xlate.g_port[1].g_append.u_lookup.s1_entry_addr;
+  assign accept_tag[1]   = u_xlate.g_port[1].g_append.u_lookup.s1_tag;
+  assign stage_addr[1]   = u_xlate.g_port[1].g_append.u_lookup.s2_entry_addr;
+  assign stage_tag[1]    = u_xlate.g_port[1].g_append.u_lookup.s2_tag;
+  assign second_fault[1] = u_xlate.g_port[1].g_append.u_lookup.second_fault;
+  assign second_entry[1] = u_xlate.g_port[1].g_append.u_lookup.second_entry;
+  assign second_tag[1]   = u_xlate.g_port[1].g_append.u_lookup.second_tag;
+  assign rsp_tag[1]      = append_xlate.rsp_tag;
+
+  logic [VERSION_W-1:0] floor_next;
+  logic                 run_valid;
+  logic                 pend_valid;
+  logic                 pend_covers_watch;
+
+  assign run_valid  = u_xlate.u_inv.run_valid;
+  assign pend_valid = u_xlate.u_inv.pend_valid;
+  assign floor_next = (inv_done && queue_covers[0] && (queue_version[0] > floor))
+                    ? queue_version[0] : floor;
+  assign pend_covers_watch = u_xlate.u_inv.pend_all
+      || (!u_xlate.u_inv.pend_none
+          && (u_xlate.u_inv.pend_first <= (ADDR_W - 6)'(watch[4]))
+          && ((ADDR_W - 5)'(watch[4]) <= u_xlate.u_inv.pend_last));
+
+  always_comb begin
+    if (INVARIANTS && !DRAIN && rst_n) begin
+
+      // Commands: the one done, the one running, the one waiting
+      assert (commands == queue_count);
+      assert (queue_count == 2'(pend_valid) + 2'(run_valid) + 2'(inv_done));
+      if (inv_done) begin
+        assert (queue_started[0]);
+        assert (queue_started[1] == run_valid);
+      end else begin
+        assert (queue_started[0] == run_valid);
+        assert (!queue_started[1]);
+      end
+      if (pend_valid && (queue_covers[queue_count - 2'd1])) begin
+        assert (pend_covers_watch);
+      end
+
+      // Bounds and floor
+      assert (epoch_bound[epoch] <= version);
+      assert (epoch_bound[!epoch] <= epoch_bound[epoch]);
+      assert (floor_next <= epoch_bound[epoch]);
+      if (run_valid) begin
+        assert (floor_next <= epoch_bound[!epoch]);
+      end
+      if (queue_started[0] && queue_covers[0]) begin
+        assert (queue_version[0] == epoch_bound[(inv_done && run_valid) ? !epoch : epoch]);
+      end
+      if (queue_started[1] && queue_covers[1]) begin
+        assert (queue_version[1] == epoch_bound[epoch]);
+      end
+
+      // Cached copies of the watched word
+      for (int c = 0; c < 4 * LINES; c++) begin
+        if (u_xlate.slot_valid[c] && (u_xlate.slot_line[c] == (ADDR_W - 6)'(watch[4]))
+            && (u_xlate.slot_quarter[c] == watch[3:2]) && u_xlate.slot_entry_ok[c][watch[1:0]]) begin
+          assert (VERSION_W'(u_xlate.slot_data[c][watch[1:0]]) >= epoch_bound[epoch]);
+        end
+      end
+
+      // Fills: a current one reads the table after the last flip
+      for (int f = 0; f < FILLS; f++) begin
+        if (fill_open[f]) begin
+          assert (u_xlate.fill_line[f] == (ADDR_W - 6)'(fill_line[f]));
+          if (!u_xlate.fill_stale[f]) begin
+            assert (fill_epoch[f] == epoch);
+            assert (fill_version[f] >= epoch_bound[epoch]);
+          end
+        end
+      end
+
+      // Lookups, responses and held translations
+      for (int p = 0; p < PORTS; p++) begin
+        if (accept_valid[p]) begin
+          assert (accept_addr[p] == ADDR_W'({accept_tag[p][4:0], 2'b00}));
+          assert (accept_tag[p][7:5] == '0);
+        end
+        if (stage_valid[p]) begin
+          assert (stage_addr[p] == ADDR_W'({stage_tag[p][4:0], 2'b00}));
+          assert (stage_tag[p][7:5] == '0);
+        end
+        if (rsp_valid[p] && !rsp_fault[p] && (rsp_lpage[p] == watch)) begin
+          assert (VERSION_W'(rsp_entry[p]) >= epoch_bound[rsp_epoch[p]]);
+        end
+        if (second_valid[p] && !second_fault[p] && (5'(second_tag[p]) == watch)) begin
+          assert (VERSION_W'(second_entry[p]) >= epoch_bound[second_epoch[p]]);
+        end
+        for (int s = 0; s < SLOTS; s++) begin
+          if (held[p][s] && held_watch[p][s]) begin
+            assert (held_version[p][s] >= epoch_bound[held_epoch[p][s]]);
+          end
+        end
+      end
     end
   end
 
