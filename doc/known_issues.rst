@@ -55,43 +55,46 @@ failing the suite. Such tests are listed in section 3.
 - The quiesce, abort and fence bounds (``make formal``, tasks of
   ``quiesce.sby``) hold for queue control and dispatch only, with the
   descriptor fetch, arbiter and record writer replaced by assumptions. The
-  simulation checker of the command processor holds the quiesce bound, but
-  not the abort or fence bound.
-- The invalidate drain bound (``make formal``, task ``invalidate:drain``,
-  the drain ends at most one cycle after its last wait on memory, the
-  clients or the fault sink) is proved by BMC to 14 cycles only, and no
-  simulation checker holds it. ``invalidate:drain_pdr`` was run only with an
-  earlier form of the harness, stopped undecided after 12 minutes, and is
-  expected to stop undecided at its limit in ``make formal-long``.
+  simulation checker of the command processor holds all three bounds. Its
+  abort and fence assertions are new in this release and were run only with
+  ``make unit-cmd_proc`` and ``make top-top_quiesce_abort``.
+- The invalidate drain bound (``make formal``, the drain ends at most one
+  cycle after its last wait on memory, the clients or the fault sink) is
+  proved for every reachable state by 3-induction, but only at the sizes of
+  the harness: one cluster, two cache lines, two fills in flight and 32
+  table entries. The simulation checker of the translator holds it at the
+  product sizes (``a_drain_bound``), which was run only with ``make
+  unit-bt_xlate``.
 - Fetch completeness (``make formal-long``, tasks of ``fetch_complete.sby``)
   is proved only at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits,
-  by 1-induction split into five group tasks and sixteen entry tasks
-  (``small_entry0`` to ``small_entry15``). It was proved on the RTL of this
-  release, before the per-stream reorder reservation of the reorder buffer
-  and AR issue, and must be run again on the RTL that carries that change.
-  At 2 streams and 32 beats it is not proved: ``large_watch`` and the
-  tasks ``large_entry0`` to ``large_entry31`` were never run, and the other
-  four groups passed only in an earlier round on earlier RTL. ``small_bmc``
-  found no failure in steps 0 to 14 in an earlier round and was not run
-  again, and ``large_bmc`` was never run. ``fetch_complete:small_bmc`` is
-  expected to stop undecided at its limit in ``make formal-long``.
+  by 1-induction split into five group tasks and sixteen entry tasks. AR
+  issue, the reorder buffer and the beat router have not changed since
+  those tasks were run. The harness builds AR issue with one issue lane and
+  no fill reserve, so the key and value lanes of a stream and the reorder
+  beats kept for fills are not in the proof. At 2 streams and 32 beats it is
+  not proved: the ``ids``, ``windows``, ``stages`` and ``progress`` groups
+  pass on this release's RTL, but ``large_watch`` did not finish and the 32
+  entry tasks were not run. ``fetch_complete:small_bmc`` is expected to stop
+  undecided at its limit in ``make formal-long``, and ``large_bmc`` was
+  never run.
 - Pruning soundness is proved by lemmas. The scoreboard's final filter
   lemma (``make formal-long``, task ``soundness:filter``) is checked by BMC
   to 16 cycles only, at 4 slots and for one watched lane.
   The query loader's lemma covers any sequence of jobs, stops and read
   errors, but only one row beat at head dimension 128.
-- The append proof (``append:prove``, ``append:deep``) and the invalidate
-  proof (``invalidate:bmc``) pass bounded at depths 24, 40 and 14, and
-  neither is proved unbounded. The unbounded tasks ``append:pdr``,
-  ``append:pdr_header`` and ``invalidate:pdr`` were ended undecided after 59,
-  32 and 42 minutes, in frames 28, 29 and 10, in an earlier round, and were
-  not run again. No strengthening invariants were written for either
-  harness. They are expected to stop undecided at their one-hour limit in
-  ``make formal-long``.
+- The append and invalidate proofs are unbounded (task ``induction`` of
+  ``append.sby`` and of ``invalidate.sby``, k-induction with invariants)
+  only at the sizes of their harnesses: two table slots for the append unit,
+  where the product has 8, and one cluster, two cache lines, two fills and
+  32 table entries for the translator. The invalidate BMC task is in the
+  long set, because it stopped at its 20-minute limit in step 13 in this
+  round on the shared machine. ``invalidate:bmc`` may stop undecided at its
+  one-hour limit in ``make formal-long``.
 - ``make formal`` runs in CI with the short tasks only (the ``ci`` set of
-  ``formal/tasks.txt``). The lane tasks, every fetch completeness task, the
-  pdr tasks of the append and invalidate proofs, ``bound_pdr_full`` and the
-  append cover run only with ``make formal-long``, by hand.
+  ``formal/tasks.txt``). The lane tasks, every fetch completeness task,
+  ``bound_pdr_full``, the append cover, the final filter tasks and the
+  invalidate BMC task run only with ``make formal-long``, by hand. The ``ci``
+  set with its three new induction tasks has not been run as a whole.
 
 - The lane bound harness of the soundness proof
   (``formal/soundness/bsk_lane_bound_fv.sv``, tasks ``lane0`` to ``lane27``
@@ -315,6 +318,10 @@ The following tests fail and are kept outside ``make test``.
 4. Weaknesses
 -------------
 
+- ``formal/bin/run_task.sh`` lets an undecided task pass whenever its name
+  appears as ``proof:task`` in double back-quotes anywhere in this file,
+  also in an item that describes the task as passing. An item that names a
+  task only to report a result therefore also waives its time-outs.
 - ``syn/bsk_unit.sdc`` sets 10 ps of hold uncertainty, for the variation on
   the unshared branches of the clock tree that the propagated clock does not
   model. The figure is an allowance, because the platform's libraries carry
