@@ -6,6 +6,7 @@
 
 draw:  pick lines of a unit's RTL with shuf (half control, half data) and a
        fault for each from the fixed operator list; append rows to the table.
+       With --since, only lines added or changed since that commit are drawn.
 run:   apply each row of the table to a copy of the repository and run the
        row's test there; a failing test kills the mutant, once the same test
        has passed on an unchanged copy.
@@ -58,11 +59,34 @@ def unit_files(unit_list):
     return files
 
 
-def candidates(files):
+def changed_lines(files, since):
+    """Lines of the working tree that differ from commit since, by file."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", "--no-ext-diff", "--src-prefix=a/",
+                             "--dst-prefix=b/", since, "--"] + files,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"mutants: git diff against {since} failed: {result.stderr.strip()}")
+    changed = set()
+    path = None
+    for text in result.stdout.split("\n"):
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+            continue
+        match = re.match(r"@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@", text)
+        if match and path:
+            start = int(match.group(1))
+            count = int(match.group(2)) if match.group(2) is not None else 1
+            changed.update((path, number) for number in range(start, start + count))
+    return changed
+
+
+def candidates(files, allowed=None):
     control, data = [], []
     for path in files:
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
+                if allowed is not None and (path, number) not in allowed:
+                    continue
                 if SKIP.match(text) or "$" in text or "genvar" in text:
                     continue
                 if not any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
@@ -119,7 +143,9 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    control, data = candidates(unit_files(args.file_list))
+    files = unit_files(args.file_list)
+    allowed = changed_lines(files, args.since) if args.since else None
+    control, data = candidates(files, allowed)
     control = [item for item in control if (item[0], str(item[1])) not in taken]
     data = [item for item in data if (item[0], str(item[1])) not in taken]
     half = args.count // 2
@@ -129,6 +155,8 @@ def draw(args):
         half = 0
     picked = [(item, "control") for item in shuf(control, args.count - half, args.seed)]
     picked += [(item, "data") for item in shuf(data, half, args.seed + 1)]
+    print(f"mutants: {len(control)} control and {len(data)} data lines to draw from, "
+          f"{len(picked)} drawn")
     next_id = max([int(row["id"]) for row in rows] or [0]) + 1
     for (path, number), kind in picked:
         with open(path) as handle:
@@ -137,6 +165,7 @@ def draw(args):
         rows.append({"id": next_id, "unit": args.unit, "kind": kind, "file": path,
                      "line": number, "old": text.strip(), "new": new.strip(),
                      "test": args.test, "disposition": "killed", "operator": name})
+        print(f"{next_id:>3} {args.unit:<12} {kind:<8} {name:<14} {path}:{number}")
         next_id += 1
     write_table(rows)
 
@@ -249,6 +278,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=4)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--kind", choices=["both", "control", "data"], default="both")
+    draw_parser.add_argument("--since", metavar="COMMIT",
+                             help="draw only lines changed since COMMIT (git diff -U0 COMMIT)")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", default="")
     run_parser.add_argument("--work", default="build/mutants")
