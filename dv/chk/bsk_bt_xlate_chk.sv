@@ -11,7 +11,8 @@ module bsk_bt_xlate_chk
     parameter int unsigned SLOTS     = 16,
     parameter int unsigned JOB_SHARE = 14,
     parameter int unsigned OWNER_W   = 1,
-    parameter int unsigned POSITION_W = 60
+    parameter int unsigned POSITION_W = 60,
+    parameter int unsigned SLOT_W     = $clog2(SLOTS)
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -46,7 +47,8 @@ module bsk_bt_xlate_chk
     input logic [ OWNER_W-1:0]                 install_owner,
     input logic [POSITION_W-3:0]               ret_line,
     input logic [CLUSTERS-1:0]                 head_valid,
-    input logic [CLUSTERS-1:0][POSITION_W-1:0] head_position
+    input logic [CLUSTERS-1:0][POSITION_W-1:0] head_position,
+    input logic [  CLUSTERS:0][    SLOT_W-1:0] share_next
 );
 
   localparam int unsigned FILLS = 4;
@@ -238,6 +240,64 @@ module bsk_bt_xlate_chk
   end
 
   // ==========================================================================
+  // Share pointers: an install moves its share's pointer past the slots it
+  // takes, and a pointer always names a slot of its own share
+  // ==========================================================================
+
+  localparam int unsigned APPEND_SHARE = SLOTS - JOB_SHARE * CLUSTERS;
+
+  function automatic int unsigned share_slots(input int unsigned owner);
+    return (owner < CLUSTERS) ? JOB_SHARE : APPEND_SHARE;
+  endfunction
+
+  logic                              step_known;
+  logic                              install_q;
+  logic [   OWNER_W-1:0]             install_owner_q;
+  logic [     SLOTS-1:0]             slot_write_q;
+  logic [     SLOTS-1:0]             slot_valid_q;
+  logic [     SLOTS-1:0][POSITION_W-1:0] slot_position_q;
+  logic [  CLUSTERS:0][    SLOT_W-1:0] share_next_q;
+  int unsigned                       slots_taken;
+  int unsigned                       pointer_expected;
+
+  // The step is checked from the second cycle after reset, because the
+  // registered copies hold the pointers of before the reset until then
+  always_ff @(posedge clk) begin
+    step_known      <= rst_n;
+    install_q       <= install;
+    install_owner_q <= install_owner;
+    slot_write_q    <= slot_write;
+    slot_valid_q    <= slot_valid;
+    slot_position_q <= slot_position;
+    share_next_q    <= share_next;
+  end
+
+  // A slot is taken when the install writes a quarter into it that it did
+  // not already hold
+  always_comb begin
+    slots_taken = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_write_q[s] && !(slot_valid_q[s] && (slot_position_q[s] == slot_position[s]))) begin
+        slots_taken++;
+      end
+    end
+    pointer_expected = (int'(share_next_q[install_owner_q]) + slots_taken)
+                     % share_slots(int'(install_owner_q));
+  end
+
+  for (genvar o = 0; o <= CLUSTERS; o++) begin : g_share_chk
+    a_share_pointer_range :
+    assert property (@(posedge clk) disable iff (!checking)
+      int'(share_next[o]) < share_slots(o));
+
+    a_share_pointer_step :
+    assert property (@(posedge clk) disable iff (!checking)
+      step_known |-> int'(share_next[o])
+                     == ((install_q && (int'(install_owner_q) == o)) ? pointer_expected
+                                                                      : int'(share_next_q[o])));
+  end
+
+  // ==========================================================================
   // Fill counts for the reports
   // ==========================================================================
 
@@ -329,5 +389,6 @@ bind bsk_bt_xlate bsk_bt_xlate_chk #(
     .install_owner (install_owner),
     .ret_line      (ret_line),
     .head_valid    (head_valid),
-    .head_position (head_position)
+    .head_position (head_position),
+    .share_next    (share_next)
 );

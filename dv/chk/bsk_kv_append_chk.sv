@@ -113,6 +113,11 @@ module bsk_kv_append_chk
   header_held :
   assert property (header_take |-> header_offered);
 
+  // An idle stream holds no run, so the hold follows only an offered header,
+  // the last beat of a packet or reset
+  idle_not_held :
+  assert property (!s_axis_tvalid |=> !header_offered);
+
   // Packet buffer data is taken only for the read of the cycle before
   logic read_before;
 

@@ -128,12 +128,25 @@ def read_table():
                                    delimiter="\t"))
 
 
+HEADER = """\
+# Deliberate test bugs: one-line RTL mutants, each applied to a copy of
+# the repository and run against its test. Generated rows are drawn by
+# dv/mutants/mutate.py. disposition is what the run must find: killed,
+# a survivor's waiver or equivalence with its reason, or a line gone from
+# the RTL, which leaves the row without a run. An equivalence is argued
+# from the RTL unless its reason names a proof.
+"""
+
+
 def write_table(rows):
+    # The rules at the head of the table are kept as they stand
+    header = HEADER
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            kept = [line for line in handle if line.startswith("#")]
+        header = "".join(kept) or HEADER
     with open(TABLE, "w") as handle:
-        handle.write("# Deliberate test bugs: one-line RTL mutants, each applied to a copy of\n")
-        handle.write("# the repository and run against its test. Generated rows are drawn by\n")
-        handle.write("# dv/mutants/mutate.py. disposition is what the run must find: killed,\n")
-        handle.write("# or a survivor's waiver or equivalence proof with its reason.\n")
+        handle.write(header)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
