@@ -7,10 +7,15 @@ module tb_fetch_complete_fv;
   import bsk_pkg::*;
   import bsk_fetch_pkg::*;
 
-  localparam int unsigned INSTANCES         = 6;
+  localparam int unsigned INSTANCES    = 6;
   localparam int unsigned TRAFFIC      = 3000;
   localparam int unsigned DRAIN        = 400;
   localparam int unsigned WATCH_RANGE  = 12;
+  localparam int unsigned STALL_FIRST  = 8;
+  localparam int unsigned STALL_RANGE  = 24;
+  localparam int unsigned WRAP_BEAT    = 15;
+
+  localparam logic [1:0] SOURCE_XLATED = 2'd3;
 
   logic            clk;
   logic            rst_n;
@@ -24,12 +29,26 @@ module tb_fetch_complete_fv;
   end
 
   // ==========================================================================
-  // Harness instances: even runs have one stream, odd runs two
+  // Harness instances
   // ==========================================================================
 
+  // Even runs have one stream and odd runs two. Each harness watches one
+  // beat, and the cover points of one stream count are merged over its three
+  // runs, so every run pair directs its watched beat to other covers. Runs 0
+  // and 1 watch beat 2 of a key burst and hold it at memory until every older
+  // beat has left, then stall the key client on it for the longest time the
+  // harness allows. Runs 2 and 3 watch the last beat of a 16-beat value burst
+  // on the last stream. Its source is held until the stream's buffer tail
+  // lies within 15 entries of the end, with no other request waiting, so the
+  // beat passes the end of the buffer. Runs 4 and 5 stay random throughout.
   for (genvar run = 0; run < INSTANCES; run++) begin : g_run
-    localparam int unsigned STREAMS  = (run % 2 == 0) ? 1 : 2;
-    localparam int unsigned RD_PORTS = (STREAMS > 1) ? 2 : 1;
+    localparam int unsigned STREAMS      = (run % 2 == 0) ? 1 : 2;
+    localparam int unsigned RD_PORTS     = (STREAMS > 1) ? 2 : 1;
+    localparam int unsigned STREAM_BEATS = ROB_BEATS / STREAMS;
+    localparam int unsigned TAIL_W       = $clog2(STREAM_BEATS);
+    localparam int unsigned LAST_STREAM  = STREAMS - 1;
+    localparam bit          STALL        = (run / 2 == 0);
+    localparam bit          WRAP         = (run / 2 == 1);
 
     logic [RD_TAG_W-1:0]  watch_tag_in;
     logic [3:0]           watch_beat_in;
@@ -105,12 +124,100 @@ module tb_fetch_complete_fv;
       return request;
     endfunction
 
+    function automatic fetch_req_t watched_request();
+      fetch_req_t request;
+      request = random_request(1'b1);
+      if (STALL) begin
+        request.kind   = CL_KEY;
+        request.beats  = REQ_BEATS_W'(3 + $urandom % (MAX_BURST_BEATS - 2));
+        request.sector = 4'($urandom % (17 - int'(request.beats)));
+      end else begin
+        request.kind    = CL_VALUE;
+        request.beats   = REQ_BEATS_W'(MAX_BURST_BEATS);
+        request.sector  = '0;
+        request.cluster = CLUSTER_W'(RD_PORTS * LAST_STREAM);
+      end
+      return request;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Watched beat as the harness tracks it
+    // ------------------------------------------------------------------------
+
+    logic                  watch_next;
+    logic                  watch_waiting;
+    logic                  watch_at_out;
+    logic                  watch_hold;
+    logic [STREAMS-1:0]    watch_lane;
+
+    always_comb begin
+      watch_next    = !u_fv.watch_offered && ({SOURCE_XLATED, u_fv.xlated_count} == u_fv.watch_tag);
+      watch_waiting = u_fv.watch_real && !u_fv.watch_out;
+      watch_at_out  = u_fv.out_valid[u_fv.watch_stream]
+                      && u_fv.out_meta[u_fv.watch_stream].tag == u_fv.watch_tag
+                      && u_fv.out_meta[u_fv.watch_stream].run_sector == u_fv.watch_beat;
+      watch_hold    = STALL && u_fv.watch_real && !u_fv.watch_returned
+                      && (u_fv.id_beats[u_fv.watch_id] - u_fv.id_left[u_fv.watch_id]
+                          == 5'(u_fv.watch_beat))
+                      && u_fv.watch_ahead != '0;
+      watch_lane    = '0;
+      if (STALL && watch_waiting) begin
+        watch_lane[u_fv.watch_stream] = 1'b1;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Buffer tail of every stream, from the issues, and its value once the
+    // requests already held by the three sources have issued
+    // ------------------------------------------------------------------------
+
+    logic [STREAMS-1:0][TAIL_W-1:0]               tail;
+    int unsigned                                  tail_ahead;
+    logic                                         wrap_window;
+    logic                                         wrap_quiet;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        tail <= '0;
+      end else if (u_fv.issue_valid) begin
+        tail[u_fv.taken_stream] <= TAIL_W'(int'(u_fv.issue_rob_base) + int'(u_fv.taken.beats));
+      end
+    end
+
+    always_comb begin
+      tail_ahead = int'(tail[LAST_STREAM]);
+      if (u_fv.fill_valid && LAST_STREAM == 0) begin
+        tail_ahead += 1;
+      end
+      if (u_fv.direct_valid && int'(u_fv.direct_req.cluster) / RD_PORTS == LAST_STREAM) begin
+        tail_ahead += int'(u_fv.direct_req.beats);
+      end
+      if (u_fv.xlated_valid && int'(u_fv.xlated_req.cluster) / RD_PORTS == LAST_STREAM) begin
+        tail_ahead += int'(u_fv.xlated_req.beats);
+      end
+      tail_ahead  = tail_ahead % STREAM_BEATS;
+      wrap_window = tail_ahead >= STREAM_BEATS - WRAP_BEAT;
+      wrap_quiet  = WRAP && ((watch_next && wrap_window)
+                             || (u_fv.watch_offered && !u_fv.watch_issued));
+    end
+
+    // ------------------------------------------------------------------------
     // Constants, then traffic that stops before the drain
+    // ------------------------------------------------------------------------
+
     initial begin
       logic [1:0] source;
-      source         = 2'(1 + $urandom % 3);
-      watch_tag_in   = {source, 14'($urandom % WATCH_RANGE)};
-      watch_beat_in  = 4'($urandom % 4);
+      int unsigned index;
+      source = 2'(1 + $urandom % 3);
+      index  = $urandom % WATCH_RANGE;
+      if (STALL) begin
+        source = SOURCE_XLATED;
+        index  = STALL_FIRST + $urandom % STALL_RANGE;
+      end else if (WRAP) begin
+        source = SOURCE_XLATED;
+      end
+      watch_tag_in   = {source, 14'(index)};
+      watch_beat_in  = STALL ? 4'd2 : WRAP ? 4'(WRAP_BEAT) : 4'($urandom % 4);
       id_limit_in    = 7'(1 + $urandom % RD_IDS);
       fill_go        = 1'b0;
       fill_addr_in   = '0;
@@ -132,34 +239,54 @@ module tb_fetch_complete_fv;
 
     always @(negedge clk) begin
       int unsigned candidates[$];
+      int unsigned chosen;
       candidates.delete();
-      fill_go         <= traffic && ($urandom % 16 == 0);
+      fill_go         <= traffic && !wrap_quiet && ($urandom % 16 == 0);
       fill_addr_in    <= {$urandom, $urandom} & ~ADDR_W'(63);
-      direct_go       <= traffic && ($urandom % 4 == 0);
+      direct_go       <= traffic && !wrap_quiet && ($urandom % 4 == 0);
       direct_in       <= random_request(1'b0);
-      xlated_go       <= traffic && ($urandom % 2 == 0);
-      xlated_in       <= random_request(1'b1);
+      if ((STALL || WRAP) && watch_next) begin
+        xlated_go <= traffic && (!WRAP || (wrap_window && !u_fv.fill_valid && !u_fv.direct_valid
+                                           && !u_fv.xlated_valid)) && ($urandom % 2 == 0);
+        xlated_in <= watched_request();
+      end else begin
+        xlated_go <= traffic && !wrap_quiet && ($urandom % 2 == 0);
+        xlated_in <= random_request(1'b1);
+      end
       xlated_xlate_in <= burst_xlate_t'($bits(burst_xlate_t)'($urandom));
       arready_in      <= ($urandom % 4 != 0);
-      drop_all_in     <= STREAMS'(($urandom % 32 == 0) ? $urandom : 0);
-      drop_key_in     <= STREAMS'(($urandom % 32 == 0) ? $urandom : 0);
+      drop_all_in     <= STREAMS'(($urandom % 32 == 0) ? $urandom : 0) & ~watch_lane;
+      drop_key_in     <= STREAMS'(($urandom % 32 == 0) ? $urandom : 0) & ~watch_lane;
+
+      // Key clients, at most two cycles without ready. The stalled run keeps
+      // ready high from the watched beat's return until it reaches the
+      // output, so that both cycles without ready fall on that beat.
       for (int s = 0; s < STREAMS; s++) begin
         logic ready;
         ready = (ready_low[s] >= 2'd2) || ($urandom % 3 != 0);
+        if (watch_lane[s] && u_fv.watch_returned) begin
+          ready = watch_at_out ? (ready_low[s] >= 2'd2) : 1'b1;
+        end
         key_ready_in[s] <= ready;
         ready_low[s]    <= ready ? 2'd0 : ready_low[s] + 2'd1;
       end
 
       // Memory: any ID with beats left, in order within it
       for (int id = 0; id < RD_IDS; id++) begin
-        if (u_fv.id_at_memory[id] && u_fv.id_left[id] != '0) begin
+        if (u_fv.id_at_memory[id] && u_fv.id_left[id] != '0
+            && !(watch_hold && id == int'(u_fv.watch_id))) begin
           candidates.push_back(id);
         end
       end
+      chosen    = (candidates.size() != 0) ? candidates[$urandom % candidates.size()] : 0;
       rvalid_in <= (candidates.size() != 0) && ($urandom % 4 != 0);
-      rid_in    <= (candidates.size() != 0) ? RD_ID_W'(candidates[$urandom % candidates.size()]) : '0;
+      rid_in    <= RD_ID_W'(chosen);
       rdata_in  <= {16{$urandom}};
-      rresp_in  <= ($urandom % 64 == 0) ? AXI_SLVERR : AXI_OKAY;
+      if (STALL && u_fv.watch_real && chosen == int'(u_fv.watch_id)) begin
+        rresp_in <= AXI_OKAY;
+      end else begin
+        rresp_in <= ($urandom % 64 == 0) ? AXI_SLVERR : AXI_OKAY;
+      end
     end
   end
 
