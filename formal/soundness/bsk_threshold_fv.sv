@@ -217,7 +217,9 @@ module bsk_threshold_fv
   // against the running maxima of the cycle before. Together they give the
   // threshold bound, because the rule of an open tile never falls. The
   // direct compare through the offset subtraction is slow in the solver, so
-  // a proof may leave it to the two steps above.
+  // a proof may leave it to the two steps above. A broadcast value is
+  // compared only where it is valid, because the unit's offset copies lag a
+  // start by a cycle, while every broadcast is invalid.
   localparam max_t MINUS_INF = {1'b1, {BOUND_W{1'b0}}};
 
   max_t [GROUP-1:0]                 top_best;
@@ -266,8 +268,10 @@ module bsk_threshold_fv
           if (!clear_last) begin
             assert (lb.eta_valid[tile][query_index] == (ring_last[tile][query_index] != MINUS_INF));
           end
-          assert ($signed(lb.eta[tile][query_index])
-                  == THR_W'(ring_last[tile][query_index]) - $signed({2'b0, offset_last}));
+          if (lb.eta_valid[tile][query_index]) begin
+            assert ($signed(lb.eta[tile][query_index])
+                    == THR_W'(ring_last[tile][query_index]) - $signed({2'b0, offset_last}));
+          end
           if (CHECK_ETA && open_mask[tile] && lb.eta_valid[tile][query_index]) begin
             assert (rule_seen[tile][query_index]);
             assert ($signed(lb.eta[tile][query_index])

@@ -220,7 +220,10 @@ module bsk_threshold_ind_fv
   // offset is the same for the whole job and the difference fits THR_W, so
   // the threshold is at or below the rule minus the offset and never falls.
   // The solver is given the two compares before the subtraction, which it
-  // decides quickly, instead of the compares after it.
+  // decides quickly, instead of the compares after it. The broadcast value is
+  // compared only where it is valid, because the unit's offset copies take
+  // the offset a cycle after a start or reset, while the broadcast is still
+  // invalid, and the lanes ignore an invalid threshold.
   always_comb begin
     if (!first_cycle) begin
       for (int tile = 0; tile < TILES; tile++) begin
@@ -228,7 +231,10 @@ module bsk_threshold_ind_fv
           if (!clear_last) begin
             assert (lb.eta_valid[tile][query_index]
                     == (ring_last[tile][query_index] != MINUS_INF));
-            assert ($signed(lb.eta[tile][query_index]) == less_offset(ring_last[tile][query_index]));
+            if (ring_last[tile][query_index] != MINUS_INF) begin
+              assert ($signed(lb.eta[tile][query_index])
+                      == less_offset(ring_last[tile][query_index]));
+            end
             assert (ring_last[tile][query_index] <= rule[tile][query_index]);
             assert (ring_last[tile][query_index] <= u_threshold.ring_max[tile][query_index]);
           end
@@ -317,7 +323,12 @@ module bsk_threshold_ind_fv
         assert (oldest_copy[u_threshold.written_tile] == u_threshold.written_word);
       end
       for (int query_index = 0; query_index < GROUP; query_index++) begin
-        assert (u_threshold.committed[query_index] == global_best[query_index]);
+        if (tile_ctrl.commit_done) begin
+          assert (u_threshold.committed[query_index] == expect_g[query_index]);
+          assert (u_threshold.commit_merged[query_index] == global_best[query_index]);
+        end else begin
+          assert (u_threshold.committed[query_index] == global_best[query_index]);
+        end
         for (int tile = 0; tile < TILES; tile++) begin
           max_t merged;
           merged = table_value(tile, query_index, bound_copy[tile]);

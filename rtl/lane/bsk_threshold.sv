@@ -110,31 +110,49 @@ module bsk_threshold
   logic [ TILE_W-1:0] oldest;
   logic [  TILES-1:0] oldest_mask;
   logic [COUNT_W-1:0] open_count;
+  logic               open_none;
+  logic               open_one;
   logic               commit_take;
-  logic [COUNT_W-1:0] count_after_commit;
+  logic               empty_after_commit;
+  logic [COUNT_W-1:0] count_next;
 
-  assign count_after_commit = open_count - COUNT_W'(commit_take);
+  // The RAM read address is a copy of the oldest index, apart from its
+  // compares
+  (* dont_touch = "true" *) logic [TILE_W-1:0] oldest_pin;
+
+  // The take arrives late, so the count is updated from both outcomes and
+  // its zero and one flags are kept in registers
+  assign empty_after_commit = open_none || (open_one && commit_take);
+  assign count_next = commit_take ? open_count - COUNT_W'(1) + COUNT_W'(tile_ctrl.open_valid)
+                                  : open_count + COUNT_W'(tile_ctrl.open_valid);
 
   always_ff @(posedge clk) begin
     if (clear) begin
       open_mask   <= '0;
       oldest      <= '0;
+      oldest_pin  <= '0;
       oldest_mask <= TILES'(1);
       open_count  <= '0;
+      open_none   <= 1'b1;
+      open_one    <= 1'b0;
     end else begin
       if (commit_take) begin
         open_mask[commit_tile] <= 1'b0;
         oldest                 <= oldest + 1'b1;
+        oldest_pin             <= oldest + 1'b1;
         oldest_mask            <= {oldest_mask[TILES-2:0], oldest_mask[TILES-1]};
       end
       if (tile_ctrl.open_valid) begin
         open_mask[open_tile] <= 1'b1;
-        if (count_after_commit == '0) begin
+        if (empty_after_commit) begin
           oldest      <= open_tile;
+          oldest_pin  <= open_tile;
           oldest_mask <= TILES'(1) << open_tile;
         end
       end
-      open_count <= count_after_commit + COUNT_W'(tile_ctrl.open_valid);
+      open_count <= count_next;
+      open_none  <= count_next == '0;
+      open_one   <= count_next == COUNT_W'(1);
     end
   end
 
@@ -179,7 +197,7 @@ module bsk_threshold
       .wr_addr(write_tile),
       .wr_data(merged_word),
       .rd_en  (1'b1),
-      .rd_addr(oldest),
+      .rd_addr(oldest_pin),
       .rd_data(oldest_read)
   );
 
@@ -254,14 +272,20 @@ module bsk_threshold
 
   max_t committed[GROUP];
   max_t commit_tile_max[GROUP];
-  logic bound_hazard;
+  max_t commit_merged[GROUP];
+  logic commit_ready;
+  logic bus_hazard;
   logic oldest_forward;
 
   // A lower bound of the committing tile still in the input register or on
-  // the bus would be missed, so the commit waits for it.
-  assign bound_hazard = (bound_valid && bound_tile == commit_tile)
-                        || (bus_bound && bus_tile == commit_tile);
-  assign commit_take = tile_ctrl.commit_valid && !tile_ctrl.commit_done && !bound_hazard && !clear;
+  // the bus would be missed, so the commit waits for it. Only the bus term
+  // comes late, so the wide registers of the commit load on commit_ready,
+  // which does not wait for it. They are read only with commit_done, which
+  // follows the take.
+  assign commit_ready = tile_ctrl.commit_valid && !tile_ctrl.commit_done && !clear
+                        && !(bound_valid && bound_tile == commit_tile);
+  assign bus_hazard   = bus_bound && bus_tile == commit_tile;
+  assign commit_take  = commit_ready && !bus_hazard;
 
   // The commit names the oldest tile. When the oldest index moves, the word
   // read in that cycle is of the tile before, but a commit, an open of a
@@ -283,28 +307,34 @@ module bsk_threshold
   always_ff @(posedge clk) begin
     if (clear) begin
       tile_ctrl.commit_done <= 1'b0;
-      for (int query_index = 0; query_index < GROUP; query_index++) begin
-        committed[query_index] <= MINUS_INF;
-      end
     end else begin
       tile_ctrl.commit_done <= commit_take;
-      if (commit_take) begin
-        for (int query_index = 0; query_index < GROUP; query_index++) begin
-          committed[query_index] <= max2(committed[query_index], commit_tile_max[query_index]);
-        end
-      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit_take) begin
+    if (commit_ready) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         max_t merged;
         merged = max2(committed[query_index], commit_tile_max[query_index]);
+        commit_merged[query_index]         <= merged;
         tile_ctrl.m_tile[query_index]      <= SCORE_W'(merged);
         tile_ctrl.m_valid[query_index]     <= (merged != MINUS_INF);
         tile_ctrl.g_old[query_index]       <= SCORE_W'(committed[query_index]);
         tile_ctrl.g_old_valid[query_index] <= (committed[query_index] != MINUS_INF);
+      end
+    end
+  end
+
+  // G takes the merged maximum in the cycle of commit_done. Until then the
+  // ring sees the old G at the new oldest index, which is lower and so safe,
+  // and no commit can be taken in that cycle.
+  always_ff @(posedge clk) begin
+    for (int query_index = 0; query_index < GROUP; query_index++) begin
+      if (clear) begin
+        committed[query_index] <= MINUS_INF;
+      end else if (tile_ctrl.commit_done) begin
+        committed[query_index] <= commit_merged[query_index];
       end
     end
   end
@@ -344,12 +374,21 @@ module bsk_threshold
   // Threshold broadcast
   // ==========================================================================
 
+  // Each tile index subtracts its own copy of the offset. The copies load
+  // every cycle, so they lag the context by a cycle after a start, when
+  // every threshold is still invalid after the clear.
+  (* dont_touch = "true" *) logic [TILES-1:0][OFFSET_W-1:0] offset_copy;
+
+  always_ff @(posedge clk) begin
+    offset_copy <= {TILES{job.job.desc.offset[OFFSET_W-1:0]}};
+  end
+
   // Indices above TILES exist only in a reduced build and stay invalid
   always_ff @(posedge clk) begin
     for (int tile = 0; tile < OPEN_TILES; tile++) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         lb.eta[tile][query_index] <= THR_W'(ring_max[tile%TILES][query_index])
-                                     - THR_W'({1'b0, job.job.desc.offset[OFFSET_W-1:0]});
+                                     - THR_W'({1'b0, offset_copy[tile%TILES]});
         if (clear || tile >= TILES) begin
           lb.eta_valid[tile][query_index] <= 1'b0;
         end else begin

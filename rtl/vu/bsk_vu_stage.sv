@@ -38,6 +38,28 @@ module bsk_vu_stage
 
   // Both RAM ports are driven from registers. A beat is written a cycle after
   // it arrives, and a read leaves a cycle after the loader decides it.
+  //
+  // The RAM is built as rows of 64 words, each row as banks of two 64-bit
+  // tiles. Every bank has its own address and enable registers, so that no
+  // register drives the pins of more than two tiles. A read returns from the
+  // row named by a one-hot select per 32 bits, taken from the pin row.
+  localparam int unsigned TILE_WORDS = 64;
+  localparam int unsigned TILE_ADDR_W = $clog2(TILE_WORDS);
+  localparam int unsigned ROWS = RAM_WORDS / TILE_WORDS;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned BANK_BITS = 128;
+  localparam int unsigned BANKS = DATA_W / BANK_BITS;
+  localparam int unsigned SLICE_BITS = 32;
+  localparam int unsigned SLICES = DATA_W / SLICE_BITS;
+
+  if (RAM_WORDS % TILE_WORDS != 0 || DATA_W % BANK_BITS != 0) begin : g_bad_ram
+    $error("bsk_vu_stage: the staging RAM needs whole rows of 64 words and banks of 128 bits");
+  end
+
+  function automatic logic [ROW_W-1:0] word_row(input logic [WORD_W-1:0] address);
+    return (ROWS > 1) ? ROW_W'(address >> TILE_ADDR_W) : '0;
+  endfunction
+
   logic                   write;
   logic                   write_q;
   logic [     DATA_W-1:0] write_data_q;
@@ -46,47 +68,86 @@ module bsk_vu_stage
   logic                   read;
   logic                   read_q;
   logic [     WORD_W-1:0] read_address;
+  logic [     WORD_W-1:0] write_address;
+  logic [      ROW_W-1:0] pin_row;
   logic [     DATA_W-1:0] read_data;
   logic [STAGE_CODES-1:0] complete;
 
-  // dont_touch keeps the address registers apart from the loader's own
+  // dont_touch keeps the pin copies apart, and apart from the loader's own
   // registers of equal bits, which would load them
-  (* dont_touch = "true" *) logic [ WORD_W-1:0] write_address_q;
-  (* dont_touch = "true" *) logic [ WORD_W-1:0] read_address_q;
-  (* dont_touch = "true" *) logic [PLANE_W-1:0] pin_plane;
+  (* dont_touch = "true" *) logic [ROWS-1:0][BANKS-1:0]                  write_enable_q;
+  (* dont_touch = "true" *) logic [ROWS-1:0][BANKS-1:0][TILE_ADDR_W-1:0] write_address_q;
+  (* dont_touch = "true" *) logic [ROWS-1:0][BANKS-1:0]                  read_enable_q;
+  (* dont_touch = "true" *) logic [ROWS-1:0][BANKS-1:0][TILE_ADDR_W-1:0] read_address_q;
+  (* dont_touch = "true" *) logic [SLICES-1:0][ROWS-1:0]                 data_select;
+  (* dont_touch = "true" *) logic [PLANE_W-1:0]                          pin_plane;
 
-  assign write = active && beat_valid;
+  assign write         = active && beat_valid;
+  assign write_address = word_address(beat_stage, beat_plane);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      write_q <= 1'b0;
-      read_q  <= 1'b0;
+      write_q        <= 1'b0;
+      read_q         <= 1'b0;
+      write_enable_q <= '0;
+      read_enable_q  <= '0;
     end else begin
       write_q <= write;
       read_q  <= read;
+      for (int row = 0; row < ROWS; row++) begin
+        write_enable_q[row] <= {BANKS{write && word_row(write_address) == ROW_W'(row)}};
+        read_enable_q[row]  <= {BANKS{read && word_row(read_address) == ROW_W'(row)}};
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    write_address_q <= word_address(beat_stage, beat_plane);
+    write_address_q <= {(ROWS * BANKS) {TILE_ADDR_W'(write_address)}};
+    read_address_q  <= {(ROWS * BANKS) {TILE_ADDR_W'(read_address)}};
+    pin_row         <= word_row(read_address);
     write_data_q    <= beat_data;
     write_stage_q   <= beat_stage;
     write_last_q    <= beat_plane == LAST_PLANE;
-    read_address_q  <= read_address;
   end
 
-  bsk_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(RAM_WORDS)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (write_q),
-      .wr_addr(write_address_q),
-      .wr_data(write_data_q),
-      .rd_en  (read_q),
-      .rd_addr(read_address_q),
-      .rd_data(read_data)
-  );
+  always_ff @(posedge clk) begin
+    if (read_q) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        for (int row = 0; row < ROWS; row++) begin
+          data_select[slice][row] <= pin_row == ROW_W'(row);
+        end
+      end
+    end
+  end
+
+  logic [ROWS-1:0][DATA_W-1:0] row_data;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      bsk_ram_1r1w #(
+          .WIDTH(BANK_BITS),
+          .DEPTH(TILE_WORDS)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (write_enable_q[row][bank]),
+          .wr_addr(write_address_q[row][bank]),
+          .wr_data(write_data_q[bank*BANK_BITS+:BANK_BITS]),
+          .rd_en  (read_enable_q[row][bank]),
+          .rd_addr(read_address_q[row][bank]),
+          .rd_data(row_data[row][bank*BANK_BITS+:BANK_BITS])
+      );
+    end
+  end
+
+  always_comb begin
+    read_data = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        read_data[slice*SLICE_BITS+:SLICE_BITS] = read_data[slice*SLICE_BITS+:SLICE_BITS]
+            | (row_data[row][slice*SLICE_BITS+:SLICE_BITS] & {SLICE_BITS{data_select[slice][row]}});
+      end
+    end
+  end
 
   // ==========================================================================
   // Loader

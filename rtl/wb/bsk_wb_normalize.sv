@@ -46,6 +46,11 @@ module bsk_wb_normalize
   localparam int unsigned GROUP = 4;
   localparam int unsigned COPIES = (ELEMENTS + GROUP - 1) / GROUP;
 
+  // The midpoint product is summed by rows, and each part of a row has its
+  // own copy of the mantissa
+  localparam int unsigned DEN_PART_W = 16;
+  localparam int unsigned DEN_PARTS = (DEN_W + DEN_PART_W - 1) / DEN_PART_W;
+
   // ==========================================================================
   // Reciprocal seed table
   // ==========================================================================
@@ -149,7 +154,6 @@ module bsk_wb_normalize
   logic [        SEED_W-1:0] seed2;
   logic [       ERROR_W-1:0] error2;
   logic [         DEN_W-1:0] den_normal2;
-  logic [         DEN_W-1:0] den_normal3;
   logic [           X_W-1:0] x1;
   logic [        SEED_W-1:0] seed1;
   logic [     PRODUCT_W-1:0] product1;
@@ -169,7 +173,6 @@ module bsk_wb_normalize
     seed2       <= seed1;
     error2      <= ~ERROR_W'(product1 >> (PRODUCT_W - ERROR_W));
     den_normal2 <= den_normal1;
-    den_normal3 <= den_normal2;
   end
 
   logic [RECIP_W-1:0] recip3;
@@ -180,14 +183,15 @@ module bsk_wb_normalize
 
   // Copies of the denominator fields that every element reads. They load
   // straight from one register, and dont_touch keeps synthesis from merging
-  // them back into it.
+  // them back into it. Each element then takes its own copy of the
+  // normalized denominator for its midpoint product.
   (* dont_touch = "true" *) logic [COPIES-1:0][DEN_POS_W-1:0] den_lead_copy2;
-  (* dont_touch = "true" *) logic [COPIES-1:0][    DEN_W-1:0] den_normal4;
+  (* dont_touch = "true" *) logic [COPIES-1:0][    DEN_W-1:0] den_normal3;
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     always_ff @(posedge clk) begin
       den_lead_copy2[copy] <= den_lead1;
-      den_normal4[copy]    <= den_normal3;
+      den_normal3[copy]    <= den_normal2;
     end
   end
 
@@ -266,12 +270,17 @@ module bsk_wb_normalize
     logic [       1:0] top4;
     logic [ EXP_W-1:0] exponent4;
 
+    (* dont_touch = "true" *) logic [DEN_PARTS-1:0][MANT_W-1:0] mant_part4;
+    (* dont_touch = "true" *) logic [    DEN_W-1:0]             den_normal4;
+
     always_ff @(posedge clk) begin
-      sign4     <= sign3;
-      normal4   <= normal3;
-      mant4     <= mant;
-      top4      <= top;
-      exponent4 <= exponent_base3 + EXP_W'(top);
+      sign4       <= sign3;
+      normal4     <= normal3;
+      mant4       <= mant;
+      mant_part4  <= {DEN_PARTS{mant}};
+      den_normal4 <= den_normal3[COPY];
+      top4        <= top;
+      exponent4   <= exponent_base3 + EXP_W'(top);
     end
 
     // ------------------------------------------------------------------------
@@ -284,6 +293,20 @@ module bsk_wb_normalize
     logic [                1:0] top5;
     logic [          EXP_W-1:0] exponent5;
     logic [PRODUCT_EXACT_W-1:0] midpoint_product5;
+    logic [PRODUCT_EXACT_W-1:0] midpoint_sum;
+
+    // Rows of the product: the midpoint's low bit is always one, so its row
+    // is the denominator itself, and each mantissa bit masks one row
+    always_comb begin
+      midpoint_sum = PRODUCT_EXACT_W'(den_normal4);
+      for (int row = 0; row < MANT_W; row++) begin
+        logic [DEN_W-1:0] masked;
+        for (int bit_index = 0; bit_index < DEN_W; bit_index++) begin
+          masked[bit_index] = den_normal4[bit_index] && mant_part4[bit_index/DEN_PART_W][row];
+        end
+        midpoint_sum = midpoint_sum + (PRODUCT_EXACT_W'(masked) << (row + 1));
+      end
+    end
 
     always_ff @(posedge clk) begin
       sign5             <= sign4;
@@ -291,7 +314,7 @@ module bsk_wb_normalize
       mant5             <= mant4;
       top5              <= top4;
       exponent5         <= exponent4;
-      midpoint_product5 <= {mant4, 1'b1} * den_normal4[COPY];
+      midpoint_product5 <= midpoint_sum;
     end
 
     // ------------------------------------------------------------------------

@@ -111,42 +111,57 @@ module bsk_writeback
   // Accumulator intake, one job at a time
   // ==========================================================================
 
+  // The cluster that may start the next job is chosen a cycle ahead, from
+  // the valids and the round-robin pointer as they will stand, and held in
+  // select. A ready then comes from registers of this unit alone, so it
+  // never waits on a valid. A cluster that was not picked in time waits a
+  // cycle, which costs only the first beat of its job.
   logic                     owned;
   logic [CLUSTER_IDX_W-1:0] owner;
   logic [CLUSTER_IDX_W-1:0] rr_next;
+  logic [CLUSTER_IDX_W-1:0] rr_after;
   logic [CLUSTER_IDX_W-1:0] select;
-  logic                     select_valid;
+  logic [CLUSTER_IDX_W-1:0] select_next;
   logic [ FIFO_COUNT_W-1:0] credits;
   logic [              1:0] job_count;
+  logic                     room;
   logic                     take_new;
   logic                     take_owned;
   logic                     accept;
   logic [CLUSTER_IDX_W-1:0] accept_cluster;
+  logic                     owned_next;
+  logic [CLUSTER_IDX_W-1:0] owner_next;
   logic                     head_pop;
 
-  always_comb begin
-    select       = rr_next;
-    select_valid = 1'b0;
-    for (int offset = CLUSTERS - 1; offset >= 0; offset--) begin
-      logic [CLUSTER_IDX_W:0] index;
-      index = (CLUSTER_IDX_W + 1)'(rr_next) + (CLUSTER_IDX_W + 1)'(offset);
-      if (index >= (CLUSTER_IDX_W + 1)'(CLUSTERS)) begin
-        index = index - (CLUSTER_IDX_W + 1)'(CLUSTERS);
-      end
-      if (acc_valid[index[CLUSTER_IDX_W-1:0]]) begin
-        select       = index[CLUSTER_IDX_W-1:0];
-        select_valid = 1'b1;
-      end
-    end
-  end
-
-  assign take_new       = !owned && select_valid && (credits != '0) && (job_count < 2'(JOB_SLOTS));
-  assign take_owned     = owned && acc_valid[owner] && (credits != '0);
+  assign room           = credits != '0;
+  assign take_new       = !owned && acc_valid[select] && room && (job_count < 2'(JOB_SLOTS));
+  assign take_owned     = owned && acc_valid[owner] && room;
   assign accept         = take_new || take_owned;
   assign accept_cluster = owned ? owner : select;
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_ready
-    assign acc_ready[c] = rst_n && accept && (accept_cluster == CLUSTER_IDX_W'(c));
+    assign acc_ready[c] = rst_n && room && (owned ? owner == CLUSTER_IDX_W'(c)
+        : (select == CLUSTER_IDX_W'(c)) && (job_count < 2'(JOB_SLOTS)));
+  end
+
+  assign owned_next = accept ? !acc_last[accept_cluster] : owned;
+  assign owner_next = accept ? accept_cluster : owner;
+  assign rr_after   = !(accept && acc_last[accept_cluster]) ? rr_next
+                      : (accept_cluster == CLUSTER_IDX_W'(CLUSTERS - 1)) ? '0
+                      : accept_cluster + CLUSTER_IDX_W'(1);
+
+  always_comb begin
+    select_next = rr_after;
+    for (int offset = CLUSTERS - 1; offset >= 0; offset--) begin
+      logic [CLUSTER_IDX_W:0] index;
+      index = (CLUSTER_IDX_W + 1)'(rr_after) + (CLUSTER_IDX_W + 1)'(offset);
+      if (index >= (CLUSTER_IDX_W + 1)'(CLUSTERS)) begin
+        index = index - (CLUSTER_IDX_W + 1)'(CLUSTERS);
+      end
+      if (acc_valid[index[CLUSTER_IDX_W-1:0]]) begin
+        select_next = index[CLUSTER_IDX_W-1:0];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -154,13 +169,12 @@ module bsk_writeback
       owned   <= 1'b0;
       owner   <= '0;
       rr_next <= '0;
-    end else if (accept) begin
-      owned <= !acc_last[accept_cluster];
-      owner <= accept_cluster;
-      if (acc_last[accept_cluster]) begin
-        rr_next <= (accept_cluster == CLUSTER_IDX_W'(CLUSTERS - 1)) ? '0 :
-                   accept_cluster + CLUSTER_IDX_W'(1);
-      end
+      select  <= '0;
+    end else begin
+      owned   <= owned_next;
+      owner   <= owner_next;
+      rr_next <= rr_after;
+      select  <= select_next;
     end
   end
 
@@ -176,6 +190,46 @@ module bsk_writeback
   assign wb_done.entered_cluster = CLUSTER_W'(select);
 
   // ==========================================================================
+  // Cluster select
+  // ==========================================================================
+
+  // The row of the accepted cluster is picked by a one-hot copy of the
+  // source per element, loaded with the cluster that the next accept will
+  // come from, so no select bit drives more than one element
+  logic signed [ELEMENTS-1:0][ACC_W-1:0] source_acc;
+  logic        [   DEN_W-1:0]            source_den;
+
+  if (CLUSTERS > 1) begin : g_source_select
+    logic [CLUSTER_IDX_W-1:0] source_next;
+
+    (* dont_touch = "true" *) logic [ELEMENTS:0][CLUSTERS-1:0] source_copy;
+
+    assign source_next = owned_next ? owner_next : select_next;
+
+    always_ff @(posedge clk) begin
+      for (int e = 0; e <= ELEMENTS; e++) begin
+        for (int c = 0; c < CLUSTERS; c++) begin
+          source_copy[e][c] <= source_next == CLUSTER_IDX_W'(c);
+        end
+      end
+    end
+
+    always_comb begin
+      source_acc = '0;
+      source_den = '0;
+      for (int c = 0; c < CLUSTERS; c++) begin
+        for (int e = 0; e < ELEMENTS; e++) begin
+          source_acc[e] = source_acc[e] | (acc_data[c][e] & {ACC_W{source_copy[e][c]}});
+        end
+        source_den = source_den | (acc_den[c] & {DEN_W{source_copy[ELEMENTS][c]}});
+      end
+    end
+  end else begin : g_source_direct
+    assign source_acc = acc_data[accept_cluster];
+    assign source_den = acc_den[accept_cluster];
+  end
+
+  // ==========================================================================
   // Normalization
   // ==========================================================================
 
@@ -188,8 +242,8 @@ module bsk_writeback
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (accept),
-      .in_acc   (acc_data[accept_cluster]),
-      .in_den   (acc_den[accept_cluster]),
+      .in_acc   (source_acc),
+      .in_den   (source_den),
       .out_valid(norm_valid),
       .out_data (norm_data)
   );
