@@ -296,6 +296,14 @@ module bsk_threshold_ind_fv
     if (!first_cycle) begin
       assert (open_count <= COUNT_W'(TILES));
       assert (u_threshold.oldest_mask == TILES'(1) << oldest);
+      assert (u_threshold.oldest_pin == oldest);
+      assert (u_threshold.open_none == (open_count == '0));
+      assert (u_threshold.open_one == (open_count == COUNT_W'(1)));
+      for (int tile = 0; tile < TILES; tile++) begin
+        if (!clear_last) begin
+          assert (u_threshold.offset_copy[tile] == offset);
+        end
+      end
       assert (u_threshold.bound_fresh == u_threshold.fresh[u_threshold.bound_tile]);
       assert (u_threshold.write_tile == u_threshold.bound_tile);
       assert (u_threshold.bound_forward
@@ -323,6 +331,7 @@ module bsk_threshold_ind_fv
         assert (oldest_copy[u_threshold.written_tile] == u_threshold.written_word);
       end
       for (int query_index = 0; query_index < GROUP; query_index++) begin
+        assert (u_threshold.committed[query_index] <= global_best[query_index]);
         if (tile_ctrl.commit_done) begin
           assert (u_threshold.committed[query_index] == expect_g[query_index]);
           assert (u_threshold.commit_merged[query_index] == global_best[query_index]);
