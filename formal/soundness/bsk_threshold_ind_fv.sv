@@ -284,6 +284,10 @@ module bsk_threshold_ind_fv
     end
   end
 
+  logic oldest_forward;
+
+  assign oldest_forward = u_threshold.written_valid && u_threshold.written_tile == oldest;
+
   function automatic max_t table_value(input int tile, input int query_index,
                                        input logic [WORD_W-1:0] stored);
     if (u_threshold.fresh[tile]) begin
@@ -297,6 +301,12 @@ module bsk_threshold_ind_fv
       assert (open_count <= COUNT_W'(TILES));
       assert (u_threshold.oldest_mask == TILES'(1) << oldest);
       assert (u_threshold.oldest_pin == oldest);
+      if (!tile_ctrl.commit_done) begin
+        assert (u_threshold.commit_fresh == u_threshold.fresh[oldest]);
+        if (!u_threshold.fresh[oldest]) begin
+          assert (u_threshold.commit_forward == oldest_forward);
+        end
+      end
       assert (u_threshold.open_none == (open_count == '0));
       assert (u_threshold.open_one == (open_count == COUNT_W'(1)));
       for (int tile = 0; tile < TILES; tile++) begin
@@ -323,7 +333,7 @@ module bsk_threshold_ind_fv
           && !u_threshold.fresh[u_threshold.bound_tile]) begin
         assert (u_threshold.bound_read == bound_copy[u_threshold.bound_tile]);
       end
-      if (!tile_ctrl.commit_done && !u_threshold.oldest_forward && !u_threshold.fresh[oldest]) begin
+      if (!tile_ctrl.commit_done && !oldest_forward && !u_threshold.fresh[oldest]) begin
         assert (u_threshold.oldest_read == oldest_copy[oldest]);
       end
       if (u_threshold.written_valid) begin

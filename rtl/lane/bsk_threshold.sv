@@ -275,7 +275,6 @@ module bsk_threshold
   max_t commit_merged[GROUP];
   logic commit_ready;
   logic bus_hazard;
-  logic oldest_forward;
 
   // A lower bound of the committing tile still in the input register or on
   // the bus would be missed, so the commit waits for it. Only the bus term
@@ -290,13 +289,30 @@ module bsk_threshold
   // The commit names the oldest tile. When the oldest index moves, the word
   // read in that cycle is of the tile before, but a commit, an open of a
   // fresh tile and a clear all keep the next cycle from committing from it.
-  assign oldest_forward = written_valid && written_tile == oldest;
+  // The last write is forwarded over that read, and both selects of the
+  // commit word are registered a cycle ahead at the present oldest index.
+  // They are stale only after the index moves: after a commit, where
+  // commit_done holds off the next one, or after an open into an empty ring,
+  // where the fresh select is set for the new tile.
+  logic commit_fresh;
+  logic commit_forward;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      commit_fresh   <= 1'b1;
+      commit_forward <= 1'b0;
+    end else begin
+      commit_fresh   <= (tile_ctrl.open_valid && (empty_after_commit || open_tile == oldest))
+                        || (fresh[oldest] && !(bound_valid && bound_tile == oldest));
+      commit_forward <= bound_valid && bound_tile == oldest;
+    end
+  end
 
   always_comb begin
     for (int query_index = 0; query_index < GROUP; query_index++) begin
-      if (fresh[oldest]) begin
+      if (commit_fresh) begin
         commit_tile_max[query_index] = MINUS_INF;
-      end else if (oldest_forward) begin
+      end else if (commit_forward) begin
         commit_tile_max[query_index] = written_word[query_index*MAX_W+:MAX_W];
       end else begin
         commit_tile_max[query_index] = oldest_read[query_index*MAX_W+:MAX_W];
