@@ -336,7 +336,13 @@ module bsk_threshold_ind_fv
       if (!tile_ctrl.commit_done && !oldest_forward && !u_threshold.fresh[oldest]) begin
         assert (u_threshold.oldest_read == oldest_copy[oldest]);
       end
+      for (int tile = 0; tile < TILES; tile++) begin
+        assert (u_threshold.own_select[tile]
+                == {GROUP{u_threshold.written_valid && u_threshold.written_tile == TILE_W'(tile)}});
+      end
       if (u_threshold.written_valid) begin
+        assert (open_mask[u_threshold.written_tile]);
+        assert (!u_threshold.fresh[u_threshold.written_tile]);
         assert (bound_copy[u_threshold.written_tile] == u_threshold.written_word);
         assert (oldest_copy[u_threshold.written_tile] == u_threshold.written_word);
       end

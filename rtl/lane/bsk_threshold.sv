@@ -106,7 +106,11 @@ module bsk_threshold
   // Open tiles
   // ==========================================================================
 
+  // The open mask is kept for the checker and the proof, and synthesis drops
+  // it
+  // verilator lint_off UNUSEDSIGNAL
   logic [  TILES-1:0] open_mask;
+  // verilator lint_on UNUSEDSIGNAL
   logic [ TILE_W-1:0] oldest;
   logic [  TILES-1:0] oldest_mask;
   logic [COUNT_W-1:0] open_count;
@@ -217,9 +221,13 @@ module bsk_threshold
     end
   end
 
-  // Last write, forwarded over the read that missed it
+  // Last write, forwarded over the read that missed it. Its valid and tile
+  // are read only by the checker and the proof, since the forward and the own
+  // term of the ring are decoded a cycle ahead.
+  // verilator lint_off UNUSEDSIGNAL
   logic              written_valid;
   logic [TILE_W-1:0] written_tile;
+  // verilator lint_on UNUSEDSIGNAL
   logic [WORD_W-1:0] written_word;
 
   always_ff @(posedge clk) begin
@@ -366,7 +374,20 @@ module bsk_threshold
   // index from falling. The own term is the word just written, because a
   // tile's maximum only changes by a write and the index already holds every
   // earlier one.
+  //
+  // The own term is selected by a one-hot copy per tile and query, decoded
+  // from the input register a cycle ahead. A bound's tile is open and cannot
+  // commit while the bound is in the input register, so the written tile is
+  // still open and no longer fresh when the word is taken.
   max_t ring_max[TILES][GROUP];
+
+  (* dont_touch = "true" *) logic [TILES-1:0][GROUP-1:0] own_select;
+
+  always_ff @(posedge clk) begin
+    for (int tile = 0; tile < TILES; tile++) begin
+      own_select[tile] <= {GROUP{!clear && bound_valid && bound_tile == TILE_W'(tile)}};
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int tile = 0; tile < TILES; tile++) begin
@@ -375,8 +396,7 @@ module bsk_threshold
         max_t own;
         older = oldest_mask[tile] ? committed[query_index]
                                           : ring_max[(tile+TILES-1)%TILES][query_index];
-        own = (written_valid && written_tile == TILE_W'(tile) && open_mask[tile] && !fresh[tile])
-              ? written_word[query_index*MAX_W+:MAX_W] : MINUS_INF;
+        own = own_select[tile][query_index] ? written_word[query_index*MAX_W+:MAX_W] : MINUS_INF;
         if (clear) begin
           ring_max[tile][query_index] <= MINUS_INF;
         end else begin
@@ -399,12 +419,33 @@ module bsk_threshold
     offset_copy <= {TILES{job.job.desc.offset[OFFSET_W-1:0]}};
   end
 
+  // The subtraction selects its upper half by the borrow of the lower one,
+  // because synthesis builds these many subtractors as ripple chains, whose
+  // full length misses the clock in the large build
+  localparam int unsigned LOW_W = THR_W / 2;
+  localparam int unsigned HIGH_W = THR_W - LOW_W;
+
+  function automatic logic [THR_W-1:0] less_offset(input max_t value,
+                                                   input logic [OFFSET_W-1:0] offset);
+    logic [ THR_W-1:0] minuend;
+    logic [ THR_W-1:0] subtrahend;
+    logic [   LOW_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_borrow;
+    minuend     = THR_W'(value);
+    subtrahend  = THR_W'({1'b0, offset});
+    low         = {1'b0, minuend[LOW_W-1:0]} - {1'b0, subtrahend[LOW_W-1:0]};
+    high        = minuend[THR_W-1:LOW_W] + ~subtrahend[THR_W-1:LOW_W] + HIGH_W'(1);
+    high_borrow = minuend[THR_W-1:LOW_W] + ~subtrahend[THR_W-1:LOW_W];
+    return {low[LOW_W] ? high_borrow : high, low[LOW_W-1:0]};
+  endfunction
+
   // Indices above TILES exist only in a reduced build and stay invalid
   always_ff @(posedge clk) begin
     for (int tile = 0; tile < OPEN_TILES; tile++) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
-        lb.eta[tile][query_index] <= THR_W'(ring_max[tile%TILES][query_index])
-                                     - THR_W'({1'b0, offset_copy[tile%TILES]});
+        lb.eta[tile][query_index] <= less_offset(ring_max[tile%TILES][query_index],
+                                                 offset_copy[tile%TILES]);
         if (clear || tile >= TILES) begin
           lb.eta_valid[tile][query_index] <= 1'b0;
         end else begin

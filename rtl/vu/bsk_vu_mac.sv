@@ -421,14 +421,19 @@ module bsk_vu_mac
   acc_chunk_t                   chunk_q;
 
   // Copies of the move terms per element, so that the load enable of each
-  // element is a gate away from acc_ready
+  // element is a gate away from acc_ready, and copies of the valid and last
+  // that drive only the ports
   (* dont_touch = "true" *) logic                   held_valid;
   (* dont_touch = "true" *) logic [CHUNK_ELEMS-1:0] held_valid_copy;
   (* dont_touch = "true" *) logic [CHUNK_ELEMS-1:0] acc_valid_copy;
+  (* dont_touch = "true" *) logic                   acc_valid_port;
+  (* dont_touch = "true" *) logic                   acc_last_port;
+  logic                                             acc_valid_q;
+  logic                                             acc_last_q;
 
-  assign handshake = acc_valid && acc_ready;
-  assign move      = held_valid && (!acc_valid || acc_ready);
-  assign in_flight = 2'(pin_valid) + 2'(held_valid) + 2'(acc_valid && !acc_ready);
+  assign handshake = acc_valid_q && acc_ready;
+  assign move      = held_valid && (!acc_valid_q || acc_ready);
+  assign in_flight = 2'(pin_valid) + 2'(held_valid) + 2'(acc_valid_q && !acc_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -509,14 +514,15 @@ module bsk_vu_mac
 
   assign drain_final = (drain_query == last_query) && (drain_chunk == last_chunk);
   assign drain_read  = drain_active && (in_flight <= 2'd1);
-  assign drain_done  = handshake && acc_last;
+  assign drain_done  = handshake && acc_last_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       drain_active   <= 1'b0;
       drain_query    <= '0;
       drain_chunk    <= '0;
-      acc_valid      <= 1'b0;
+      acc_valid_q    <= 1'b0;
+      acc_valid_port <= 1'b0;
       acc_valid_copy <= '0;
     end else begin
       if (drain_start) begin
@@ -535,10 +541,12 @@ module bsk_vu_mac
         end
       end
       if (move && held_drain) begin
-        acc_valid      <= 1'b1;
+        acc_valid_q    <= 1'b1;
+        acc_valid_port <= 1'b1;
         acc_valid_copy <= '1;
       end else if (handshake) begin
-        acc_valid      <= 1'b0;
+        acc_valid_q    <= 1'b0;
+        acc_valid_port <= 1'b0;
         acc_valid_copy <= '0;
       end
     end
@@ -546,13 +554,16 @@ module bsk_vu_mac
 
   always_ff @(posedge clk) begin
     if (move) begin
-      acc_query <= 4'(held_query);
-      acc_chunk <= held_chunk;
-      acc_last  <= held_last;
+      acc_query     <= 4'(held_query);
+      acc_chunk     <= held_chunk;
+      acc_last_q    <= held_last;
+      acc_last_port <= held_last;
     end
   end
 
-  assign acc_data = chunk_q;
-  assign acc_den  = chunk_den;
+  assign acc_valid = acc_valid_port;
+  assign acc_last  = acc_last_port;
+  assign acc_data  = chunk_q;
+  assign acc_den   = chunk_den;
 
 endmodule

@@ -46,11 +46,6 @@ module bsk_wb_normalize
   localparam int unsigned GROUP = 4;
   localparam int unsigned COPIES = (ELEMENTS + GROUP - 1) / GROUP;
 
-  // The midpoint product is summed by rows, and each part of a row has its
-  // own copy of the mantissa
-  localparam int unsigned DEN_PART_W = 16;
-  localparam int unsigned DEN_PARTS = (DEN_W + DEN_PART_W - 1) / DEN_PART_W;
-
   // ==========================================================================
   // Reciprocal seed table
   // ==========================================================================
@@ -270,17 +265,19 @@ module bsk_wb_normalize
     logic [       1:0] top4;
     logic [ EXP_W-1:0] exponent4;
 
-    (* dont_touch = "true" *) logic [DEN_PARTS-1:0][MANT_W-1:0] mant_part4;
-    (* dont_touch = "true" *) logic [    DEN_W-1:0]             den_normal4;
+    // The midpoint product takes its operands from registers of its own,
+    // apart from the mantissa that is carried on
+    (* dont_touch = "true" *) logic [MANT_W-1:0] mant_product4;
+    (* dont_touch = "true" *) logic [ DEN_W-1:0] den_normal4;
 
     always_ff @(posedge clk) begin
-      sign4       <= sign3;
-      normal4     <= normal3;
-      mant4       <= mant;
-      mant_part4  <= {DEN_PARTS{mant}};
-      den_normal4 <= den_normal3[COPY];
-      top4        <= top;
-      exponent4   <= exponent_base3 + EXP_W'(top);
+      sign4         <= sign3;
+      normal4       <= normal3;
+      mant4         <= mant;
+      mant_product4 <= mant;
+      den_normal4   <= den_normal3[COPY];
+      top4          <= top;
+      exponent4     <= exponent_base3 + EXP_W'(top);
     end
 
     // ------------------------------------------------------------------------
@@ -293,20 +290,6 @@ module bsk_wb_normalize
     logic [                1:0] top5;
     logic [          EXP_W-1:0] exponent5;
     logic [PRODUCT_EXACT_W-1:0] midpoint_product5;
-    logic [PRODUCT_EXACT_W-1:0] midpoint_sum;
-
-    // Rows of the product: the midpoint's low bit is always one, so its row
-    // is the denominator itself, and each mantissa bit masks one row
-    always_comb begin
-      midpoint_sum = PRODUCT_EXACT_W'(den_normal4);
-      for (int row = 0; row < MANT_W; row++) begin
-        logic [DEN_W-1:0] masked;
-        for (int bit_index = 0; bit_index < DEN_W; bit_index++) begin
-          masked[bit_index] = den_normal4[bit_index] && mant_part4[bit_index/DEN_PART_W][row];
-        end
-        midpoint_sum = midpoint_sum + (PRODUCT_EXACT_W'(masked) << (row + 1));
-      end
-    end
 
     always_ff @(posedge clk) begin
       sign5             <= sign4;
@@ -314,7 +297,7 @@ module bsk_wb_normalize
       mant5             <= mant4;
       top5              <= top4;
       exponent5         <= exponent4;
-      midpoint_product5 <= midpoint_sum;
+      midpoint_product5 <= {mant_product4, 1'b1} * den_normal4;
     end
 
     // ------------------------------------------------------------------------
