@@ -220,7 +220,10 @@ module bsk_threshold_ind_fv
   // offset is the same for the whole job and the difference fits THR_W, so
   // the threshold is at or below the rule minus the offset and never falls.
   // The solver is given the two compares before the subtraction, which it
-  // decides quickly, instead of the compares after it.
+  // decides quickly, instead of the compares after it. The broadcast value is
+  // compared only where it is valid, because the unit's offset copies take
+  // the offset a cycle after a start or reset, while the broadcast is still
+  // invalid, and the lanes ignore an invalid threshold.
   always_comb begin
     if (!first_cycle) begin
       for (int tile = 0; tile < TILES; tile++) begin
@@ -228,7 +231,10 @@ module bsk_threshold_ind_fv
           if (!clear_last) begin
             assert (lb.eta_valid[tile][query_index]
                     == (ring_last[tile][query_index] != MINUS_INF));
-            assert ($signed(lb.eta[tile][query_index]) == less_offset(ring_last[tile][query_index]));
+            if (ring_last[tile][query_index] != MINUS_INF) begin
+              assert ($signed(lb.eta[tile][query_index])
+                      == less_offset(ring_last[tile][query_index]));
+            end
             assert (ring_last[tile][query_index] <= rule[tile][query_index]);
             assert (ring_last[tile][query_index] <= u_threshold.ring_max[tile][query_index]);
           end
@@ -278,6 +284,10 @@ module bsk_threshold_ind_fv
     end
   end
 
+  logic oldest_forward;
+
+  assign oldest_forward = u_threshold.written_valid && u_threshold.written_tile == oldest;
+
   function automatic max_t table_value(input int tile, input int query_index,
                                        input logic [WORD_W-1:0] stored);
     if (u_threshold.fresh[tile]) begin
@@ -290,6 +300,20 @@ module bsk_threshold_ind_fv
     if (!first_cycle) begin
       assert (open_count <= COUNT_W'(TILES));
       assert (u_threshold.oldest_mask == TILES'(1) << oldest);
+      assert (u_threshold.oldest_pin == oldest);
+      if (!tile_ctrl.commit_done) begin
+        assert (u_threshold.commit_fresh == u_threshold.fresh[oldest]);
+        if (!u_threshold.fresh[oldest]) begin
+          assert (u_threshold.commit_forward == oldest_forward);
+        end
+      end
+      assert (u_threshold.open_none == (open_count == '0));
+      assert (u_threshold.open_one == (open_count == COUNT_W'(1)));
+      for (int tile = 0; tile < TILES; tile++) begin
+        if (!clear_last) begin
+          assert (u_threshold.offset_copy[tile] == offset);
+        end
+      end
       assert (u_threshold.bound_fresh == u_threshold.fresh[u_threshold.bound_tile]);
       assert (u_threshold.write_tile == u_threshold.bound_tile);
       assert (u_threshold.bound_forward
@@ -309,15 +333,27 @@ module bsk_threshold_ind_fv
           && !u_threshold.fresh[u_threshold.bound_tile]) begin
         assert (u_threshold.bound_read == bound_copy[u_threshold.bound_tile]);
       end
-      if (!tile_ctrl.commit_done && !u_threshold.oldest_forward && !u_threshold.fresh[oldest]) begin
+      if (!tile_ctrl.commit_done && !oldest_forward && !u_threshold.fresh[oldest]) begin
         assert (u_threshold.oldest_read == oldest_copy[oldest]);
       end
+      for (int tile = 0; tile < TILES; tile++) begin
+        assert (u_threshold.own_select[tile]
+                == {GROUP{u_threshold.written_valid && u_threshold.written_tile == TILE_W'(tile)}});
+      end
       if (u_threshold.written_valid) begin
+        assert (open_mask[u_threshold.written_tile]);
+        assert (!u_threshold.fresh[u_threshold.written_tile]);
         assert (bound_copy[u_threshold.written_tile] == u_threshold.written_word);
         assert (oldest_copy[u_threshold.written_tile] == u_threshold.written_word);
       end
       for (int query_index = 0; query_index < GROUP; query_index++) begin
-        assert (u_threshold.committed[query_index] == global_best[query_index]);
+        assert (u_threshold.committed[query_index] <= global_best[query_index]);
+        if (tile_ctrl.commit_done) begin
+          assert (u_threshold.committed[query_index] == expect_g[query_index]);
+          assert (u_threshold.commit_merged[query_index] == global_best[query_index]);
+        end else begin
+          assert (u_threshold.committed[query_index] == global_best[query_index]);
+        end
         for (int tile = 0; tile < TILES; tile++) begin
           max_t merged;
           merged = table_value(tile, query_index, bound_copy[tile]);

@@ -106,35 +106,57 @@ module bsk_threshold
   // Open tiles
   // ==========================================================================
 
+  // The open mask is kept for the checker and the proof, and synthesis drops
+  // it
+  // verilator lint_off UNUSEDSIGNAL
   logic [  TILES-1:0] open_mask;
+  // verilator lint_on UNUSEDSIGNAL
   logic [ TILE_W-1:0] oldest;
   logic [  TILES-1:0] oldest_mask;
   logic [COUNT_W-1:0] open_count;
+  logic               open_none;
+  logic               open_one;
   logic               commit_take;
-  logic [COUNT_W-1:0] count_after_commit;
+  logic               empty_after_commit;
+  logic [COUNT_W-1:0] count_next;
 
-  assign count_after_commit = open_count - COUNT_W'(commit_take);
+  // The RAM read address is a copy of the oldest index, apart from its
+  // compares
+  (* dont_touch = "true" *) logic [TILE_W-1:0] oldest_pin;
+
+  // The take arrives late, so the count is updated from both outcomes and
+  // its zero and one flags are kept in registers
+  assign empty_after_commit = open_none || (open_one && commit_take);
+  assign count_next = commit_take ? open_count - COUNT_W'(1) + COUNT_W'(tile_ctrl.open_valid)
+                                  : open_count + COUNT_W'(tile_ctrl.open_valid);
 
   always_ff @(posedge clk) begin
     if (clear) begin
       open_mask   <= '0;
       oldest      <= '0;
+      oldest_pin  <= '0;
       oldest_mask <= TILES'(1);
       open_count  <= '0;
+      open_none   <= 1'b1;
+      open_one    <= 1'b0;
     end else begin
       if (commit_take) begin
         open_mask[commit_tile] <= 1'b0;
         oldest                 <= oldest + 1'b1;
+        oldest_pin             <= oldest + 1'b1;
         oldest_mask            <= {oldest_mask[TILES-2:0], oldest_mask[TILES-1]};
       end
       if (tile_ctrl.open_valid) begin
         open_mask[open_tile] <= 1'b1;
-        if (count_after_commit == '0) begin
+        if (empty_after_commit) begin
           oldest      <= open_tile;
+          oldest_pin  <= open_tile;
           oldest_mask <= TILES'(1) << open_tile;
         end
       end
-      open_count <= count_after_commit + COUNT_W'(tile_ctrl.open_valid);
+      open_count <= count_next;
+      open_none  <= count_next == '0;
+      open_one   <= count_next == COUNT_W'(1);
     end
   end
 
@@ -179,7 +201,7 @@ module bsk_threshold
       .wr_addr(write_tile),
       .wr_data(merged_word),
       .rd_en  (1'b1),
-      .rd_addr(oldest),
+      .rd_addr(oldest_pin),
       .rd_data(oldest_read)
   );
 
@@ -199,9 +221,13 @@ module bsk_threshold
     end
   end
 
-  // Last write, forwarded over the read that missed it
+  // Last write, forwarded over the read that missed it. Its valid and tile
+  // are read only by the checker and the proof, since the forward and the own
+  // term of the ring are decoded a cycle ahead.
+  // verilator lint_off UNUSEDSIGNAL
   logic              written_valid;
   logic [TILE_W-1:0] written_tile;
+  // verilator lint_on UNUSEDSIGNAL
   logic [WORD_W-1:0] written_word;
 
   always_ff @(posedge clk) begin
@@ -254,25 +280,47 @@ module bsk_threshold
 
   max_t committed[GROUP];
   max_t commit_tile_max[GROUP];
-  logic bound_hazard;
-  logic oldest_forward;
+  max_t commit_merged[GROUP];
+  logic commit_ready;
+  logic bus_hazard;
 
   // A lower bound of the committing tile still in the input register or on
-  // the bus would be missed, so the commit waits for it.
-  assign bound_hazard = (bound_valid && bound_tile == commit_tile)
-                        || (bus_bound && bus_tile == commit_tile);
-  assign commit_take = tile_ctrl.commit_valid && !tile_ctrl.commit_done && !bound_hazard && !clear;
+  // the bus would be missed, so the commit waits for it. Only the bus term
+  // comes late, so the wide registers of the commit load on commit_ready,
+  // which does not wait for it. They are read only with commit_done, which
+  // follows the take.
+  assign commit_ready = tile_ctrl.commit_valid && !tile_ctrl.commit_done && !clear
+                        && !(bound_valid && bound_tile == commit_tile);
+  assign bus_hazard   = bus_bound && bus_tile == commit_tile;
+  assign commit_take  = commit_ready && !bus_hazard;
 
   // The commit names the oldest tile. When the oldest index moves, the word
   // read in that cycle is of the tile before, but a commit, an open of a
   // fresh tile and a clear all keep the next cycle from committing from it.
-  assign oldest_forward = written_valid && written_tile == oldest;
+  // The last write is forwarded over that read, and both selects of the
+  // commit word are registered a cycle ahead at the present oldest index.
+  // They are stale only after the index moves: after a commit, where
+  // commit_done holds off the next one, or after an open into an empty ring,
+  // where the fresh select is set for the new tile.
+  logic commit_fresh;
+  logic commit_forward;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      commit_fresh   <= 1'b1;
+      commit_forward <= 1'b0;
+    end else begin
+      commit_fresh   <= (tile_ctrl.open_valid && (empty_after_commit || open_tile == oldest))
+                        || (fresh[oldest] && !(bound_valid && bound_tile == oldest));
+      commit_forward <= bound_valid && bound_tile == oldest;
+    end
+  end
 
   always_comb begin
     for (int query_index = 0; query_index < GROUP; query_index++) begin
-      if (fresh[oldest]) begin
+      if (commit_fresh) begin
         commit_tile_max[query_index] = MINUS_INF;
-      end else if (oldest_forward) begin
+      end else if (commit_forward) begin
         commit_tile_max[query_index] = written_word[query_index*MAX_W+:MAX_W];
       end else begin
         commit_tile_max[query_index] = oldest_read[query_index*MAX_W+:MAX_W];
@@ -283,28 +331,34 @@ module bsk_threshold
   always_ff @(posedge clk) begin
     if (clear) begin
       tile_ctrl.commit_done <= 1'b0;
-      for (int query_index = 0; query_index < GROUP; query_index++) begin
-        committed[query_index] <= MINUS_INF;
-      end
     end else begin
       tile_ctrl.commit_done <= commit_take;
-      if (commit_take) begin
-        for (int query_index = 0; query_index < GROUP; query_index++) begin
-          committed[query_index] <= max2(committed[query_index], commit_tile_max[query_index]);
-        end
-      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit_take) begin
+    if (commit_ready) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
         max_t merged;
         merged = max2(committed[query_index], commit_tile_max[query_index]);
+        commit_merged[query_index]         <= merged;
         tile_ctrl.m_tile[query_index]      <= SCORE_W'(merged);
         tile_ctrl.m_valid[query_index]     <= (merged != MINUS_INF);
         tile_ctrl.g_old[query_index]       <= SCORE_W'(committed[query_index]);
         tile_ctrl.g_old_valid[query_index] <= (committed[query_index] != MINUS_INF);
+      end
+    end
+  end
+
+  // G takes the merged maximum in the cycle of commit_done. Until then the
+  // ring sees the old G at the new oldest index, which is lower and so safe,
+  // and no commit can be taken in that cycle.
+  always_ff @(posedge clk) begin
+    for (int query_index = 0; query_index < GROUP; query_index++) begin
+      if (clear) begin
+        committed[query_index] <= MINUS_INF;
+      end else if (tile_ctrl.commit_done) begin
+        committed[query_index] <= commit_merged[query_index];
       end
     end
   end
@@ -320,7 +374,20 @@ module bsk_threshold
   // index from falling. The own term is the word just written, because a
   // tile's maximum only changes by a write and the index already holds every
   // earlier one.
+  //
+  // The own term is selected by a one-hot copy per tile and query, decoded
+  // from the input register a cycle ahead. A bound's tile is open and cannot
+  // commit while the bound is in the input register, so the written tile is
+  // still open and no longer fresh when the word is taken.
   max_t ring_max[TILES][GROUP];
+
+  (* dont_touch = "true" *) logic [TILES-1:0][GROUP-1:0] own_select;
+
+  always_ff @(posedge clk) begin
+    for (int tile = 0; tile < TILES; tile++) begin
+      own_select[tile] <= {GROUP{!clear && bound_valid && bound_tile == TILE_W'(tile)}};
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int tile = 0; tile < TILES; tile++) begin
@@ -329,8 +396,7 @@ module bsk_threshold
         max_t own;
         older = oldest_mask[tile] ? committed[query_index]
                                           : ring_max[(tile+TILES-1)%TILES][query_index];
-        own = (written_valid && written_tile == TILE_W'(tile) && open_mask[tile] && !fresh[tile])
-              ? written_word[query_index*MAX_W+:MAX_W] : MINUS_INF;
+        own = own_select[tile][query_index] ? written_word[query_index*MAX_W+:MAX_W] : MINUS_INF;
         if (clear) begin
           ring_max[tile][query_index] <= MINUS_INF;
         end else begin
@@ -344,12 +410,42 @@ module bsk_threshold
   // Threshold broadcast
   // ==========================================================================
 
+  // Each tile index subtracts its own copy of the offset. The copies load
+  // every cycle, so they lag the context by a cycle after a start, when
+  // every threshold is still invalid after the clear.
+  (* dont_touch = "true" *) logic [TILES-1:0][OFFSET_W-1:0] offset_copy;
+
+  always_ff @(posedge clk) begin
+    offset_copy <= {TILES{job.job.desc.offset[OFFSET_W-1:0]}};
+  end
+
+  // The subtraction selects its upper half by the borrow of the lower one,
+  // because synthesis builds these many subtractors as ripple chains, whose
+  // full length misses the clock in the large build
+  localparam int unsigned LOW_W = THR_W / 2;
+  localparam int unsigned HIGH_W = THR_W - LOW_W;
+
+  function automatic logic [THR_W-1:0] less_offset(input max_t value,
+                                                   input logic [OFFSET_W-1:0] offset);
+    logic [ THR_W-1:0] minuend;
+    logic [ THR_W-1:0] subtrahend;
+    logic [   LOW_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_borrow;
+    minuend     = THR_W'(value);
+    subtrahend  = THR_W'({1'b0, offset});
+    low         = {1'b0, minuend[LOW_W-1:0]} - {1'b0, subtrahend[LOW_W-1:0]};
+    high        = minuend[THR_W-1:LOW_W] + ~subtrahend[THR_W-1:LOW_W] + HIGH_W'(1);
+    high_borrow = minuend[THR_W-1:LOW_W] + ~subtrahend[THR_W-1:LOW_W];
+    return {low[LOW_W] ? high_borrow : high, low[LOW_W-1:0]};
+  endfunction
+
   // Indices above TILES exist only in a reduced build and stay invalid
   always_ff @(posedge clk) begin
     for (int tile = 0; tile < OPEN_TILES; tile++) begin
       for (int query_index = 0; query_index < GROUP; query_index++) begin
-        lb.eta[tile][query_index] <= THR_W'(ring_max[tile%TILES][query_index])
-                                     - THR_W'({1'b0, job.job.desc.offset[OFFSET_W-1:0]});
+        lb.eta[tile][query_index] <= less_offset(ring_max[tile%TILES][query_index],
+                                                 offset_copy[tile%TILES]);
         if (clear || tile >= TILES) begin
           lb.eta_valid[tile][query_index] <= 1'b0;
         end else begin

@@ -149,7 +149,6 @@ module bsk_wb_normalize
   logic [        SEED_W-1:0] seed2;
   logic [       ERROR_W-1:0] error2;
   logic [         DEN_W-1:0] den_normal2;
-  logic [         DEN_W-1:0] den_normal3;
   logic [           X_W-1:0] x1;
   logic [        SEED_W-1:0] seed1;
   logic [     PRODUCT_W-1:0] product1;
@@ -169,7 +168,6 @@ module bsk_wb_normalize
     seed2       <= seed1;
     error2      <= ~ERROR_W'(product1 >> (PRODUCT_W - ERROR_W));
     den_normal2 <= den_normal1;
-    den_normal3 <= den_normal2;
   end
 
   logic [RECIP_W-1:0] recip3;
@@ -180,14 +178,15 @@ module bsk_wb_normalize
 
   // Copies of the denominator fields that every element reads. They load
   // straight from one register, and dont_touch keeps synthesis from merging
-  // them back into it.
+  // them back into it. Each element then takes its own copy of the
+  // normalized denominator for its midpoint product.
   (* dont_touch = "true" *) logic [COPIES-1:0][DEN_POS_W-1:0] den_lead_copy2;
-  (* dont_touch = "true" *) logic [COPIES-1:0][    DEN_W-1:0] den_normal4;
+  (* dont_touch = "true" *) logic [COPIES-1:0][    DEN_W-1:0] den_normal3;
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     always_ff @(posedge clk) begin
       den_lead_copy2[copy] <= den_lead1;
-      den_normal4[copy]    <= den_normal3;
+      den_normal3[copy]    <= den_normal2;
     end
   end
 
@@ -266,12 +265,19 @@ module bsk_wb_normalize
     logic [       1:0] top4;
     logic [ EXP_W-1:0] exponent4;
 
+    // The midpoint product takes its operands from registers of its own,
+    // apart from the mantissa that is carried on
+    (* dont_touch = "true" *) logic [MANT_W-1:0] mant_product4;
+    (* dont_touch = "true" *) logic [ DEN_W-1:0] den_normal4;
+
     always_ff @(posedge clk) begin
-      sign4     <= sign3;
-      normal4   <= normal3;
-      mant4     <= mant;
-      top4      <= top;
-      exponent4 <= exponent_base3 + EXP_W'(top);
+      sign4         <= sign3;
+      normal4       <= normal3;
+      mant4         <= mant;
+      mant_product4 <= mant;
+      den_normal4   <= den_normal3[COPY];
+      top4          <= top;
+      exponent4     <= exponent_base3 + EXP_W'(top);
     end
 
     // ------------------------------------------------------------------------
@@ -291,7 +297,7 @@ module bsk_wb_normalize
       mant5             <= mant4;
       top5              <= top4;
       exponent5         <= exponent4;
-      midpoint_product5 <= {mant4, 1'b1} * den_normal4[COPY];
+      midpoint_product5 <= {mant_product4, 1'b1} * den_normal4;
     end
 
     // ------------------------------------------------------------------------
