@@ -58,6 +58,7 @@ module bsk_append_intake
   logic        [       31:0] packet_lpage;
   logic                      early_end;
   logic                      late_end;
+  logic                      packet_end;
   logic                      raise_fault;
   logic        [       31:0] raise_tag;
   logic        [       31:0] raise_lpage;
@@ -110,25 +111,28 @@ module bsk_append_intake
   assign dropped = early_end || late_end;
   assign packet_slot = current_slot;
 
+  // Each register takes one select under its own enable. Nested branches
+  // that load some of them would leave selects with an x default in the
+  // equivalence reference.
+  assign packet_end = beat_write && (s_axis_tlast || (beat == last_beat));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active    <= 1'b0;
       discard   <= 1'b0;
       beat      <= '0;
       last_beat <= '0;
-    end else if (take) begin
-      if (discard) begin
-        discard <= !s_axis_tlast;
-      end else if (active) begin
-        beat <= beat + BEAT_W'(1);
-        if (s_axis_tlast || (beat == last_beat)) begin
-          active  <= 1'b0;
-          discard <= late_end;
-        end
-      end else begin
-        active    <= alloc;
-        discard   <= !header_ok && !s_axis_tlast;
-        beat      <= '0;
+    end else begin
+      if (header_take || packet_end) begin
+        active <= alloc;
+      end
+      if ((take && !active) || packet_end) begin
+        discard <= packet_end ? late_end : !s_axis_tlast && (discard || !header_ok);
+      end
+      if (header_take || beat_write) begin
+        beat <= header_take ? '0 : beat + BEAT_W'(1);
+      end
+      if (header_take) begin
         last_beat <= (header.head_dim == HEAD_DIM_128) ? BEAT_W'(7) : BEAT_W'(3);
       end
     end

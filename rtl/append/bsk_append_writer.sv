@@ -82,6 +82,9 @@ module bsk_append_writer
   logic                                        fill_sel;
   logic [        1:0]                          fill_beat;
   logic                                        fill_end;
+  logic                                        load_accept;
+  logic                                        load_row_end;
+  logic [        1:0]                          row_capture;
 
   assign packet_ready = rst_n && !load_active;
   // A row still arriving from the buffer is not yet marked full, so the
@@ -92,6 +95,13 @@ module bsk_append_writer
   assign buffer_addr = {
     load_slot, load_key ? BEAT_W'(load_beat) : BEAT_W'(load_beat) + BEAT_W'(load_last) + BEAT_W'(1)
   };
+
+  // Each loader register takes one select under its own enable, so that no
+  // select of exclusive branches leaves an x default in the equivalence
+  // reference. A packet is accepted only while the loader is idle, so it
+  // never meets a buffer read.
+  assign load_accept  = packet_valid && packet_ready;
+  assign load_row_end = load_issue && (load_beat == load_last);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,49 +114,54 @@ module bsk_append_writer
       fill_sel    <= 1'b0;
       fill_beat   <= '0;
       fill_end    <= 1'b0;
+      row_capture <= '0;
     end else begin
-      fill_valid <= load_issue;
-      fill_sel   <= load_sel;
-      fill_beat  <= load_beat;
-      fill_end   <= load_issue && (load_beat == load_last);
-      if (packet_valid && packet_ready) begin
-        load_active <= 1'b1;
-        load_key    <= 1'b0;
-        load_beat   <= '0;
-        load_last   <= packet_h128 ? 2'd3 : 2'd1;
-      end else if (load_issue) begin
-        load_beat <= load_beat + 2'd1;
-        if (load_beat == load_last) begin
-          load_beat <= '0;
-          load_sel  <= !load_sel;
-          load_key  <= 1'b1;
-          if (load_key) begin
-            load_active <= 1'b0;
-          end
-        end
+      fill_valid  <= load_issue;
+      fill_sel    <= load_sel;
+      fill_beat   <= load_beat;
+      fill_end    <= load_row_end;
+      row_capture <= {2{load_issue && (load_beat == '0)}} & {load_sel, !load_sel};
+      if (load_accept || (load_row_end && load_key)) begin
+        load_active <= load_accept;
+      end
+      if (load_accept || load_row_end) begin
+        load_key <= !load_accept;
+      end
+      if (load_row_end) begin
+        load_sel <= !load_sel;
+      end
+      if (load_accept || load_issue) begin
+        load_beat <= (load_accept || load_row_end) ? 2'd0 : load_beat + 2'd1;
+      end
+      if (load_accept) begin
+        load_last <= packet_h128 ? 2'd3 : 2'd1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (packet_valid && packet_ready) begin
+    if (load_accept) begin
       load_slot            <= packet_slot;
       load_key_addr        <= packet_key_addr;
-      load_row.key         <= 1'b0;
       load_row.h128        <= packet_h128;
       load_row.position    <= packet_position;
-      load_row.address     <= packet_value_addr;
       load_row.first_beats <= packet_first_beats;
-    end else if (load_issue && (load_beat == load_last)) begin
-      load_row.key     <= 1'b1;
-      load_row.address <= load_key_addr;
+    end
+    if (load_accept || load_row_end) begin
+      load_row.key     <= !load_accept;
+      load_row.address <= load_accept ? packet_value_addr : load_key_addr;
     end
   end
 
-  // Row attributes are captured with the read of the row's first beat
+  // Row attributes are captured a cycle after the read of the row's first
+  // beat, from a registered one-hot enable, which keeps the loader's row
+  // select off the enables of the row registers. The loader's row cannot
+  // change in between, because a first beat never ends a row.
   always_ff @(posedge clk) begin
-    if (load_issue && (load_beat == '0)) begin
-      row[load_sel] <= load_row;
+    for (int b = 0; b < 2; b++) begin
+      if (row_capture[b]) begin
+        row[b] <= load_row;
+      end
     end
     if (fill_valid) begin
       for (int e = 0; e < BEAT_ELEMENTS; e++) begin
