@@ -43,18 +43,71 @@ module bsk_perf
   logic [PERF_COUNTERS-1:0][31:0] value;
   logic [             31:0]       drain_count;
 
+  logic [CLUSTER_W:0]             key_beat_reg;
+  logic [CLUSTER_W:0]             value_beat_reg;
+  logic [        6:0]             discard_beats_reg;
+  logic                           xlate_lookup_reg;
+  logic                           xlate_miss_reg;
+  logic                           value_stall_reg;
+  logic                           drain_request_reg;
+  logic                           drain_read_reg;
+  logic                           drain_end_reg;
+
   assign clear = reg_wr && reg_waddr == REG_PERF_CTRL && reg_wstrb[0] && reg_wdata[0];
+
+  // ==========================================================================
+  // Event registers
+  // ==========================================================================
+
+  // The beat events are decoded from the read ports' reorder buffers in the
+  // same cycle, so every event is registered before its counter. A clear
+  // also drops the events of its own cycle, as it did before the register.
+  // The drain events share the register, so drain times are unchanged and
+  // each counter only lags its events by one cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      key_beat_reg      <= '0;
+      value_beat_reg    <= '0;
+      discard_beats_reg <= '0;
+      xlate_lookup_reg  <= 1'b0;
+      xlate_miss_reg    <= 1'b0;
+      value_stall_reg   <= 1'b0;
+    end else begin
+      key_beat_reg      <= key_beat;
+      value_beat_reg    <= value_beat;
+      discard_beats_reg <= discard_beats;
+      xlate_lookup_reg  <= xlate_lookup;
+      xlate_miss_reg    <= xlate_miss;
+      value_stall_reg   <= value_stall;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_request_reg <= 1'b0;
+      drain_read_reg    <= 1'b0;
+      drain_end_reg     <= 1'b0;
+    end else begin
+      drain_request_reg <= drain_request;
+      drain_read_reg    <= drain_read;
+      drain_end_reg     <= drain_end;
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
 
   always_comb begin
     increment                      = '0;
-    increment[PERF_KEY_DATA_BEATS] = 32'(key_beat);
-    increment[PERF_VALUE_BEATS]    = 32'(value_beat);
-    increment[PERF_DISCARD_BEATS]  = 32'(discard_beats);
-    increment[PERF_XLATE_LOOKUPS]  = 32'(xlate_lookup);
-    increment[PERF_XLATE_MISSES]   = 32'(xlate_miss);
+    increment[PERF_KEY_DATA_BEATS] = 32'(key_beat_reg);
+    increment[PERF_VALUE_BEATS]    = 32'(value_beat_reg);
+    increment[PERF_DISCARD_BEATS]  = 32'(discard_beats_reg);
+    increment[PERF_XLATE_LOOKUPS]  = 32'(xlate_lookup_reg);
+    increment[PERF_XLATE_MISSES]   = 32'(xlate_miss_reg);
     increment[PERF_JOBS]           = 32'(job_record);
     increment[PERF_UNDERFLOW]      = job_record ? underflow_add : '0;
-    increment[PERF_VALUE_STALLS]   = 32'(value_stall);
+    increment[PERF_VALUE_STALLS]   = 32'(value_stall_reg);
   end
 
   // Drain time restarts at each request and at every read beat that returns
@@ -64,12 +117,12 @@ module bsk_perf
       counter     <= '0;
       drain_count <= '0;
     end else begin
-      drain_count <= (drain_request || drain_read) ? 32'd1 : drain_count + 32'd1;
+      drain_count <= (drain_request_reg || drain_read_reg) ? 32'd1 : drain_count + 32'd1;
       for (int n = 0; n < PERF_COUNTERS; n++) begin
         counter[n] <= clear ? '0 : counter[n] + increment[n];
       end
-      if (drain_end && !clear) begin
-        counter[PERF_DRAIN_CYCLES] <= (drain_request || drain_read) ? '0 : drain_count;
+      if (drain_end_reg && !clear) begin
+        counter[PERF_DRAIN_CYCLES] <= (drain_request_reg || drain_read_reg) ? '0 : drain_count;
       end
     end
   end
