@@ -76,14 +76,25 @@ pnr_run = rm -rf $(4) && mkdir -p $(4) && \
             OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish > $(4)/flow.log 2>&1 \
           || { tail -40 $(4)/flow.log; exit 1; }
 
-# eq_run(unit, synthesis folder, routed netlist, work folder): the checker
-# refuses inputs in its own folder, so they are copied one level below. Only
-# exit 0 is a pass, and the status file records the exit code.
+# eq_run(unit, synthesis folder, routed netlist, work folder, x free): the
+# checker refuses inputs in its own folder, so they are copied one level
+# below. Only exit 0 is a pass, and the status file records the exit code.
+# A reference whose findings name x, z or undriven nets is compared with
+# golden_x: dont_care, except for a unit marked x free, where such a finding
+# fails the job.
+eq_x_findings = '^(x|undriven|full_case|parallel_case|z) '
 eq_run = rm -rf $(4) && mkdir -p $(4)/in && \
          cp $(2)/ref.v $(2)/ref.v.boxes $(4)/in/ && cp $(3) $(4)/in/net.v && \
          cp -r $(2)/stages $(4)/in/stages && \
          golden_x=free; \
-         grep -qE '^(x|undriven|full_case|parallel_case|z) ' $(2)/ref.findings && golden_x=dont_care; \
+         if grep -qE $(eq_x_findings) $(2)/ref.findings; then \
+           if [ -n "$(5)" ]; then \
+             echo "equivalence $(1): the reference of an x free unit has x findings"; \
+             grep -E $(eq_x_findings) $(2)/ref.findings; \
+             echo "exit 1 golden_x refused" > $(4)/status.txt; exit 1; \
+           fi; \
+           golden_x=dont_care; \
+         fi; \
          { echo "input_paths:"; \
            echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
            echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
