@@ -270,6 +270,11 @@ PNR_BOXES_bsk_attn_glue := bsk_cmd_proc bsk_fetch_sched bsk_bt_xlate bsk_writeba
                            bsk_scoreboard bsk_softmax bsk_v_unit
 PNR_LEFS                 = $(wildcard $(FLOW_HOME)/platforms/asap7/lef/*.lef)
 
+# Units whose equivalence reference must hold no x constant. For them an x
+# finding of synthesis fails the check instead of letting the netlist take
+# any value where the reference has x.
+PNR_X_FREE  := bsk_cmd_proc bsk_attn_glue
+
 pnr_top     = $(or $(PNR_TOP_$(1)),$(1))
 pnr_netlist = $(PNR_DIR)/$(1)/synth/$(if $(PNR_BOXES_$(1)),glue.v,netlist.v)
 pnr_routed  = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v
@@ -303,7 +308,7 @@ $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 	@$(if $(PNR_BOXES_$*),python3 pnr/glue_netlist.py wrap $(PNR_DIR)/$*/synth/netlist.v \
 	  $(PNR_DIR)/$*/synth/ref.v.boxes $(PNR_DIR)/$*/synth/glue.map $(call pnr_routed,$*) \
 	  $(PNR_DIR)/$*/block.v,true)
-	@$(call eq_run,$(call pnr_top,$*),$(PNR_DIR)/$*/synth,$(if $(PNR_BOXES_$*),$(PNR_DIR)/$*/block.v,$(call pnr_routed,$*)),$(PNR_DIR)/$*/eq)
+	@$(call eq_run,$(call pnr_top,$*),$(PNR_DIR)/$*/synth,$(if $(PNR_BOXES_$*),$(PNR_DIR)/$*/block.v,$(call pnr_routed,$*)),$(PNR_DIR)/$*/eq,$(filter $*,$(PNR_X_FREE)))
 
 # ----------------------------------------------------------------------------
 # Coverage: line, branch and cover points in Verilator over make test's runs
