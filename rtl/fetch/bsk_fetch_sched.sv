@@ -112,17 +112,27 @@ module bsk_fetch_sched
   logic [CLUSTERS-1:0][          7:0] job_tenant;
   logic [CLUSTERS-1:0][   ADDR_W-1:0] job_kv_base;
 
+  // The job fields are taken from a register, so no path runs from the job
+  // port through translation to a ready output. They lag the port by one
+  // cycle, and nothing reads them before the first burst of a job, which
+  // comes many cycles after its start.
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_job
+    job_t job_q;
+
+    always_ff @(posedge clk) begin
+      job_q <= job[c].job;
+    end
+
     assign job_start[c]     = job[c].start;
     assign job_stop[c]      = job[c].stop;
-    assign job_ctx[c]       = job[c].job;
+    assign job_ctx[c]       = job_q;
     assign query_valid[c]   = query[c].valid;
     assign query_h128[c]    = query[c].h128;
     assign visible_max[c]   = query[c].visible_max;
-    assign job_bt_base[c]   = job[c].job.desc.bt_base;
-    assign job_bt_length[c] = job[c].job.desc.bt_length;
-    assign job_tenant[c]    = job[c].job.desc.tenant;
-    assign job_kv_base[c]   = job[c].job.desc.kv_base;
+    assign job_bt_base[c]   = job_q.desc.bt_base;
+    assign job_bt_length[c] = job_q.desc.bt_length;
+    assign job_tenant[c]    = job_q.desc.tenant;
+    assign job_kv_base[c]   = job_q.desc.kv_base;
   end
 
   // ==========================================================================

@@ -333,53 +333,86 @@ module bsk_tile_ring
     alloc_word_next[alloc_part*SB_SLOT_W+:SB_SLOT_W] = slot_alloc_slot;
   end
 
-  // A sector's slot word reaches the macros from its own register a cycle
-  // after allocation, so the allocation counters drive no macro pins. Its
-  // first lookup comes many cycles later, after its plane 0 beat returns.
-  logic                   slot_write;
-  logic [SECTOR_ID_W-1:0] slot_write_addr;
-  logic [SLOT_WORD_W-1:0] slot_write_word;
+  // A sector's slot word reaches the macros from registers a cycle after
+  // allocation, so the allocation counters drive no macro pins. Its first
+  // lookup comes many cycles later, after its plane 0 beat returns. Each
+  // table is split into four banks of four tiles, and every bank of both
+  // tables has its own write registers, so no register drives more than four
+  // macros. dont_touch keeps synthesis from merging the copies.
+  localparam int unsigned SLOT_BANKS  = 4;
+  localparam int unsigned SLOT_BANK_W = $clog2(SLOT_BANKS);
+  localparam int unsigned BANK_ADDR_W = SECTOR_ID_W - SLOT_BANK_W;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_write <= 1'b0;
-    end else begin
-      slot_write <= alloc_word_done;
+  (* dont_touch = "true" *) logic [1:0][SLOT_BANKS-1:0]                  slot_write;
+  (* dont_touch = "true" *) logic [1:0][SLOT_BANKS-1:0][BANK_ADDR_W-1:0] slot_write_addr;
+  (* dont_touch = "true" *) logic [1:0][SLOT_BANKS-1:0][SLOT_WORD_W-1:0] slot_write_word;
+
+  logic [SLOT_BANK_W-1:0] alloc_bank;
+
+  assign alloc_bank = alloc_sector_id[SECTOR_ID_W-1-:SLOT_BANK_W];
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_slot_copy
+    for (genvar bank = 0; bank < SLOT_BANKS; bank++) begin : g_slot_bank
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          slot_write[copy][bank] <= 1'b0;
+        end else begin
+          slot_write[copy][bank] <= alloc_word_done && (alloc_bank == SLOT_BANK_W'(bank));
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (alloc_word_done) begin
+          slot_write_addr[copy][bank] <= BANK_ADDR_W'(alloc_sector_id);
+          slot_write_word[copy][bank] <= alloc_word_next;
+        end
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (alloc_word_done) begin
-      slot_write_addr <= alloc_sector_id;
-      slot_write_word <= alloc_word_next;
+  // Tables: 0 for beats, 1 for the walks. The bank of a read is registered
+  // with it and selects the read data.
+  logic [1:0]                                    table_rd_en;
+  logic [1:0][SECTOR_ID_W-1:0]                   table_rd_addr;
+  logic [1:0][ SLOT_BANK_W-1:0]                  table_rd_bank;
+  logic [1:0][  SLOT_BANKS-1:0][SLOT_WORD_W-1:0] table_bank_data;
+  logic [1:0][SLOT_WORD_W-1:0]                   table_rd_data;
+
+  assign table_rd_en[0]    = beat_slot_rd_en;
+  assign table_rd_addr[0]  = beat_slot_rd_addr;
+  assign table_rd_en[1]    = walk_rd_en;
+  assign table_rd_addr[1]  = walk_rd_addr;
+  assign beat_slot_rd_data = table_rd_data[0];
+  assign walk_rd_data      = table_rd_data[1];
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_table
+    logic [SLOT_BANK_W-1:0] rd_bank;
+
+    assign rd_bank = table_rd_addr[copy][SECTOR_ID_W-1-:SLOT_BANK_W];
+
+    always_ff @(posedge clk) begin
+      if (table_rd_en[copy]) begin
+        table_rd_bank[copy] <= rd_bank;
+      end
     end
+
+    for (genvar bank = 0; bank < SLOT_BANKS; bank++) begin : g_bank
+      bsk_ram_1r1w #(
+          .WIDTH(SLOT_WORD_W),
+          .DEPTH(1 << BANK_ADDR_W)
+      ) u_slots (
+          .clk    (clk),
+          .wr_en  (slot_write[copy][bank]),
+          .wr_addr(slot_write_addr[copy][bank]),
+          .wr_data(slot_write_word[copy][bank]),
+          .rd_en  (table_rd_en[copy] && (rd_bank == SLOT_BANK_W'(bank))),
+          .rd_addr(BANK_ADDR_W'(table_rd_addr[copy])),
+          .rd_data(table_bank_data[copy][bank])
+      );
+    end
+
+    assign table_rd_data[copy] = table_bank_data[copy][table_rd_bank[copy]];
   end
-
-  bsk_ram_1r1w #(
-      .WIDTH(SLOT_WORD_W),
-      .DEPTH(1 << SECTOR_ID_W)
-  ) u_beat_slots (
-      .clk    (clk),
-      .wr_en  (slot_write),
-      .wr_addr(slot_write_addr),
-      .wr_data(slot_write_word),
-      .rd_en  (beat_slot_rd_en),
-      .rd_addr(beat_slot_rd_addr),
-      .rd_data(beat_slot_rd_data)
-  );
-
-  bsk_ram_1r1w #(
-      .WIDTH(SLOT_WORD_W),
-      .DEPTH(1 << SECTOR_ID_W)
-  ) u_walk_slots (
-      .clk    (clk),
-      .wr_en  (slot_write),
-      .wr_addr(slot_write_addr),
-      .wr_data(slot_write_word),
-      .rd_en  (walk_rd_en),
-      .rd_addr(walk_rd_addr),
-      .rd_data(walk_rd_data)
-  );
 
   // ==========================================================================
   // Tile bookkeeping
