@@ -230,9 +230,18 @@ union of the clusters' windows in the large build. ``m_axi_rready`` is
 A beat takes four cycles from the head of its stream in the reorder buffer to
 the stream's output queue of five entries. The entry is selected, the beat
 and its burst record are read from their RAMs, the record is decoded and the
-slot word looked up, and the beat is loaded. The AR channel passes through a
-two-entry register slice, so ``m_axi_arready`` reaches only the slice's
-registers.
+slot word looked up, and the beat is loaded. The slot table address of a
+burst's first sector is kept in flip-flops by read ID beside its kind, and
+the address of a key beat is registered for each stream as its entry is
+selected. The slot tables' address pins are therefore driven from registers
+and not from the record RAM. The AR channel passes through a two-entry
+register slice, so ``m_axi_arready`` reaches only the slice's registers.
+
+The scheduler takes the job fields that translation uses (block-table base
+and length, tenant and KV base) and the fault record's tag and queue from a
+register of the job port, one cycle behind it. No path then runs from the
+job port through translation to a ready output. The first burst of a job
+comes many cycles after its start, so the lag is never seen.
 
 Threshold
 =========
@@ -795,8 +804,10 @@ Weight buffer           per cluster     256 × 761 (small),              48     
                                         384 × 761 (large), in four
                                         RAMs of 192, 192, 192 and
                                         185 bits
-Beat slot table         per cluster     1,024 × 32                      16      16
-Walk slot table         per cluster     1,024 × 32                      16      16
+Beat slot table         per cluster     1,024 × 32, in four             16      16
+                                        RAMs of 256 words
+Walk slot table         per cluster     1,024 × 32, in four             16      16
+                                        RAMs of 256 words
 Ready runs              per cluster     256 × 19                        4       4
 Threshold tile maxima   2 per cluster   16 × 264 (small),               6       12
                                         16 × 528 (large)
@@ -817,7 +828,10 @@ build and 128 in the large build, with their tile start and end marks,
 rounded up to whole rows of 128 words. A tile start record carries the
 rescale factor of query q in lane q. The two slot tables of a run engine give
 the scoreboard slots of every sector of the open tiles, one copy for the beat
-path and one for the release walk. The descriptor buffer, the
+path and one for the release walk. Each table is split by tile into four
+RAMs of four tiles, and each RAM of both tables has its own write address,
+data and enable registers, so a register drives at most four macros. A read
+registers its bank, which selects the read data. The descriptor buffer, the
 accumulator banks and the threshold tile maxima hold 16 words or fewer and
 take the 32-word tiles.
 
@@ -840,7 +854,10 @@ Burst records            8,192               RAM          Written at AR issue an
                                                           reorder base and beat count of each read
                                                           ID (1,152 bits) stay in flip-flops,
                                                           because the R channel's ID selects them in
-                                                          the cycle a beat is accepted.
+                                                          the cycle a beat is accepted. The slot
+                                                          table address of each read ID (640 bits)
+                                                          stays in flip-flops, so the slot lookup
+                                                          starts from a register.
 Scoreboard scores        262,144             RAM          One slot read and one written per cycle
 Value staging            131,072             RAM          One beat written and one read per cycle
 Weight buffer            194,816, 292,224    RAM          First in, first out

@@ -89,14 +89,18 @@ module bsk_rob
   logic          [READ_IDS-1:0][    CLUSTER_W-1:0] id_cluster;
   logic          [READ_IDS-1:0][     STREAM_W-1:0] id_stream;
   logic          [READ_IDS-1:0][REORDER_IDX_W-1:0] id_rob_base;
+  logic          [READ_IDS-1:0][  SECTOR_ID_W-1:0] id_slot_base;
   burst_record_t                                   issue_record;
 
+  // The slot table address of a burst's first sector stays in flip-flops as
+  // well, so the slot lookup does not wait for the record RAM
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      id_kind[issue_id]     <= issue_req.kind;
-      id_cluster[issue_id]  <= issue_req.cluster;
-      id_stream[issue_id]   <= issue_stream;
-      id_rob_base[issue_id] <= issue_rob_base;
+      id_kind[issue_id]      <= issue_req.kind;
+      id_cluster[issue_id]   <= issue_req.cluster;
+      id_stream[issue_id]    <= issue_stream;
+      id_rob_base[issue_id]  <= issue_rob_base;
+      id_slot_base[issue_id] <= {issue_req.tile, issue_req.lpage[1:0], issue_req.sector};
     end
   end
 
@@ -430,6 +434,31 @@ module bsk_rob
     end
   end
 
+  // Slot lookup of key beats, registered per stream from the selected entry.
+  // Each copy drives the address pins of one slot table, and dont_touch keeps
+  // synthesis from merging them.
+  logic [SECTOR_ID_W-1:0] sel_slot_addr;
+
+  (* dont_touch = "true" *) logic [STREAMS-1:0]                  lookup_en;
+  (* dont_touch = "true" *) logic [STREAMS-1:0][SECTOR_ID_W-1:0] lookup_addr;
+
+  always_comb begin
+    sel_slot_addr = id_slot_base[sel_id];
+    sel_slot_addr[3:0] = id_slot_base[sel_id][3:0] + sel_index;
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_lookup
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lookup_en[s]   <= 1'b0;
+        lookup_addr[s] <= '0;
+      end else begin
+        lookup_en[s]   <= sel_valid && (sel_stream == STREAM_W'(s)) && (id_kind[sel_id] == CL_KEY);
+        lookup_addr[s] <= sel_slot_addr;
+      end
+    end
+  end
+
   // ==========================================================================
   // Burst record of the beat
   // ==========================================================================
@@ -485,14 +514,8 @@ module bsk_rob
     end
   end
 
-  always_comb begin
-    logic [3:0] sector;
-    sector = rec.sector + rec_index;
-    for (int s = 0; s < STREAMS; s++) begin
-      slot_rd_en[s]   = rec_valid && (rec_stream == STREAM_W'(s)) && (rec_kind == CL_KEY);
-      slot_rd_addr[s] = {rec.tile, rec.lpage[1:0], sector};
-    end
-  end
+  assign slot_rd_en   = lookup_en;
+  assign slot_rd_addr = lookup_addr;
 
   assign rob_free_valid      = read;
   assign rob_free_stream     = read_stream;
