@@ -171,13 +171,25 @@ module bsk_tile_ring
 
   // Slots are reserved a page at a time. Only the tile being opened can wait
   // for slots, and every older tile holds all of its own, so the wait ends.
+  // The page size comes from registered copies of the head size and slot
+  // shift, which hold still while a tile is allocated, and the count is
+  // chosen by the open state. No path then runs from the query port or the
+  // free count to the reservation count.
+  logic [4:0] page_spp;
+  logic [1:0] page_shift;
+
+  always_ff @(posedge clk) begin
+    page_spp   <= spp;
+    page_shift <= sps_shift;
+  end
+
   always_comb begin
     logic [TILE_SEC_W:0] rest;
     rest = tile_live_sectors - alloc_index;
-    if (rest >= (TILE_SEC_W + 1)'(spp)) begin
-      page_need = (SB_SLOT_W + 1)'(spp) << sps_shift;
+    if (rest >= (TILE_SEC_W + 1)'(page_spp)) begin
+      page_need = (SB_SLOT_W + 1)'(page_spp) << page_shift;
     end else begin
-      page_need = (SB_SLOT_W + 1)'(rest) << sps_shift;
+      page_need = (SB_SLOT_W + 1)'(rest) << page_shift;
     end
   end
 
@@ -185,7 +197,7 @@ module bsk_tile_ring
                      && (slot_free_count >= page_need);
 
   assign slot_reserve_valid = open_go || page_reserve;
-  assign slot_reserve_count = open_go ? first_page_need : page_need;
+  assign slot_reserve_count = (open_state == OPEN_IDLE) ? first_page_need : page_need;
   assign open_valid = open_go;
   assign open_tile = tile_tail;
 
