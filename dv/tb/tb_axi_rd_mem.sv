@@ -100,23 +100,11 @@ module tb_axi_rd_mem #(
       protocol_error($sformatf("arprot %b, expected 000", arprot));
   endfunction
 
-  function automatic void check_id_free();
-    foreach (bursts[n]) begin
-      if (bursts[n].id == arid) begin
-        protocol_error($sformatf("ID %0d issued again while its burst at %h is open (addr %h)",
-                                 arid, bursts[n].addr, araddr));
-        break;
-      end
-    end
-  endfunction
-
-  // IDs with an open burst, counting the one being accepted
-  function automatic void check_id_limit();
-    bit open_id [logic [ID_W-1:0]];
-    open_id[arid] = 1;
-    foreach (bursts[n]) open_id[bursts[n].id] = 1;
-    if (open_id.num() > tb_pkg::cfg_rd_id_limit)
-      protocol_error($sformatf("%0d read IDs open, limit %0d", open_id.num(),
+  // Reads outstanding, counting the one being accepted. Several reads may
+  // share an ID, which AXI4 allows; the memory returns them in issue order.
+  function automatic void check_read_limit();
+    if (bursts.size() + 1 > tb_pkg::cfg_rd_id_limit)
+      protocol_error($sformatf("%0d reads outstanding, limit %0d", bursts.size() + 1,
                                tb_pkg::cfg_rd_id_limit));
   endfunction
 
@@ -179,8 +167,7 @@ module tb_axi_rd_mem #(
         burst_t burst;
         longint delay;
         check_request();
-        check_id_free();
-        if (tb_pkg::cfg_rd_id_limit != 0) check_id_limit();
+        if (tb_pkg::cfg_rd_id_limit != 0) check_read_limit();
         burst.uid   = next_uid++;
         burst.id    = arid;
         burst.addr  = araddr;
