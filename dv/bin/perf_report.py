@@ -133,8 +133,9 @@ def main():
     parser.add_argument("--logs", default="build/top", help="folder of the top-level logs")
     parser.add_argument("--tests", default="dv/tests/tests.txt")
     parser.add_argument("--no-model", action="store_true")
-    parser.add_argument("--model-rules", default="depth",
-                        help="depth for the lookahead depth by plane, or a rule of the model")
+    parser.add_argument("--model-rules", default="rtl",
+                        help="depth for the lookahead depth table alone, or a rule of the model "
+                             "(rtl, the default, for the rules that the RTL builds)")
     args = parser.parse_args()
 
     rows = perf_rows(args.tests)

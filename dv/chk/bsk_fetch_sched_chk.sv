@@ -78,16 +78,91 @@ module bsk_fetch_sched_chk
     a_rready :
     assert property (@(posedge clk) disable iff (!checking) checking_q |-> m_axi_rready[p]);
 
+    // R beats by the read ID at the head of their AXI ID's list
+    logic [RD_RECORD_W-1:0] r_read_id;
+
+    assign r_read_id = g_port[p].u_port.r_read_id;
+
+    a_r_open_order :
+    assert property (@(posedge clk) disable iff (!checking)
+      m_axi_rvalid[p] |-> g_port[p].u_port.order_count[g_port[p].u_port.r_order] != '0);
+
+    a_r_order_range :
+    assert property (@(posedge clk) disable iff (!checking)
+      m_axi_rvalid[p] |-> 32'(m_axi_rid[p]) <= 3 * STREAMS);
+
+    a_ar_order_range :
+    assert property (@(posedge clk) disable iff (!checking)
+      m_axi_arvalid[p] |-> 32'(m_axi_arid[p]) <= 3 * STREAMS);
+
     a_r_known_id :
     assert property (@(posedge clk) disable iff (!checking)
-      m_axi_rvalid[p] |-> g_port[p].u_port.u_issue.id_busy[m_axi_rid[p]]);
+      m_axi_rvalid[p] |-> g_port[p].u_port.u_issue.id_busy[r_read_id]);
+
+    // Every read waiting for its last beat is on exactly one AXI ID's list
+    logic [31:0] order_total;
+
+    always_comb begin
+      order_total = 0;
+      for (int a = 0; a < (1 << g_port[p].u_port.ORDER_W); a++) begin
+        order_total += 32'(g_port[p].u_port.order_count[a]);
+      end
+    end
+
+    a_order_total :
+    assert property (@(posedge clk) disable iff (!checking)
+      order_total == 32'(g_port[p].u_port.u_issue.reads_out));
+
+    a_reads_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_port[p].u_port.u_issue.reads_out <= ID_COUNT_W'(RD_IDS)
+        && 32'(g_port[p].u_port.u_issue.reads_out) <= 32'(g_port[p].u_port.u_issue.ids_used));
+
+    // Key reads of a stream alternate between its two key IDs, and its value
+    // reads take the third
+    logic [STREAMS-1:0][RD_ID_W-1:0] last_key_order;
+    logic [RD_ID_W-1:0]              take_order;
+    logic [STREAMS-1:0]              take_stream;
+
+    assign take_order = RD_ID_W'(g_port[p].u_port.issue_order);
+
+    always_comb begin
+      take_stream = '0;
+      take_stream[g_port[p].u_port.u_issue.pick_stream] = 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int s = 0; s < STREAMS; s++) last_key_order[s] <= RD_ID_W'(3 * s + 1);
+      end else if (g_port[p].u_port.u_issue.take
+                   && (g_port[p].u_port.u_issue.pick_req.kind == CL_KEY)) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          if (take_stream[s]) last_key_order[s] <= take_order;
+        end
+      end
+    end
+
+    for (genvar s = 0; s < STREAMS; s++) begin : g_order_chk
+      a_ar_key_order :
+      assert property (@(posedge clk) disable iff (!checking)
+        g_port[p].u_port.u_issue.take && take_stream[s]
+          && (g_port[p].u_port.u_issue.pick_req.kind == CL_KEY)
+          |-> (take_order == RD_ID_W'(3 * s) || take_order == RD_ID_W'(3 * s + 1))
+            && (take_order != last_key_order[s]));
+
+      a_ar_value_order :
+      assert property (@(posedge clk) disable iff (!checking)
+        g_port[p].u_port.u_issue.take && take_stream[s]
+          && (g_port[p].u_port.u_issue.pick_req.kind == CL_VALUE)
+          |-> take_order == RD_ID_W'(3 * s + 2));
+    end
 
     // RLAST on exactly the final beat of each burst
-    logic [     RD_IDS-1:0][            4:0] beats_seen;
-    logic [     RD_IDS-1:0][REQ_BEATS_W-1:0] beats_asked;
+    logic [ RD_RECORDS-1:0][            4:0] beats_seen;
+    logic [ RD_RECORDS-1:0][REQ_BEATS_W-1:0] beats_asked;
     logic [REQ_BEATS_W-1:0]                  r_beats;
 
-    assign r_beats = beats_asked[m_axi_rid[p]];
+    assign r_beats = beats_asked[r_read_id];
 
     always_ff @(posedge clk) begin
       if (g_port[p].u_port.u_issue.issue_valid) begin
@@ -103,7 +178,7 @@ module bsk_fetch_sched_chk
           beats_seen[g_port[p].u_port.u_issue.issue_id] <= '0;
         end
         if (m_axi_rvalid[p] && m_axi_rready[p]) begin
-          beats_seen[m_axi_rid[p]] <= beats_seen[m_axi_rid[p]] + 5'd1;
+          beats_seen[r_read_id] <= beats_seen[r_read_id] + 5'd1;
         end
       end
     end
@@ -111,16 +186,16 @@ module bsk_fetch_sched_chk
     a_rlast :
     assert property (@(posedge clk) disable iff (!checking)
       m_axi_rvalid[p] |-> m_axi_rlast[p]
-        == (REQ_BEATS_W'(beats_seen[m_axi_rid[p]]) == r_beats - REQ_BEATS_W'(1)));
+        == (REQ_BEATS_W'(beats_seen[r_read_id]) == r_beats - REQ_BEATS_W'(1)));
 
     a_r_overrun :
     assert property (@(posedge clk) disable iff (!checking)
-      m_axi_rvalid[p] |-> REQ_BEATS_W'(beats_seen[m_axi_rid[p]]) < r_beats);
+      m_axi_rvalid[p] |-> REQ_BEATS_W'(beats_seen[r_read_id]) < r_beats);
 
     // Read-ID and reorder credits
     a_ids_bound :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_port.u_issue.ids_used <= ID_COUNT_W'(RD_IDS));
+      32'(g_port[p].u_port.u_issue.ids_used) <= RD_RECORDS);
 
     a_ids_count :
     assert property (@(posedge clk) disable iff (!checking)
@@ -130,13 +205,22 @@ module bsk_fetch_sched_chk
 
     a_ids_limit :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_port.u_issue.take |-> g_port[p].u_port.u_issue.ids_used < g_port[p].u_port.u_issue.limit);
+      g_port[p].u_port.u_issue.take |-> g_port[p].u_port.u_issue.reads_out < g_port[p].u_port.u_issue.limit);
 
     a_id_free_busy :
     assert property (@(posedge clk) disable iff (!checking)
       g_port[p].u_port.u_issue.id_free_valid |-> g_port[p].u_port.u_issue.id_busy[g_port[p].u_port.u_issue.id_free_id]);
 
     for (genvar s = 0; s < STREAMS; s++) begin : g_stream_chk
+      // A value request is taken only under the stream's value cap, or with
+      // nothing held, or once its cluster has halted
+      a_value_cap :
+      assert property (@(posedge clk) disable iff (!checking)
+        g_port[p].u_port.source_valid[3+3*s] && g_port[p].u_port.source_ready[3+3*s]
+          |-> g_port[p].u_port.halted[s*RD_PORTS+p] || (g_port[p].u_port.value_held[s] == '0)
+            || (32'(g_port[p].u_port.value_held[s])
+                + 32'(g_port[p].u_port.source_req[3+3*s].beats) <= g_port[p].u_port.VALUE_CAP));
+
       a_rob_bound :
       assert property (@(posedge clk) disable iff (!checking)
         g_port[p].u_port.u_issue.rob_free[s] <= (ROB_IDX_W + 1)'(STREAM_BEATS));
@@ -231,13 +315,23 @@ module bsk_fetch_sched_chk
     int unsigned gate_holds;
     int unsigned deep_lookaheads;
     int unsigned discards;
+    int unsigned extended_lookaheads;
+    int unsigned dense_lookaheads;
 
     always @(posedge clk) begin
       if (!rst_n) begin
-        gate_holds      = 0;
-        deep_lookaheads = 0;
-        discards        = 0;
+        gate_holds          = 0;
+        deep_lookaheads     = 0;
+        discards            = 0;
+        extended_lookaheads = 0;
+        dense_lookaheads    = 0;
       end else begin
+        if (g_engine[c].u_engine.load_extended) begin
+          extended_lookaheads++;
+        end
+        if (g_engine[c].u_engine.load && g_engine[c].u_engine.dense_take) begin
+          dense_lookaheads++;
+        end
         if (g_engine[c].u_engine.discard_valid) begin
           discards += g_engine[c].u_engine.discard_count;
         end
@@ -245,7 +339,7 @@ module bsk_fetch_sched_chk
           gate_holds++;
         end
         if (g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
-            && (g_engine[c].u_engine.run_depth[g_engine[c].u_engine.la_cand] != '0)) begin
+            && (g_engine[c].u_engine.run_depth[g_engine[c].u_engine.load_parent] != '0)) begin
           deep_lookaheads++;
         end
       end
@@ -254,6 +348,8 @@ module bsk_fetch_sched_chk
     final begin
       $display("%m: covers deep_lookaheads %0d gate_holds %0d discarded_beats %0d",
                deep_lookaheads, gate_holds, discards);
+      $display("%m: covers dense_lookaheads %0d extended_lookaheads %0d", dense_lookaheads,
+               extended_lookaheads);
     end
 
     a_idle_quiet :
@@ -316,12 +412,47 @@ module bsk_fetch_sched_chk
     a_lookahead_parent :
     assert property (@(posedge clk) disable iff (!checking)
       g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
-        |-> g_engine[c].u_engine.run_issued[g_engine[c].u_engine.la_cand]
-          && (g_engine[c].u_engine.run_pending[g_engine[c].u_engine.la_cand] != '0)
+        |-> g_engine[c].u_engine.run_issued[g_engine[c].u_engine.load_parent]
+          && !g_engine[c].u_engine.run_has_child[g_engine[c].u_engine.load_parent]
+          && (g_engine[c].u_engine.run_pending[g_engine[c].u_engine.load_parent] != '0)
           && (g_engine[c].u_engine.load_info.plane
-              == g_engine[c].u_engine.run_info[g_engine[c].u_engine.la_cand].plane + PLANE_W'(1))
-          && (32'(g_engine[c].u_engine.run_depth[g_engine[c].u_engine.la_cand]) + 1
-              <= 32'(LOOKAHEAD_DEPTH[g_engine[c].u_engine.load_info.plane])));
+              == g_engine[c].u_engine.run_info[g_engine[c].u_engine.load_parent].plane + PLANE_W'(1))
+          && (32'(g_engine[c].u_engine.run_depth[g_engine[c].u_engine.load_parent]) + 1
+              <= (g_engine[c].u_engine.run_sure[g_engine[c].u_engine.load_parent]
+                  ? 32'(SURE_DEPTH) : 32'(LOOKAHEAD_DEPTH[g_engine[c].u_engine.load_info.plane]))));
+
+    // Lookahead past the dense planes needs room in the discard budget, and
+    // past the depth table a sure parent as well
+    a_lookahead_budget :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
+        && (32'(g_engine[c].u_engine.load_info.plane) > DENSE_PLANES)
+        |-> !g_engine[c].u_engine.over_budget);
+
+    a_extended_sure :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
+        && (g_engine[c].u_engine.run_depth[g_engine[c].u_engine.load_parent]
+            >= LOOKAHEAD_DEPTH[g_engine[c].u_engine.load_info.plane])
+        |-> g_engine[c].u_engine.run_sure[g_engine[c].u_engine.load_parent]);
+
+    // A lookahead run keeps its parent's grade
+    a_lookahead_grade :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
+        |=> g_engine[c].u_engine.run_sure[$past(g_engine[c].u_engine.load_run)]
+          == $past(g_engine[c].u_engine.run_sure[g_engine[c].u_engine.load_parent]));
+
+    // A run taken ahead of the ready pool is a dense lookahead with read
+    // room on the port
+    a_dense_ahead :
+    assert property (@(posedge clk) disable iff (!checking)
+      g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
+        && !(g_engine[c].u_engine.pool_drained && !g_engine[c].u_engine.gen_valid
+             && g_engine[c].u_engine.completions_idle)
+        |-> g_engine[c].u_engine.dense_take && g_engine[c].u_engine.port_room
+          && ((32'(g_engine[c].u_engine.load_info.plane) <= DENSE_PLANES)
+              || g_engine[c].u_engine.run_sure[g_engine[c].u_engine.load_parent]));
 
     // Every run has completed when the job's last tile retires
     a_runs_empty_at_end :
@@ -350,7 +481,7 @@ module bsk_fetch_sched_chk
 
     a_done_bound :
     assert property (@(posedge clk) disable iff (!checking)
-      g_engine[c].u_engine.done_count <= 7'(RUNS));
+      g_engine[c].u_engine.done_count <= (RUN_W + 1)'(RUNS));
 
     a_release_bound :
     assert property (@(posedge clk) disable iff (!checking)

@@ -7,7 +7,7 @@ module bsk_lane_array_chk
 #(
     parameter int unsigned GROUP = 8,
     parameter int unsigned KBITS = KEY_BITS,
-    parameter int unsigned RUN_W = 6
+    parameter int unsigned RUN_W = 7
 ) (
     input logic clk,
     input logic rst_n,

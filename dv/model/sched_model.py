@@ -86,6 +86,7 @@ class Config:
     youngest_first: bool = False  # youngest tile first once every page is open
     value_cap: int = 0            # reorder beats that value reads may hold from request
     discard_budget: float = 0.0   # lookahead past plane 2 that is not sure stops at this share
+    sure_budget: bool = False     # the budget stops sure lookahead past plane 2 as well
     value_fill: bool = False      # value reads only while no key run is ready
     # Reorder release and weight buffer
     stream_release: bool = True   # keys and values leave the reorder buffer in orders of their own
@@ -112,6 +113,7 @@ class Run:
     grades: dict = field(default_factory=dict)
     grade: int = 0
     order: int = 0
+    speculative: bool = False
 
 
 @dataclass
@@ -470,7 +472,8 @@ class PortModel:
             if run.tile == self.prune.tiles - 1 and run.grade != UNLIKELY:
                 limit = max(limit, self.cfg.last_depth)
             limit = max(limit, (0, self.cfg.likely_ahead, self.cfg.sure_ahead)[max(0, run.grade)])
-            if run.grade != SURE and run.plane >= self.cfg.dense_ahead and self.over_budget():
+            if (run.grade != SURE or self.cfg.sure_budget) and run.plane >= self.cfg.dense_ahead \
+                    and self.over_budget():
                 continue
             if oldest and (self.age(run.tile) != 0 or run.plane < self.cfg.oldest_ahead):
                 continue
@@ -495,7 +498,11 @@ class PortModel:
                   lookahead=True, depth=parent.depth + 1, parent=parent, grade=parent.grade)
         parent.child = run
         self.sure_out += run.grade == SURE
-        if run.grade != SURE:
+        if self.cfg.sure_budget:
+            run.speculative = run.plane > self.cfg.dense_ahead
+        else:
+            run.speculative = run.grade != SURE
+        if run.speculative:
             self.speculative += run.count
         return run
 
@@ -715,7 +722,7 @@ class PortModel:
         if head.kind == "key":
             self.key_beats += 1
             run = head.run
-            if run.lookahead and run.grade != SURE:
+            if run.lookahead and run.speculative:
                 self.speculative -= 1
             sector = head.sectors[index]
             live, wasted, grade = self.prune.score(sector, run.plane, self.cfg.likely,
@@ -1060,6 +1067,14 @@ VARIANTS = (
 )
 
 SINGLE_ORDER = {"stream_release": False, "weight_tiles": 16}
+
+# The rules that the RTL builds. Keys and values share one release order per
+# stream there, and the budget stops sure lookahead past plane 2 as well.
+RTL_RULES = {
+    "key_ids": 2, "value_ids": 1, "id_at_last": True, "run_table": 128,
+    "dense_ahead": 2, "depth_by_plane": DENSE_TABLE, "sure_ahead": 11, "sure_first": 16,
+    "value_cap": 96, "discard_budget": 4 / 64, "sure_budget": True, "stream_release": False,
+}
 WIDE = {"read_ids": 128, "rob_beats": 512}
 
 
@@ -1077,11 +1092,13 @@ def policy_rows():
     rows.append(("axi_order_384", "axi_order with 384 slots", {**rows[2][2], "slots": 384}))
     for name, text, change in VARIANTS:
         rows.append((name, text, {**settings, **change}))
+    rows.append(("rtl", "rules of the RTL", dict(RTL_RULES)))
     return rows
 
 
 BEST = dict(policy_rows()[len(STEPS)][2])
 RULES["policy"] = BEST
+RULES["rtl"] = dict(RTL_RULES)
 _JOBS = {}
 
 

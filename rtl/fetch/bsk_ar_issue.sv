@@ -14,7 +14,9 @@ module bsk_ar_issue
     parameter int unsigned REORDER_IDX_W = $clog2(REORDER_BEATS),
     parameter int unsigned STREAM_W = $clog2(STREAMS > 1 ? STREAMS : 2),
     parameter int unsigned ISSUE_LANES = 1,
-    parameter int unsigned FILL_RESERVE = 0
+    parameter int unsigned FILL_RESERVE = 0,
+    parameter int unsigned BUS_READS = 0,
+    parameter int unsigned ORDER_W = $clog2(3 * STREAMS + 1)
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -54,6 +56,7 @@ module bsk_ar_issue
     // Kind and stream of the request on the AR channel
     output client_e                ar_kind,
     output logic    [STREAM_W-1:0] ar_stream,
+    output logic    [ORDER_W-1:0]  ar_order,
 
     // Issued burst, written into the reorder buffer tables by read ID
     output logic                           issue_valid,
@@ -63,12 +66,16 @@ module bsk_ar_issue
     output logic                           issue_epoch,
     output logic       [     STREAM_W-1:0] issue_stream,
     output logic       [REORDER_IDX_W-1:0] issue_rob_base,
+    output logic       [      ORDER_W-1:0] issue_order,
 
     // Returns from the reorder buffer
     input logic                 id_free_valid,
     input logic [READ_ID_W-1:0] id_free_id,
     input logic                 rob_free_valid,
     input logic [ STREAM_W-1:0] rob_free_stream,
+
+    // Last beat of a read arrived, for the read credits
+    input logic read_done_valid,
 
     // Key runs issued, for lookahead
     output logic                 key_issued_valid,
@@ -98,8 +105,15 @@ module bsk_ar_issue
   // Read IDs
   // ==========================================================================
 
+  // Without BUS_READS a read ID is a credit until its record is released.
+  // With it, at most BUS_READS reads are at the memory, each from its AR
+  // until its last beat, and the records may outnumber them.
+  localparam int unsigned CREDITS = (BUS_READS != 0) ? BUS_READS : READ_IDS;
+  localparam int unsigned USED_W = $clog2(READ_IDS + 1);
+
   logic [  READ_IDS-1:0] id_busy;
-  logic [ID_COUNT_W-1:0] ids_used;
+  logic [    USED_W-1:0] ids_used;
+  logic [ID_COUNT_W-1:0] reads_out;
   logic [ID_COUNT_W-1:0] limit;
   logic                  id_found;
   logic [ READ_ID_W-1:0] id_next;
@@ -107,14 +121,14 @@ module bsk_ar_issue
   always_comb begin
     if (rd_id_limit == '0) begin
       limit = ID_COUNT_W'(1);
-    end else if (32'(rd_id_limit) > READ_IDS) begin
-      limit = ID_COUNT_W'(READ_IDS);
+    end else if (32'(rd_id_limit) > CREDITS) begin
+      limit = ID_COUNT_W'(CREDITS);
     end else begin
       limit = ID_COUNT_W'(rd_id_limit);
     end
   end
 
-  assign ids_free = (ids_used >= limit) ? '0 : limit - ids_used;
+  assign ids_free = (!id_found || (reads_out >= limit)) ? '0 : limit - reads_out;
 
   always_comb begin
     id_found = 1'b0;
@@ -241,10 +255,10 @@ module bsk_ar_issue
     pick_stream = stream_of(pick_req.cluster);
   end
 
-  assign take = rst_n && pick_valid && ar_free && id_found && (ids_free != '0);
+  assign take = rst_n && pick_valid && ar_free && (ids_free != '0);
 
   assign ids_busy = id_busy;
-  assign ids_full = !id_found || (ids_free == '0);
+  assign ids_full = (ids_free == '0);
   assign rob_wait = !pick_valid && ((xlated_valid != '0) || direct_valid || fill_valid);
 
   assign fill_ready = take && take_fill;
@@ -292,8 +306,20 @@ module bsk_ar_issue
       if (id_free_valid) begin
         id_busy[id_free_id] <= 1'b0;
       end
-      ids_used <= ids_used + ID_COUNT_W'(take) - ID_COUNT_W'(id_free_valid);
+      ids_used <= ids_used + USED_W'(take) - USED_W'(id_free_valid);
     end
+  end
+
+  if (BUS_READS != 0) begin : g_bus_reads
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        reads_out <= '0;
+      end else begin
+        reads_out <= reads_out + ID_COUNT_W'(take) - ID_COUNT_W'(read_done_valid);
+      end
+    end
+  end else begin : g_record_reads
+    assign reads_out = ID_COUNT_W'(ids_used);
   end
 
   assign issue_valid        = take;
@@ -308,6 +334,36 @@ module bsk_ar_issue
   assign key_issued_run     = pick_req.run;
 
   // ==========================================================================
+  // AXI read IDs
+  // ==========================================================================
+
+  // The memory returns the reads of one AXI ID in issue order. Each stream's
+  // key reads take two IDs in turn and its value reads a third, so a stream's
+  // release order is never held by a younger burst of the same kind.
+  // Descriptors, queries and fills share the last ID. The read ID above
+  // stays the index of the burst's record.
+  logic [STREAMS-1:0] key_turn;
+  logic [ORDER_W-1:0] order_next;
+
+  always_comb begin
+    case (pick_req.kind)
+      CL_KEY:   order_next = ORDER_W'(3 * 32'(pick_stream)) + ORDER_W'(key_turn[stream_index(pick_stream)]);
+      CL_VALUE: order_next = ORDER_W'(3 * 32'(pick_stream) + 2);
+      default:  order_next = ORDER_W'(3 * STREAMS);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_turn <= '0;
+    end else if (take && (pick_req.kind == CL_KEY)) begin
+      key_turn[stream_index(pick_stream)] <= !key_turn[stream_index(pick_stream)];
+    end
+  end
+
+  assign issue_order = order_next;
+
+  // ==========================================================================
   // AR channel
   // ==========================================================================
 
@@ -320,6 +376,7 @@ module bsk_ar_issue
     logic [LEN_W-1:0]     len;
     client_e              kind;
     logic [STREAM_W-1:0]  stream;
+    logic [ORDER_W-1:0]   order;
   } ar_entry_t;
 
   ar_entry_t ar_next;
@@ -335,6 +392,7 @@ module bsk_ar_issue
     ar_next.len    = LEN_W'(pick_req.beats - REQ_BEATS_W'(1));
     ar_next.kind   = pick_req.kind;
     ar_next.stream = pick_stream;
+    ar_next.order  = order_next;
   end
 
   assign ar_free = !skid_valid;
@@ -381,5 +439,6 @@ module bsk_ar_issue
   assign m_axi_arlen   = ar_out.len;
   assign ar_kind       = ar_out.kind;
   assign ar_stream     = ar_out.stream;
+  assign ar_order      = ar_out.order;
 
 endmodule

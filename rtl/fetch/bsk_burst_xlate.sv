@@ -10,7 +10,8 @@ module bsk_burst_xlate
     parameter int unsigned RD_PORTS = 1,
     parameter int unsigned ENTRIES  = 8,
     parameter int unsigned DEPTH    = 8,
-    parameter int unsigned ISSUE_LANES    = 2 * CLUSTERS / RD_PORTS
+    parameter int unsigned ISSUE_LANES    = 2 * CLUSTERS / RD_PORTS,
+    parameter int unsigned READ_IDS       = RD_IDS
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,7 +27,7 @@ module bsk_burst_xlate
     // read IDs in use for the release of dropped ones
     input logic                     epoch_now,
     input logic [ISSUE_LANES/2-1:0] kept_clear,
-    input logic [       RD_IDS-1:0] ids_busy,
+    input logic [     READ_IDS-1:0] ids_busy,
 
     // Bursts from the splitter
     input  logic       in_valid,
@@ -402,7 +403,7 @@ module bsk_burst_xlate
   logic [        1:0][RELEASE_W-1:0]                   drop_owed;
   logic [        1:0][RELEASE_W-1:0]                   open_owed;
   logic [        1:0][RELEASE_W-1:0]                   closed_owed;
-  logic [ RD_IDS-1:0]                                  closed_ids;
+  logic [READ_IDS-1:0]                                  closed_ids;
   logic                                                closed_flush;
   logic                                                bank_close;
 

@@ -10,17 +10,24 @@ package bsk_fetch_pkg;
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned RUN_W = 6;
+  localparam int unsigned RUN_W = 7;
   localparam int unsigned RUNS = 1 << RUN_W;
   localparam int unsigned SECTOR_ID_W = OPEN_TILE_W + 2 + 4;
   localparam int unsigned TILE_SECTORS = PAGES_PER_TILE * SECTORS_PER_PLANE_MAX;
   localparam int unsigned SLOT_WORD_W = SLOTS_PER_BEAT_MAX * SB_SLOT_W;
   localparam int unsigned PAGE_OFFSET_W = 15;
   localparam int unsigned REQ_BEATS_W = 9;
+  localparam int unsigned BURST_BEATS_W = 5;
   localparam int unsigned RD_TAG_W = 16;
   localparam int unsigned STAGE_W = 5;
   localparam int unsigned XLATE_TAG_W = 8;
   localparam int unsigned ID_COUNT_W = 7;
+
+  // Burst records per port. A read takes one of the RD_IDS read credits
+  // until its last beat arrives and keeps its record until that beat leaves
+  // the reorder buffer, so records outnumber credits.
+  localparam int unsigned RD_RECORDS = 2 * RD_IDS;
+  localparam int unsigned RD_RECORD_W = $clog2(RD_RECORDS);
 
   // Reorder beats of port 0's first stream kept for block-table fills, one
   // for each fill the translator can have in flight
@@ -28,26 +35,40 @@ package bsk_fetch_pkg;
 
   // Planes a key request may run ahead of its sector's last scored plane,
   // by the plane requested. Chosen with the schedule model so that
-  // discarded beats stay under 5% of the job's key beats.
-  localparam int unsigned LOOKAHEAD_W = 2;
+  // discarded beats stay under 5% of the job's key beats. Lookahead for
+  // planes below DENSE_PLANES + 1 goes ahead of ready runs.
+  localparam int unsigned LOOKAHEAD_W = 4;
+  localparam int unsigned DENSE_PLANES = 2;
   localparam logic [15:0][LOOKAHEAD_W-1:0] LOOKAHEAD_DEPTH = {
-    2'd0,
-    2'd0,
-    2'd0,
-    2'd0,  // planes 15 to 12, not used
-    2'd2,
-    2'd2,
-    2'd2,
-    2'd2,  // planes 11 to 8
-    2'd1,
-    2'd1,
-    2'd1,
-    2'd0,  // planes 7 to 4
-    2'd0,
-    2'd0,
-    2'd0,
-    2'd0  // planes 3 to 0
+    4'd0,
+    4'd0,
+    4'd0,
+    4'd0,  // planes 15 to 12, not used
+    4'd2,
+    4'd2,
+    4'd2,
+    4'd2,  // planes 11 to 8
+    4'd1,
+    4'd1,
+    4'd1,
+    4'd0,  // planes 7 to 4
+    4'd0,
+    4'd2,
+    4'd1,
+    4'd0  // planes 3 to 0
   };
+
+  // Depth of a run whose sectors were all sure at their last scored plane
+  localparam logic [LOOKAHEAD_W-1:0] SURE_DEPTH = 4'd11;
+
+  // Sure lookahead goes ahead of ready runs while fewer reads than this are
+  // at the memory
+  localparam int unsigned SURE_FIRST_IDS = 16;
+
+  // Discard budget of the lookahead past the dense planes: DISCARD_SHARE / 64
+  // of the scored key beats, after the first DISCARD_START discarded beats
+  localparam int unsigned DISCARD_SHARE = 4;
+  localparam int unsigned DISCARD_START = 32;
 
   // ==========================================================================
   // Read clients
@@ -91,20 +112,20 @@ package bsk_fetch_pkg;
   // Burst record kept by read ID in the reorder buffer RAM. Kind and cluster
   // are held in flip-flops, so the word fits two 64-bit macro columns.
   typedef struct packed {
-    logic [ADDR_W-1:0]      addr;
-    logic [REQ_BEATS_W-1:0] beats;
-    logic [RD_TAG_W-1:0]    tag;
-    logic                   last;
-    logic [LPAGE_W-1:0]     lpage;
-    logic [RUN_W-1:0]       run;
-    logic [OPEN_TILE_W-1:0] tile;
-    logic [3:0]             sector;
-    logic [PLANE_W-1:0]     plane;
-    logic [STAGE_W-1:0]     stage;
-    logic                   lookahead;
-    logic                   h128;
-    logic                   translated;
-    logic                   epoch;
+    logic [ADDR_W-1:0]              addr;
+    logic [BURST_BEATS_W-1:0]       beats;
+    logic [RD_TAG_W-1:0]            tag;
+    logic                           last;
+    logic [LPAGE_W-1:0]             lpage;
+    logic [RUN_W-1:0]               run;
+    logic [OPEN_TILE_W-1:0]         tile;
+    logic [3:0]                     sector;
+    logic [PLANE_W-1:0]             plane;
+    logic [STAGE_W-1:0]             stage;
+    logic                           lookahead;
+    logic                           h128;
+    logic                           translated;
+    logic                           epoch;
   } burst_record_t;
 
   // Key run waiting for issue: sectors first .. first + count - 1 of one page

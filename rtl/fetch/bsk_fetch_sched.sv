@@ -153,6 +153,7 @@ module bsk_fetch_sched
   logic       [CLUSTERS-1:0][      RUN_W-1:0] key_issued_run;
   logic       [CLUSTERS-1:0]                  port_room;
   logic       [CLUSTERS-1:0]                  ids_scarce;
+  logic       [CLUSTERS-1:0]                  ids_idle;
   logic       [CLUSTERS-1:0]                  discard_valid;
   logic       [CLUSTERS-1:0][            4:0] discard_count;
   logic       [CLUSTERS-1:0]                  slot_rd_en;
@@ -183,12 +184,14 @@ module bsk_fetch_sched
         .key_issued_run    (key_issued_run[c]),
         .port_room         (port_room[c]),
         .ids_scarce        (ids_scarce[c]),
+        .ids_idle          (ids_idle[c]),
         .result_valid      (beat_result[c].valid),
         .result_run        (beat_result[c].run),
         .result_sector     (beat_result[c].run_sector),
         .result_plane      (beat_result[c].plane),
         .result_live       (beat_result[c].live),
         .result_finished   (beat_result[c].finished),
+        .result_sure       (beat_result[c].sure),
         .slot_free_count   (slot[c].free_count),
         .slot_reserve_valid(slot[c].reserve_valid),
         .slot_reserve_count(reserve_count),
@@ -518,6 +521,7 @@ module bsk_fetch_sched
       assign port_room[C]  = (port_ids_free[p] != '0)
                           && (port_rob_free[p][s] >= (ROB_IDX_W + 1)'(MAX_BURST_BEATS));
       assign ids_scarce[C] = (port_ids_free[p] < ID_COUNT_W'(SCARCE_IDS));
+      assign ids_idle[C]   = (port_ids_free[p] > ID_COUNT_W'(RD_IDS - SURE_FIRST_IDS));
     end
   end
 

@@ -13,7 +13,8 @@ module bsk_read_port
     parameter int unsigned AT_ENTRIES = 8,
     parameter int unsigned STREAMS    = CLUSTERS / RD_PORTS,
     parameter int unsigned STREAM_W   = $clog2(STREAMS > 1 ? STREAMS : 2),
-    parameter int unsigned SOURCES    = 1 + 3 * STREAMS
+    parameter int unsigned SOURCES    = 1 + 3 * STREAMS,
+    parameter int unsigned ORDER_W    = $clog2(3 * STREAMS + 1)
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -56,7 +57,10 @@ module bsk_read_port
     output logic [        2:0] m_axi_arprot,
     input  logic               m_axi_rvalid,
     output logic               m_axi_rready,
+    // verilator lint_off UNUSEDSIGNAL
+    // The port issues only the low AXI IDs, so the upper ID bits are zero.
     input  logic [RD_ID_W-1:0] m_axi_rid,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [ DATA_W-1:0] m_axi_rdata,
     input  logic [        1:0] m_axi_rresp,
 
@@ -109,13 +113,17 @@ module bsk_read_port
   logic       [SOURCES-1:0] skid_valid;
   logic       [SOURCES-1:0] skid_ready;
   fetch_req_t [SOURCES-1:0] skid_req;
+  logic       [SOURCES-1:0] source_open;
+  logic       [SOURCES-1:0] source_skid_ready;
+
+  assign source_ready = source_skid_ready & source_open;
 
   for (genvar i = 0; i < SOURCES; i++) begin : g_skid
     bsk_req_skid u_skid (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (source_valid[i]),
-        .in_ready (source_ready[i]),
+        .in_valid (source_valid[i] && source_open[i]),
+        .in_ready (source_skid_ready[i]),
         .in_req   (source_req[i]),
         .out_valid(skid_valid[i]),
         .out_ready(skid_ready[i]),
@@ -135,6 +143,42 @@ module bsk_read_port
       .out_ready(arb_ready),
       .out_req  (arb_req)
   );
+
+  // Value reads of a stream hold at most VALUE_CAP reorder beats, counted
+  // from the request until each beat leaves the reorder buffer, so key runs
+  // keep room in the release order. A request larger than the cap goes when
+  // nothing is held. The count is only a pacing hint: it restarts with each
+  // job, stops at zero and is ignored once the cluster halts, so beats of a
+  // dropped burst or of an earlier job cannot hold value requests back.
+  localparam int unsigned VALUE_CAP = 96;
+  localparam int unsigned HELD_W = $clog2(ROB_BEATS + 1) + 1;
+
+  logic [STREAMS-1:0][HELD_W-1:0] value_held;
+
+  always_comb begin
+    source_open = '1;
+    for (int s = 0; s < STREAMS; s++) begin
+      source_open[3+3*s] = halted[s*RD_PORTS+PORT] || (value_held[s] == '0)
+                        || (32'(value_held[s]) + 32'(source_req[3+3*s].beats) <= VALUE_CAP);
+    end
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_value_held
+    logic request;
+    logic release_beat;
+
+    assign request      = source_valid[3+3*s] && source_ready[3+3*s];
+    assign release_beat = out_valid[s] && out_ready[s] && (out_meta[s].kind == CL_VALUE);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || stream_job_start[s]) begin
+        value_held[s] <= '0;
+      end else begin
+        value_held[s] <= value_held[s] + (request ? HELD_W'(source_req[3+3*s].beats) : '0)
+                       - HELD_W'(release_beat && (value_held[s] != '0));
+      end
+    end
+  end
 
   // Requests taken from each stream's clients, up to three in a cycle
   for (genvar s = 0; s < STREAMS; s++) begin : g_take
@@ -183,14 +227,15 @@ module bsk_read_port
   logic                           epoch_release_valid;
   logic                           epoch_release_epoch;
   logic                           xl_lookup_busy;
-  logic         [     RD_IDS-1:0] ids_busy;
+  logic         [ RD_RECORDS-1:0] ids_busy;
   logic                           xl_occupied;
 
   bsk_burst_xlate #(
       .CLUSTERS(CLUSTERS),
       .RD_PORTS(RD_PORTS),
       .ENTRIES(AT_ENTRIES),
-      .ISSUE_LANES(ISSUE_LANES)
+      .ISSUE_LANES(ISSUE_LANES),
+      .READ_IDS(RD_RECORDS)
   ) u_xlate (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -249,24 +294,35 @@ module bsk_read_port
   client_e                    ar_kind;
   logic       [ STREAM_W-1:0] ar_stream;
   logic                       issue_valid;
-  logic       [  RD_ID_W-1:0] issue_id;
+  logic       [RD_RECORD_W-1:0] issue_id;
   fetch_req_t                 issue_req;
   logic                       issue_translated;
   logic                       issue_epoch;
   logic       [ STREAM_W-1:0] issue_stream;
   logic       [ROB_IDX_W-1:0] issue_rob_base;
   logic                       id_free_valid;
-  logic       [  RD_ID_W-1:0] id_free_id;
+  logic       [RD_RECORD_W-1:0] id_free_id;
   logic                       rob_free_valid;
   logic       [ STREAM_W-1:0] rob_free_stream;
   logic                       ids_full;
   logic                       rob_wait;
+  logic       [ ORDER_W-1:0] issue_order;
+  logic                      r_take;
+  logic                      r_final;
+  logic       [ ORDER_W-1:0] ar_order;
+  // verilator lint_off UNUSEDSIGNAL
+  // The record index of the read on the AR channel is kept for the checkers.
+  logic       [RD_RECORD_W-1:0] ar_read_id;
+  // verilator lint_on UNUSEDSIGNAL
 
   bsk_ar_issue #(
       .RD_PORTS    (RD_PORTS),
       .STREAMS     (STREAMS),
       .ISSUE_LANES (ISSUE_LANES),
-      .FILL_RESERVE((PORT == 0) ? FILL_BEATS : 0)
+      .FILL_RESERVE((PORT == 0) ? FILL_BEATS : 0),
+      .READ_IDS    (RD_RECORDS),
+      .BUS_READS   (RD_IDS),
+      .ORDER_W     (ORDER_W)
   ) u_issue (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -284,7 +340,7 @@ module bsk_read_port
       .xlated_xlate      (xlated_xlate),
       .m_axi_arvalid     (m_axi_arvalid),
       .m_axi_arready     (m_axi_arready),
-      .m_axi_arid        (m_axi_arid),
+      .m_axi_arid        (ar_read_id),
       .m_axi_araddr      (m_axi_araddr),
       .m_axi_arlen       (m_axi_arlen),
       .m_axi_arsize      (m_axi_arsize),
@@ -293,6 +349,7 @@ module bsk_read_port
       .m_axi_arprot      (m_axi_arprot),
       .ar_kind           (ar_kind),
       .ar_stream         (ar_stream),
+      .ar_order          (ar_order),
       .issue_valid       (issue_valid),
       .issue_id          (issue_id),
       .issue_req         (issue_req),
@@ -300,10 +357,12 @@ module bsk_read_port
       .issue_epoch       (issue_epoch),
       .issue_stream      (issue_stream),
       .issue_rob_base    (issue_rob_base),
+      .issue_order       (issue_order),
       .id_free_valid     (id_free_valid),
       .id_free_id        (id_free_id),
       .rob_free_valid    (rob_free_valid),
       .rob_free_stream   (rob_free_stream),
+      .read_done_valid   (r_take && r_final),
       .key_issued_valid  (key_issued_valid),
       .key_issued_cluster(key_issued_cluster),
       .key_issued_run    (key_issued_run),
@@ -313,6 +372,77 @@ module bsk_read_port
       .rob_wait          (rob_wait),
       .ids_busy          (ids_busy)
   );
+
+  assign m_axi_arid = RD_ID_W'(ar_order);
+
+  // ==========================================================================
+  // Read order by AXI ID
+  // ==========================================================================
+
+  // Reads of one AXI ID are kept as a list of read IDs in issue order, so
+  // each R beat takes the read ID at the head of its AXI ID's list
+  localparam int unsigned ORDERS = 1 << ORDER_W;
+
+  logic [RD_RECORDS-1:0][RD_RECORD_W-1:0] order_link;
+  logic [RD_RECORDS-1:0][            3:0] order_len;
+  logic [    ORDERS-1:0][RD_RECORD_W-1:0] order_head;
+  logic [    ORDERS-1:0][RD_RECORD_W-1:0] order_tail;
+  logic [ ORDERS-1:0][           3:0] order_head_len;
+  logic [ ORDERS-1:0][           3:0] order_beat;
+  logic [ ORDERS-1:0][ID_COUNT_W-1:0] order_count;
+  logic [ ORDER_W-1:0]                r_order;
+  logic [RD_RECORD_W-1:0]             r_read_id;
+  logic [           3:0]              issue_len;
+
+  assign r_order   = ORDER_W'(m_axi_rid);
+  assign r_take    = m_axi_rvalid && m_axi_rready;
+  assign r_read_id = order_head[r_order];
+  assign r_final   = (order_beat[r_order] == order_head_len[r_order]);
+  assign issue_len = 4'(issue_req.beats - REQ_BEATS_W'(1));
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      order_len[issue_id] <= issue_len;
+    end
+    for (int a = 0; a < ORDERS; a++) begin
+      if (issue_valid && (issue_order == ORDER_W'(a)) && (order_count[a] != '0)) begin
+        order_link[order_tail[a]] <= issue_id;
+      end
+    end
+  end
+
+  for (genvar a = 0; a < ORDERS; a++) begin : g_order
+    logic push;
+    logic pop;
+
+    assign push = issue_valid && (issue_order == ORDER_W'(a));
+    assign pop  = r_take && r_final && (r_order == ORDER_W'(a));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        order_count[a] <= '0;
+        order_beat[a]  <= '0;
+      end else begin
+        order_count[a] <= order_count[a] + ID_COUNT_W'(push) - ID_COUNT_W'(pop);
+        if (r_take && (r_order == ORDER_W'(a))) begin
+          order_beat[a] <= r_final ? 4'd0 : order_beat[a] + 4'd1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        order_tail[a] <= issue_id;
+      end
+      if (push && ((order_count[a] == '0) || (pop && (order_count[a] == ID_COUNT_W'(1))))) begin
+        order_head[a]     <= issue_id;
+        order_head_len[a] <= issue_len;
+      end else if (pop) begin
+        order_head[a]     <= order_link[order_head[a]];
+        order_head_len[a] <= order_len[order_link[order_head[a]]];
+      end
+    end
+  end
 
   // ==========================================================================
   // Reorder buffer
@@ -326,13 +456,14 @@ module bsk_read_port
   bsk_rob #(
       .GROUP   (GROUP),
       .STREAMS (STREAMS),
-      .STREAM_W(STREAM_W)
+      .STREAM_W(STREAM_W),
+      .READ_IDS(RD_RECORDS)
   ) u_rob (
       .clk                (clk),
       .rst_n              (rst_n),
       .m_axi_rvalid       (m_axi_rvalid),
       .m_axi_rready       (m_axi_rready),
-      .m_axi_rid          (m_axi_rid),
+      .m_axi_rid          (r_read_id),
       .m_axi_rdata        (m_axi_rdata),
       .m_axi_rresp        (m_axi_rresp),
       .issue_valid        (issue_valid),

@@ -103,7 +103,7 @@ module bsk_rob
   always_comb begin
     issue_record            = '0;
     issue_record.addr       = issue_req.addr;
-    issue_record.beats      = issue_req.beats;
+    issue_record.beats      = BURST_BEATS_W'(issue_req.beats);
     issue_record.tag        = issue_req.tag;
     issue_record.last       = issue_req.last;
     issue_record.lpage      = issue_req.lpage;
@@ -441,7 +441,7 @@ module bsk_rob
 
   assign rec       = burst_record_t'(record_word);
   assign rec_kind  = id_kind[rec_id];
-  assign rec_final = (REQ_BEATS_W'(rec_index) == rec.beats - REQ_BEATS_W'(1));
+  assign rec_final = (BURST_BEATS_W'(rec_index) == rec.beats - BURST_BEATS_W'(1));
 
   always_comb begin
     logic [PLANE_W:0] plane_sum;

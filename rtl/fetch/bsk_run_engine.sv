@@ -31,6 +31,7 @@ module bsk_run_engine
     input  logic       [RUN_W-1:0] key_issued_run,
     input  logic                   port_room,
     input  logic                   ids_scarce,
+    input  logic                   ids_idle,
 
     // Scored beats
     input logic               result_valid,
@@ -42,6 +43,7 @@ module bsk_run_engine
     // verilator lint_on UNUSEDSIGNAL
     input logic               result_live,
     input logic               result_finished,
+    input logic               result_sure,
 
     // Scoreboard slots
     input  logic [  SB_SLOT_W:0] slot_free_count,
@@ -178,16 +180,20 @@ module bsk_run_engine
   // ==========================================================================
 
   ready_run_t split_run;
+  logic       split_sure;
   ready_run_t push_run;
   logic       push_valid;
+  logic       push_sure;
   logic       pool_any;
   ready_run_t pool_pick_run;
+  logic       pool_pick_sure;
   logic       pool_take;
   logic       pool_drained;
 
   assign gen_push   = gen_valid && !split_push;
   assign push_valid = split_push || gen_push;
   assign push_run   = split_push ? split_run : gen_run;
+  assign push_sure  = split_push && split_sure;
 
   bsk_run_pool u_pool (
       .clk          (clk),
@@ -195,10 +201,12 @@ module bsk_run_engine
       .flush        (flush),
       .push_valid   (push_valid),
       .push_run     (push_run),
+      .push_sure    (push_sure),
       .tile_head    (tile_head),
       .ids_scarce   (ids_scarce),
       .pool_any     (pool_any),
       .pool_pick_run(pool_pick_run),
+      .pool_pick_sure(pool_pick_sure),
       .pool_take    (pool_take),
       .drained      (pool_drained)
   );
@@ -210,11 +218,14 @@ module bsk_run_engine
   logic       [ RUNS-1:0]                            run_valid;
   logic       [ RUNS-1:0]                            run_issued;
   logic       [ RUNS-1:0]                            run_has_child;
+  logic       [ RUNS-1:0]                            run_sure;
   logic       [ RUNS-1:0][          LOOKAHEAD_W-1:0] run_depth;
+  logic       [ RUNS-1:0][          LOOKAHEAD_W-1:0] run_limit;
   ready_run_t [ RUNS-1:0]                            run_info;
   logic       [ RUNS-1:0][            PENDING_W-1:0] run_pending;
   logic       [ RUNS-1:0][SECTORS_PER_PLANE_MAX-1:0] run_live;
   logic       [ RUNS-1:0][SECTORS_PER_PLANE_MAX-1:0] run_fin;
+  logic       [ RUNS-1:0][SECTORS_PER_PLANE_MAX-1:0] run_sure_sectors;
 
   logic                                              load;
   logic                                              load_lookahead;
@@ -239,68 +250,144 @@ module bsk_run_engine
     end
   end
 
-  // Lookahead candidate, found one cycle ahead and checked again at load. A
+  // Discard budget. Lookahead past plane DENSE_PLANES is made only while the
+  // job's discarded lookahead beats, with half the slots of such lookahead
+  // still in flight, stay under DISCARD_SHARE / 64 of its scored key beats
+  // plus a start allowance. Discards are counted when the parent run
+  // completes, so the slots in flight stand in for the ones not yet known.
+  localparam int unsigned BUDGET_W = 24;
+
+  logic [BUDGET_W-1:0] scored_slots;
+  logic [BUDGET_W-1:0] discarded_slots;
+  logic [BUDGET_W-1:0] extended_slots;
+  logic                over_budget;
+  logic [    RUNS-1:0] run_extended;
+  logic                load_extended;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      scored_slots    <= '0;
+      discarded_slots <= '0;
+      extended_slots  <= '0;
+      over_budget     <= 1'b0;
+    end else begin
+      if (result_valid && job_active) begin
+        scored_slots <= scored_slots + BUDGET_W'(1);
+      end
+      if (discard_valid) begin
+        discarded_slots <= discarded_slots + (BUDGET_W'(discard_count) << sps_shift);
+      end
+      extended_slots <= extended_slots
+                      + (load_extended ? (BUDGET_W'(load_info.count) << sps_shift) : '0)
+                      - BUDGET_W'(result_valid && job_active && run_extended[result_run]);
+      over_budget <= ((discarded_slots << 7) + (extended_slots << 6))
+                  >= ((BUDGET_W'(DISCARD_SHARE) * scored_slots + (BUDGET_W'(DISCARD_START) << 6)) << 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      run_extended <= '0;
+    end else if (load) begin
+      run_extended[load_run] <= load_extended;
+    end
+  end
+
+  // Lookahead candidates, found one cycle ahead and checked again at load. A
   // run may have a lookahead child while the child's plane allows one more
-  // plane in flight than the run itself has.
+  // plane in flight than the run itself has. Children at planes 1 and 2 are
+  // dense, because few sectors die before plane 3, and they go ahead of
+  // ready runs, as do those of sure runs while few reads are at the memory.
+  // Other children wait until no run is ready.
   logic [ RUNS-1:0] la_eligible;
+  logic [ RUNS-1:0] dense_eligible;
   logic             la_found;
   logic [RUN_W-1:0] la_index;
+  logic             dense_found;
+  logic [RUN_W-1:0] dense_index;
   logic             la_cand_valid;
   logic [RUN_W-1:0] la_cand;
   logic             la_cand_ok;
+  logic             dense_cand_valid;
+  logic [RUN_W-1:0] dense_cand;
+  logic             dense_cand_ok;
 
   always_comb begin
     for (int i = 0; i < RUNS; i++) begin
+      run_limit[i] = run_sure[i] ? SURE_DEPTH : DEPTH_TABLE[run_info[i].plane+PLANE_W'(1)];
+      if (over_budget && (run_info[i].plane >= PLANE_W'(DENSE_PLANES))) begin
+        run_limit[i] = '0;
+      end
       la_eligible[i] = run_valid[i] && run_issued[i] && !run_has_child[i]
                     && (run_pending[i] != '0)
                     && (run_info[i].plane != PLANE_W'(PLANES - 1))
-                    && (run_depth[i] < DEPTH_TABLE[run_info[i].plane+PLANE_W'(1)]);
+                    && (run_depth[i] < run_limit[i]);
+      dense_eligible[i] = la_eligible[i]
+                       && ((run_info[i].plane < PLANE_W'(DENSE_PLANES)) || (run_sure[i] && ids_idle));
     end
-    la_found = 1'b0;
-    la_index = '0;
+    la_found    = 1'b0;
+    la_index    = '0;
+    dense_found = 1'b0;
+    dense_index = '0;
     for (int i = RUNS - 1; i >= 0; i--) begin
       if (la_eligible[i]) begin
         la_found = 1'b1;
         la_index = RUN_W'(i);
+      end
+      if (dense_eligible[i]) begin
+        dense_found = 1'b1;
+        dense_index = RUN_W'(i);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      la_cand_valid <= 1'b0;
-      la_cand       <= '0;
+      la_cand_valid    <= 1'b0;
+      la_cand          <= '0;
+      dense_cand_valid <= 1'b0;
+      dense_cand       <= '0;
     end else begin
-      la_cand_valid <= la_found;
-      la_cand       <= la_index;
+      la_cand_valid    <= la_found;
+      la_cand          <= la_index;
+      dense_cand_valid <= dense_found;
+      dense_cand       <= dense_index;
     end
   end
 
-  assign la_cand_ok = la_cand_valid && la_eligible[la_cand];
+  assign la_cand_ok    = la_cand_valid && la_eligible[la_cand];
+  assign dense_cand_ok = dense_cand_valid && dense_eligible[dense_cand];
 
   // Output register towards the port
-  logic out_free;
+  logic             out_free;
+  logic             load_room;
+  logic             dense_take;
+  logic [RUN_W-1:0] load_parent;
 
-  assign out_free  = !key_valid || key_ready;
-  assign pool_take = out_free && pool_any && run_free_any && job_active && !halt;
+  assign out_free   = !key_valid || key_ready;
+  assign load_room  = out_free && run_free_any && job_active && !halt;
+  assign dense_take = load_room && lookahead_enable && port_room && dense_cand_ok;
+  assign pool_take  = load_room && pool_any && !dense_take;
 
   always_comb begin
     load           = 1'b0;
     load_lookahead = 1'b0;
+    load_parent    = dense_take ? dense_cand : la_cand;
     load_info      = pool_pick_run;
-    if (pool_take) begin
-      load = 1'b1;
-    end else if (out_free && run_free_any && job_active && !halt && lookahead_enable
-                 && port_room && la_cand_ok && pool_drained && !gen_valid
-                 && completions_idle) begin
+    if (dense_take || (!pool_take && load_room && lookahead_enable
+                       && port_room && la_cand_ok && pool_drained && !gen_valid
+                       && completions_idle)) begin
       load            = 1'b1;
       load_lookahead  = 1'b1;
-      load_info       = run_info[la_cand];
-      load_info.plane = run_info[la_cand].plane + PLANE_W'(1);
+      load_info       = run_info[load_parent];
+      load_info.plane = run_info[load_parent].plane + PLANE_W'(1);
+    end else if (pool_take) begin
+      load = 1'b1;
     end
   end
 
   assign load_run = run_free_index;
+  assign load_extended = load && load_lookahead && (load_info.plane > PLANE_W'(DENSE_PLANES));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -337,6 +424,7 @@ module bsk_run_engine
       run_valid     <= '0;
       run_issued    <= '0;
       run_has_child <= '0;
+      run_sure      <= '0;
       run_depth     <= '0;
     end else begin
       if (key_issued_valid) begin
@@ -351,9 +439,10 @@ module bsk_run_engine
         run_valid[load_run]     <= 1'b1;
         run_issued[load_run]    <= 1'b0;
         run_has_child[load_run] <= 1'b0;
-        run_depth[load_run]     <= load_lookahead ? run_depth[la_cand] + LOOKAHEAD_W'(1) : '0;
+        run_depth[load_run]     <= load_lookahead ? run_depth[load_parent] + LOOKAHEAD_W'(1) : '0;
+        run_sure[load_run]      <= load_lookahead ? run_sure[load_parent] : pool_pick_sure;
         if (load_lookahead) begin
-          run_has_child[la_cand] <= 1'b1;
+          run_has_child[load_parent] <= 1'b1;
         end
       end
     end
@@ -373,9 +462,10 @@ module bsk_run_engine
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      run_pending <= '0;
-      run_live    <= '0;
-      run_fin     <= '0;
+      run_pending      <= '0;
+      run_live         <= '0;
+      run_fin          <= '0;
+      run_sure_sectors <= '0;
     end else begin
       if (result_valid && job_active) begin
         run_pending[result_run] <= result_pending_next;
@@ -385,11 +475,15 @@ module bsk_run_engine
         if (result_finished) begin
           run_fin[result_run][result_sector] <= 1'b1;
         end
+        if (result_sure) begin
+          run_sure_sectors[result_run][result_sector] <= 1'b1;
+        end
       end
       if (load) begin
         run_pending[load_run] <= PENDING_W'(load_info.count) << sps_shift;
         run_live[load_run]    <= '0;
         run_fin[load_run]     <= '0;
+        run_sure_sectors[load_run] <= '0;
       end
     end
   end
@@ -409,6 +503,7 @@ module bsk_run_engine
   ready_run_t                                        done_info;
   logic       [SECTORS_PER_PLANE_MAX-1:0]            done_live;
   logic       [SECTORS_PER_PLANE_MAX-1:0]            done_fin;
+  logic       [SECTORS_PER_PLANE_MAX-1:0]            done_sure;
   logic                                              done_child;
 
   assign completions_idle = (done_count == '0) && !done_valid && !split_busy;
@@ -453,12 +548,14 @@ module bsk_run_engine
       done_info  <= run_info[done_fifo[done_rd_ptr]];
       done_live  <= run_live[done_fifo[done_rd_ptr]];
       done_fin   <= run_fin[done_fifo[done_rd_ptr]];
+      done_sure  <= run_sure_sectors[done_fifo[done_rd_ptr]];
       done_child <= run_has_child[done_fifo[done_rd_ptr]];
     end
   end
 
   // Split the surviving sectors of a run into next-plane runs, one a cycle
   logic [SECTORS_PER_PLANE_MAX-1:0] split_mask;
+  logic [SECTORS_PER_PLANE_MAX-1:0] split_sure_mask;
   logic [          OPEN_TILE_W-1:0] split_tile;
   logic [                      1:0] split_page;
   logic [                      3:0] split_first;
@@ -537,11 +634,13 @@ module bsk_run_engine
   assign split_run.first = split_first + split_lead;
   assign split_run.count = split_len;
   assign split_run.plane = split_plane;
+  assign split_sure      = (split_clear & ~split_sure_mask) == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       split_busy  <= 1'b0;
       split_mask  <= '0;
+      split_sure_mask <= '0;
       split_tile  <= '0;
       split_page  <= '0;
       split_first <= '0;
@@ -556,6 +655,7 @@ module bsk_run_engine
       if (done_pop && !done_child && (done_cont != '0)) begin
         split_busy  <= 1'b1;
         split_mask  <= done_cont;
+        split_sure_mask <= done_sure;
         split_tile  <= done_info.tile;
         split_page  <= done_info.page;
         split_first <= done_info.first;

@@ -13,6 +13,7 @@ module bsk_run_pool
     // Runs entering the queue
     input logic       push_valid,
     input ready_run_t push_run,
+    input logic       push_sure,
 
     // Selection order
     input logic [OPEN_TILE_W-1:0] tile_head,
@@ -21,6 +22,7 @@ module bsk_run_pool
     // Selected run, removed on pool_take
     output logic       pool_any,
     output ready_run_t pool_pick_run,
+    output logic       pool_pick_sure,
     input  logic       pool_take,
     output logic       drained
 );
@@ -41,19 +43,20 @@ module bsk_run_pool
   logic       [  READY_PTR_W:0] ready_count;
   logic                         ready_pop;
   ready_run_t                   ready_rd_data;
+  logic                         ready_rd_sure;
   logic                         ready_rd_pending;
 
   bsk_ram_1r1w #(
-      .WIDTH($bits(ready_run_t)),
+      .WIDTH($bits(ready_run_t) + 1),
       .DEPTH(READY_DEPTH)
   ) u_ready_runs (
       .clk    (clk),
       .wr_en  (push_valid),
       .wr_addr(ready_wr_ptr),
-      .wr_data(push_run),
+      .wr_data({push_sure, push_run}),
       .rd_en  (ready_pop),
       .rd_addr(ready_rd_ptr),
-      .rd_data(ready_rd_data)
+      .rd_data({ready_rd_sure, ready_rd_data})
   );
 
   // ==========================================================================
@@ -62,6 +65,7 @@ module bsk_run_pool
 
   logic       [        POOL-1:0] pool_valid;
   ready_run_t [        POOL-1:0] pool_run;
+  logic       [        POOL-1:0] pool_sure;
   logic       [POOL_COUNT_W-1:0] pool_used;
   logic       [      POOL_W-1:0] pool_pick;
   logic       [      POOL_W-1:0] pool_free_index;
@@ -108,7 +112,8 @@ module bsk_run_pool
 
   always_ff @(posedge clk) begin
     if (ready_rd_pending) begin
-      pool_run[pool_free_index] <= ready_rd_data;
+      pool_run[pool_free_index]  <= ready_rd_data;
+      pool_sure[pool_free_index] <= ready_rd_sure;
     end
   end
 
@@ -160,7 +165,8 @@ module bsk_run_pool
     pool_pick = node_index[1];
   end
 
-  assign pool_pick_run = pool_run[pool_pick];
+  assign pool_pick_run  = pool_run[pool_pick];
+  assign pool_pick_sure = pool_sure[pool_pick];
   assign drained       = !pool_any && (ready_count == '0) && !ready_rd_pending;
 
 endmodule

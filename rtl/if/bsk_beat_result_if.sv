@@ -5,7 +5,7 @@
 interface bsk_beat_result_if
   import bsk_pkg::*;
 #(
-  parameter int unsigned RUN_W = 6
+  parameter int unsigned RUN_W = 7
 ) ();
 
   logic                 valid;
@@ -14,16 +14,17 @@ interface bsk_beat_result_if
   logic [PLANE_W-1:0]   plane;
   logic                 live;
   logic                 finished;
+  logic                 sure;
   logic                 lookahead;
 
   modport lanes(
     output valid, output run, output run_sector, output plane, output live,
-    output finished, output lookahead
+    output finished, output sure, output lookahead
   );
 
   modport sched(
     input valid, input run, input run_sector, input plane, input live,
-    input finished, input lookahead
+    input finished, input sure, input lookahead
   );
 
 endinterface

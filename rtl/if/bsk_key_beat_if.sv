@@ -5,7 +5,7 @@
 interface bsk_key_beat_if
   import bsk_pkg::*;
 #(
-  parameter int unsigned RUN_W = 6
+  parameter int unsigned RUN_W = 7
 ) ();
 
   logic                                      valid;

@@ -22,7 +22,7 @@ module bsk_lane_array
     parameter int unsigned GROUP = 8,
     parameter int unsigned H_MAX = 128,
     parameter int unsigned KBITS = KEY_BITS,
-    parameter int unsigned RUN_W = 6
+    parameter int unsigned RUN_W = 7
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -458,7 +458,9 @@ module bsk_lane_array
   // applied here.
   logic [LANES-1:0] live_in_5;
   logic [LANES-1:0] pruned_5;
+  logic [LANES-1:0] sure_5;
   logic [LANES-1:0] live_in_6;
+  logic [LANES-1:0] sure_6;
   logic signed [BOUND_W-1:0] lower_6[LANES];
 
   always_comb begin
@@ -470,6 +472,13 @@ module bsk_lane_array
     for (int lane = 0; lane < LANES; lane++) begin
       pruned_5[lane] = eta_valid_5[lane%GROUP] && (THR_W'(upper_5[lane]) < eta_5[lane%GROUP]);
     end
+    // A pair is sure when its lower bound has reached its tile's threshold,
+    // so the scheduler may fetch its sector further ahead. A query without a
+    // threshold yet gives no sure pair.
+    for (int lane = 0; lane < LANES; lane++) begin
+      sure_5[lane] = live_in_5[lane] && eta_valid_5[lane%GROUP]
+                  && (THR_W'(lower_5[lane]) >= eta_5[lane%GROUP]);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -477,6 +486,7 @@ module bsk_lane_array
       if (lane_advance[lane/SB_STALL_LANES]) begin
         live_in_6[lane]  <= live_in_5[lane];
         live_out_6[lane] <= live_in_5[lane] && !pruned_5[lane];
+        sure_6[lane]     <= sure_5[lane];
         score_6[lane]    <= score_5[lane];
         lower_6[lane]    <= lower_5[lane];
       end
@@ -501,9 +511,11 @@ module bsk_lane_array
   logic signed [BOUND_W-1:0] pair_bound_7  [   GROUP] [HALF_TPS];
   logic        [  GROUP-1:0] pair_present_7[HALF_TPS];
   logic                      slot_live_7;
+  logic                      slot_sure_7;
   logic signed [BOUND_W-1:0] bound_8       [   GROUP];
   logic        [  GROUP-1:0] present_8;
   logic                      slot_live_8;
+  logic                      slot_sure_8;
 
   always_ff @(posedge clk) begin
     if (shared_advance) begin
@@ -527,6 +539,7 @@ module bsk_lane_array
         end
       end
       slot_live_7 <= (live_out_6 != '0);
+      slot_sure_7 <= (sure_6 != '0);
     end
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane_advance[lane/SB_STALL_LANES]) begin
@@ -554,6 +567,7 @@ module bsk_lane_array
         present_8[query_index] <= found;
       end
       slot_live_8 <= slot_live_7;
+      slot_sure_8 <= slot_sure_7;
     end
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane_advance[lane/SB_STALL_LANES]) begin
@@ -583,6 +597,7 @@ module bsk_lane_array
   assign beat_result.plane      = stage_item[8].plane;
   assign beat_result.live       = slot_live_8;
   assign beat_result.finished   = slot_live_8 && (stage_item[8].plane == PLANE_W'(LAST_PLANE));
+  assign beat_result.sure       = slot_sure_8;
   assign beat_result.lookahead  = stage_item[8].lookahead;
 
 endmodule

@@ -9,7 +9,7 @@ module bsk_lane_core
     parameter int unsigned GROUP = 8,
     parameter int unsigned H_MAX = 128,
     parameter int unsigned KBITS = KEY_BITS,
-    parameter int unsigned RUN_W = 6
+    parameter int unsigned RUN_W = 7
 ) (
     input  logic                          clk,
     input  logic                          rst_n,

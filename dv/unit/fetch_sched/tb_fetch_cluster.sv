@@ -193,6 +193,8 @@ module tb_fetch_cluster
   int last_fetched  [int];
   int last_scored   [int];
   int root_plane    [int];
+  // Planes at which a sector was reported sure, one bit per plane
+  int sure_planes   [int];
   bit tail_ahead    [int];
 
   task automatic pool_reset();
@@ -516,11 +518,19 @@ module tb_fetch_cluster
         result_t r;
         r = results.pop_front();
         beat_result.valid      <= 1'b1;
-        beat_result.run        <= 6'(r.run);
+        beat_result.run        <= 7'(r.run);
         beat_result.run_sector <= 4'(r.run_sector);
         beat_result.plane      <= 4'(r.plane);
         beat_result.live       <= r.live;
         beat_result.finished   <= r.finished;
+        begin
+          bit sure;
+          sure = r.live && (r.plane < 3 || $urandom_range(99, 0) < 40);
+          beat_result.sure <= sure;
+          if (sure && sure_planes.exists(r.token_base)) begin
+            sure_planes[r.token_base] |= 1 << r.plane;
+          end
+        end
         beat_result.lookahead  <= r.lookahead;
         slot_inflight[r.slot]--;
         if (r.plane > last_scored[r.token_base]) last_scored[r.token_base] = r.plane;
@@ -564,6 +574,7 @@ module tb_fetch_cluster
       end
       last_scored[tb] = -1;
       root_plane[tb]  = 0;
+      sure_planes[tb] = 0;
     end else begin
       if (!last_fetched.exists(tb) || last_fetched[tb] != plane - 1) begin
         $error("cluster %0d: plane %0d of token %0d fetched out of order", CLUSTER, plane, tb);
@@ -571,11 +582,18 @@ module tb_fetch_cluster
       if (key_beat.lookahead) begin
         if (!settings.lookahead) $error("cluster %0d: lookahead beat with lookahead off", CLUSTER);
         // A lookahead runs at most the depth of its plane ahead of the last
-        // run requested after a scored plane
-        if (plane - root_plane[tb] > int'(bsk_fetch_pkg::LOOKAHEAD_DEPTH[plane])) begin
-          $error("cluster %0d: plane %0d of token %0d requested %0d planes ahead, depth %0d",
-                 CLUSTER, plane, tb, plane - root_plane[tb],
-                 bsk_fetch_pkg::LOOKAHEAD_DEPTH[plane]);
+        // run requested after a scored plane, or further when that plane
+        // found the sector sure
+        begin
+          int depth;
+          depth = int'(bsk_fetch_pkg::LOOKAHEAD_DEPTH[plane]);
+          if (root_plane[tb] > 0 && sure_planes[tb][root_plane[tb]-1]) begin
+            depth = int'(bsk_fetch_pkg::SURE_DEPTH);
+          end
+          if (plane - root_plane[tb] > depth) begin
+            $error("cluster %0d: plane %0d of token %0d requested %0d planes ahead, depth %0d",
+                   CLUSTER, plane, tb, plane - root_plane[tb], depth);
+          end
         end
         if (plane - root_plane[tb] >= 2) begin
           tail_ahead[tb] = 1'b1;
@@ -786,6 +804,7 @@ module tb_fetch_cluster
     last_fetched.delete();
     last_scored.delete();
     root_plane.delete();
+    sure_planes.delete();
     tail_ahead.delete();
     sector_slots.delete();
     for (int tb = 0; tb < int'(cfg_visible); tb += cfg_tokens_per_sector) begin

@@ -361,18 +361,24 @@ module tb_fetch_env
   int unsigned latency_min;
   int unsigned latency_max;
 
+  // Reads of one ID return in issue order; reads of different IDs may pass
+  // each other and interleave
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_memory
-    longint burst_addr    [64];
-    int     burst_beats   [64];
-    int     burst_sent    [64];
-    longint burst_due     [64];
-    bit     id_outstanding[64];
-    int     last_id;
+    typedef struct {
+      int     id;
+      longint addr;
+      int     beats;
+      int     sent;
+      longint due;
+    } read_t;
+
+    read_t reads[$];
+    int    current;
 
     always @(posedge clk) begin
       if (!rst_n) begin
-        for (int i = 0; i < 64; i++) id_outstanding[i] = 1'b0;
-        last_id = 0;
+        reads.delete();
+        current = -1;
         m_axi_arready[p] <= 1'b0;
         m_axi_rvalid[p]  <= 1'b0;
         m_axi_rid[p]     <= '0;
@@ -382,56 +388,63 @@ module tb_fetch_env
       end else begin
         // Address channel
         if (m_axi_arvalid[p] && m_axi_arready[p]) begin
-          int     id;
-          longint addr;
-          int     beats;
-          id    = int'(m_axi_arid[p]);
-          addr  = longint'(m_axi_araddr[p]);
-          beats = int'(m_axi_arlen[p]) + 1;
+          read_t read;
+          read.id    = int'(m_axi_arid[p]);
+          read.addr  = longint'(m_axi_araddr[p]);
+          read.beats = int'(m_axi_arlen[p]) + 1;
+          read.sent  = 0;
+          read.due   = cycle + $urandom_range(latency_max, latency_min);
           if (m_axi_arsize[p] != 3'd6 || m_axi_arburst[p] != 2'b01) begin
             $error("port %0d: AR with size %0d burst %0d", p, m_axi_arsize[p], m_axi_arburst[p]);
           end
-          if (beats > 16) $error("port %0d: AR of %0d beats", p, beats);
-          if (addr % 64 != 0) $error("port %0d: AR address %h not aligned", p, addr);
-          if ((addr % 4096) + beats * 64 > 4096) begin
-            $error("port %0d: AR at %h of %0d beats crosses 4 KiB", p, addr, beats);
+          if (read.beats > 16) $error("port %0d: AR of %0d beats", p, read.beats);
+          if (read.addr % 64 != 0) $error("port %0d: AR address %h not aligned", p, read.addr);
+          if ((read.addr % 4096) + read.beats * 64 > 4096) begin
+            $error("port %0d: AR at %h of %0d beats crosses 4 KiB", p, read.addr, read.beats);
           end
-          if (id_outstanding[id]) $error("port %0d: AR reuses outstanding ID %0d", p, id);
-          id_outstanding[id] = 1'b1;
-          burst_addr[id]     = addr;
-          burst_beats[id]    = beats;
-          burst_sent[id]     = 0;
-          burst_due[id]      = cycle + $urandom_range(latency_max, latency_min);
+          if (reads.size() >= RD_IDS) $error("port %0d: AR beyond %0d reads outstanding", p, RD_IDS);
+          reads.push_back(read);
         end
         m_axi_arready[p] <= (perf_mode || $urandom_range(99, 0) < 75);
 
-        // Data channel: any due burst may go next, one beat a cycle. The
-        // bandwidth case returns bursts whole, oldest first.
+        // Data channel: the oldest due read of each ID may go next, one beat
+        // a cycle. The bandwidth case returns reads whole, oldest first.
         if (m_axi_rvalid[p] && !m_axi_rready[p]) $error("port %0d: RREADY low", p);
         m_axi_rvalid[p] <= 1'b0;
         if (perf_mode || $urandom_range(99, 0) < 92) begin
           int pick[$];
+          bit seen[int];
           pick.delete();
-          for (int i = 0; i < 64; i++) begin
-            if (id_outstanding[i] && burst_due[i] <= cycle) pick.push_back(i);
+          seen.delete();
+          foreach (reads[i]) begin
+            if (!seen.exists(reads[i].id)) begin
+              seen[reads[i].id] = 1;
+              if (reads[i].due <= cycle) pick.push_back(i);
+            end
           end
           if (pick.size() != 0) begin
-            int     id;
+            int     n;
             longint addr;
-            id = pick[$urandom_range(pick.size()-1, 0)];
+            n = pick[$urandom_range(pick.size()-1, 0)];
             if (perf_mode) begin
-              foreach (pick[i]) if (burst_due[pick[i]] < burst_due[id]) id = pick[i];
-              if (burst_sent[last_id] != 0 && id_outstanding[last_id]) id = last_id;
-              last_id = id;
+              n = pick[0];
+              foreach (pick[i]) if (reads[pick[i]].due < reads[n].due) n = pick[i];
+              if (current >= 0) begin
+                foreach (reads[i]) if (reads[i].sent != 0 && reads[i].id == current) n = i;
+              end
             end
-            addr = burst_addr[id] + 64 * burst_sent[id];
+            addr = reads[n].addr + 64 * reads[n].sent;
             m_axi_rvalid[p] <= 1'b1;
-            m_axi_rid[p]    <= 6'(id);
+            m_axi_rid[p]    <= 6'(reads[n].id);
             m_axi_rdata[p]  <= memory_beat(addr);
             m_axi_rresp[p]  <= error_at(addr) ? AXI_SLVERR : AXI_OKAY;
-            m_axi_rlast[p]  <= (burst_sent[id] == burst_beats[id] - 1);
-            burst_sent[id]++;
-            if (burst_sent[id] == burst_beats[id]) id_outstanding[id] = 1'b0;
+            m_axi_rlast[p]  <= (reads[n].sent == reads[n].beats - 1);
+            reads[n].sent++;
+            current = reads[n].id;
+            if (reads[n].sent == reads[n].beats) begin
+              reads.delete(n);
+              current = -1;
+            end
           end
         end
       end

@@ -453,7 +453,7 @@ module tb_lane_array_env
       key_beat.slots[index] <= SB_SLOT_W'(sector_slot[sector][index]);
     end
     key_beat.slot_count <= 3'(slot_count);
-    key_beat.run        <= 6'(sector);
+    key_beat.run        <= 7'(sector);
     key_beat.run_sector <= 4'(sector_run_sector[sector]);
     beat_lookahead = (sector_sent[sector] != sector_done[sector]);
     key_beat.lookahead <= beat_lookahead;
@@ -612,7 +612,7 @@ module tb_lane_array_env
         seen_valid[query_index] = 1'b1;
       end
     end
-    if (beat_result.run != 6'(item.run) || beat_result.run_sector != 4'(item.run_sector)
+    if (beat_result.run != 7'(item.run) || beat_result.run_sector != 4'(item.run_sector)
         || beat_result.plane != PLANE_W'(item.plane) || beat_result.lookahead != item.lookahead) begin
       fail($sformatf(
            "beat result run %0d sector %0d plane %0d lookahead %0b, expected %0d %0d %0d %0b",
