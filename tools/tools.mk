@@ -49,7 +49,8 @@ gls_run = $(SIM) sim -nospecify $(1) --top $(2) --seed $(3) $(4)
 # ----------------------------------------------------------------------------
 
 PNR_EXE        ?= /usr/local/bin/laypnr
-PNR_CORES      ?= 3
+# The router and the checker take the thread count of the unit's synthesis
+PNR_CORES      ?= $(or $(PNR_THREADS),3)
 ASAP7_CELL_LIBS = $(foreach lib,$(ASAP7_SLOW_LIBS),'$(lib)')
 ASAP7_ALL_LIBS  = $(subst $(space),$(comma),$(strip $(ASAP7_CELL_LIBS) $(foreach lib,$(ASAP7_MACRO_LIB),'$(lib)')))
 comma          := ,
