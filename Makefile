@@ -247,10 +247,13 @@ gls-case: $(CASE_DIR)/$(GLS_CASE)/summary.txt
 	@dv/gls/gls_times.sh $(GLS_DIR)/case.time
 
 # ----------------------------------------------------------------------------
-# Layout and equivalence of the small build, unit by unit
+# Layout and equivalence, unit by unit
 # ----------------------------------------------------------------------------
 
-PNR_DIR     := $(BUILD_DIR)/pnr
+# PNR_BUILD=large lays out the units with the large build's parameters, each
+# as pnr-large-<unit> equiv-large-<unit>
+PNR_BUILD   ?= small
+PNR_DIR     := $(BUILD_DIR)/pnr$(if $(filter large,$(PNR_BUILD)),_large)
 PNR_SDC     := syn/bsk_unit.sdc
 PNR_CONFIG  := pnr/config.mk
 PNR_THREADS ?= 3
@@ -258,7 +261,25 @@ PNR_UNITS   ?= bsk_bt_xlate bsk_softmax bsk_cmd_proc bsk_scoreboard bsk_threshol
                bsk_writeback bsk_v_unit bsk_fetch_sched bsk_lane_core bsk_attn_glue
 
 # Parameters that the small build's top gives a unit apart from its defaults
-PNR_PARAMS_bsk_writeback := WRITE_IDS=15
+PNR_PARAMS_small_bsk_writeback := WRITE_IDS=15
+
+# Units of the large build whose parameters differ from the small build's,
+# which is every unit. The V unit's CLUSTER parameter changes no logic, so
+# one layout stands for the four clusters.
+PNR_LARGE_UNITS := bsk_bt_xlate bsk_softmax bsk_cmd_proc bsk_scoreboard bsk_threshold \
+                   bsk_writeback bsk_v_unit bsk_fetch_sched bsk_lane_core bsk_attn_glue
+PNR_LARGE_GROUP := 16
+
+PNR_PARAMS_large_bsk_bt_xlate    := CLUSTERS=4 RD_PORTS=2
+PNR_PARAMS_large_bsk_softmax     := GROUP=$(PNR_LARGE_GROUP)
+PNR_PARAMS_large_bsk_cmd_proc    := CLUSTERS=4 RD_PORTS=2 BUILD=1
+PNR_PARAMS_large_bsk_scoreboard  := GROUP=$(PNR_LARGE_GROUP)
+PNR_PARAMS_large_bsk_threshold   := GROUP=$(PNR_LARGE_GROUP)
+PNR_PARAMS_large_bsk_writeback   := CLUSTERS=4 WRITE_IDS=15
+PNR_PARAMS_large_bsk_v_unit      := GROUP=$(PNR_LARGE_GROUP)
+PNR_PARAMS_large_bsk_fetch_sched := CLUSTERS=4 RD_PORTS=2 GROUP=$(PNR_LARGE_GROUP)
+PNR_PARAMS_large_bsk_lane_core   := GROUP=$(PNR_LARGE_GROUP)
+PNR_PARAMS_large_bsk_attn_glue   := BUILD=1
 
 # The glue unit is the top with every other unit kept as a black box. It
 # holds the append unit, the write arbiter, the fault and job-error merges
@@ -270,36 +291,66 @@ PNR_BOXES_bsk_attn_glue := bsk_cmd_proc bsk_fetch_sched bsk_bt_xlate bsk_writeba
                            bsk_scoreboard bsk_softmax bsk_v_unit
 PNR_LEFS                 = $(wildcard $(FLOW_HOME)/platforms/asap7/lef/*.lef)
 
+# The interface ports of a unit synthesized as the top take the interface's
+# default parameters. The large build's units therefore read copies of the
+# interfaces whose GROUP defaults to the large build's group.
+PNR_GROUP_IFS  := rtl/if/bsk_lb_if.sv rtl/if/bsk_query_if.sv rtl/if/bsk_surv_if.sv \
+                  rtl/if/bsk_tile_ctrl_if.sv rtl/if/bsk_weight_if.sv
+PNR_LARGE_LIST := $(BUILD_DIR)/pnr_large/rtl/bsk_rtl.f
+
+pnr_list    = $(if $(filter large,$(PNR_BUILD)),$(PNR_LARGE_LIST),rtl/bsk_rtl.f)
+pnr_params  = $(PNR_PARAMS_$(PNR_BUILD)_$(1))
+pnr_units   = $(if $(filter large,$(PNR_BUILD)),$(PNR_LARGE_UNITS),$(PNR_UNITS))
 pnr_top     = $(or $(PNR_TOP_$(1)),$(1))
 pnr_netlist = $(PNR_DIR)/$(1)/synth/$(if $(PNR_BOXES_$(1)),glue.v,netlist.v)
 pnr_routed  = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v
 
-.PHONY: pnr pnr-results $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
+.PHONY: pnr pnr-results pnr-large pnr-large-results $(addprefix pnr-,$(PNR_UNITS)) \
+        $(addprefix equiv-,$(PNR_UNITS)) $(addprefix pnr-large-,$(PNR_LARGE_UNITS)) \
+        $(addprefix equiv-large-,$(PNR_LARGE_UNITS))
 
 # Layouts run one at a time. A unit that fails still leaves the others to
 # run, and the table at the end fails the target.
 pnr:
-	@for unit in $(PNR_UNITS); do \
+	@for unit in $(pnr_units); do \
 	  $(MAKE) --no-print-directory pnr-$$unit equiv-$$unit || echo "pnr $$unit failed"; \
 	done
 	@$(MAKE) --no-print-directory pnr-results
 
 pnr-results:
-	python3 pnr/results.py $(PNR_DIR) $(PNR_UNITS)
+	python3 pnr/results.py $(PNR_DIR) $(pnr_units)
+
+pnr-large pnr-large-results: pnr-large%:
+	@$(MAKE) --no-print-directory pnr$* PNR_BUILD=large
+
+$(addprefix pnr-large-,$(PNR_LARGE_UNITS)) $(addprefix equiv-large-,$(PNR_LARGE_UNITS)):
+	@$(MAKE) --no-print-directory $(subst -large-,-,$@) PNR_BUILD=large
+
+$(PNR_LARGE_LIST): rtl/bsk_rtl.f $(PNR_GROUP_IFS)
+	@mkdir -p $(@D)/if
+	@for file in $(PNR_GROUP_IFS); do \
+	  copy=$(@D)/if/$$(basename $$file); \
+	  sed 's/^\(  parameter int unsigned GROUP *= *\)8\b/\1$(PNR_LARGE_GROUP)/' $$file > $$copy; \
+	  grep -q '^  parameter int unsigned GROUP *= *$(PNR_LARGE_GROUP)\b' $$copy \
+	    || { echo "pnr: no GROUP default of 8 in $$file"; exit 1; }; \
+	done
+	@sed $(foreach file,$(PNR_GROUP_IFS),-e 's|^$(file)$$|$(@D)/if/$(notdir $(file))|') rtl/bsk_rtl.f > $@
+	@test $$(grep -c '^$(@D)/if/' $@) -eq $(words $(PNR_GROUP_IFS)) \
+	  || { echo "pnr: interfaces missing from rtl/bsk_rtl.f"; rm -f $@; exit 1; }
 
 # The unit's macros are those that its netlist places
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@echo "pnr $* synthesis"
+$(addprefix pnr-,$(pnr_units)): pnr-%: $(pnr_list)
+	@echo "pnr $* synthesis ($(PNR_BUILD) build)"
 	@rm -rf $(PNR_DIR)/$*
-	@$(call unit_synth_run,$(call pnr_top,$*),rtl/bsk_rtl.f,$(PNR_SDC),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(PNR_PARAMS_$*),$(PNR_BOXES_$*))
+	@$(call unit_synth_run,$(call pnr_top,$*),$(pnr_list),$(PNR_SDC),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(call pnr_params,$*),$(PNR_BOXES_$*))
 	@$(if $(PNR_BOXES_$*),python3 pnr/glue_netlist.py split $(PNR_DIR)/$*/synth/netlist.v \
 	  $(PNR_DIR)/$*/synth/ref.v.boxes $* $(call pnr_netlist,$*) $(PNR_DIR)/$*/synth/glue.map $(PNR_LEFS),true)
 	@echo "pnr $* layout"
 	@macros="$$(grep -o 'fakeregfile_[0-9x]*' $(call pnr_netlist,$*) | sort -u | tr '\n' ' ')"; \
 	$(call pnr_run,$*,$(call pnr_netlist,$*),$(PNR_SDC),$(PNR_DIR)/$*/flow,$$macros,$(PNR_CONFIG),pnr/signoff.tcl)
 
-$(addprefix equiv-,$(PNR_UNITS)): equiv-%:
-	@echo "equivalence check $*"
+$(addprefix equiv-,$(pnr_units)): equiv-%:
+	@echo "equivalence check $* ($(PNR_BUILD) build)"
 	@$(if $(PNR_BOXES_$*),python3 pnr/glue_netlist.py wrap $(PNR_DIR)/$*/synth/netlist.v \
 	  $(PNR_DIR)/$*/synth/ref.v.boxes $(PNR_DIR)/$*/synth/glue.map $(call pnr_routed,$*) \
 	  $(PNR_DIR)/$*/block.v,true)
