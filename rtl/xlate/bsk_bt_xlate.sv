@@ -166,6 +166,13 @@ module bsk_bt_xlate
   logic      [      FILL_W-1:0]                  fill_rd_ptr;
   logic      [        FILL_W:0]                  fill_count;
 
+  // Copy of the fill table's entry at the read pointer
+  logic      [ LINE_ADDR_W-1:0]                  oldest_line;
+  logic                                          oldest_epoch;
+  logic                                          oldest_stale;
+  logic      [     OWNER_W-1:0]                  oldest_owner;
+  logic      [   QUARTER_W-1:0]                  oldest_first;
+
   logic                                          ret_valid;
   logic      [ LINE_ADDR_W-1:0]                  ret_line;
   logic                                          ret_current;
@@ -175,8 +182,8 @@ module bsk_bt_xlate
 
   // A fill returning in the flip cycle counts as old
   assign ret_valid   = fill_rd.rsp_valid;
-  assign ret_line    = fill_line[fill_rd_ptr];
-  assign ret_current = !fill_stale[fill_rd_ptr] && !inv_flip;
+  assign ret_line    = oldest_line;
+  assign ret_current = !oldest_stale && !inv_flip;
   assign ret_err     = fill_rd.rsp_err;
   assign ret_data    = fill_rd.rsp_data;
   assign ret_fields  = ret_data;
@@ -546,6 +553,36 @@ module bsk_bt_xlate
     end
   end
 
+  // The install and the lookups take the oldest fill from registers. Indexed
+  // by the read pointer, the table's selects sat in front of every slot
+  // compare of the install. The copy loads the entry that the pointer will
+  // reach, including a fill sent in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      oldest_line  <= '0;
+      oldest_epoch <= 1'b0;
+      oldest_stale <= 1'b0;
+      oldest_owner <= '0;
+      oldest_first <= '0;
+    end else begin
+      logic [FILL_W-1:0] next_ptr;
+      next_ptr = ret_valid ? fill_rd_ptr + 1'b1 : fill_rd_ptr;
+      if (fill_sent && (fill_wr_ptr == next_ptr)) begin
+        oldest_line  <= fill_req_line;
+        oldest_epoch <= epoch;
+        oldest_stale <= inv_flip;
+        oldest_owner <= fill_req_owner;
+        oldest_first <= fill_req_first;
+      end else begin
+        oldest_line  <= fill_line[next_ptr];
+        oldest_epoch <= fill_epoch[next_ptr];
+        oldest_stale <= fill_stale[next_ptr] || inv_flip;
+        oldest_owner <= fill_owner[next_ptr];
+        oldest_first <= fill_first[next_ptr];
+      end
+    end
+  end
+
   // ==========================================================================
   // Install into the fill's share, and invalidate
   // ==========================================================================
@@ -575,7 +612,7 @@ module bsk_bt_xlate
   logic [   SLOTS-1:0][QUARTER_W-1:0] slot_write_quarter;
 
   assign install       = ret_valid && ret_current && !ret_err;
-  assign install_owner = fill_owner[fill_rd_ptr];
+  assign install_owner = oldest_owner;
   assign install_base  = share_base(install_owner);
   assign install_size  = share_size(install_owner);
 
@@ -600,8 +637,8 @@ module bsk_bt_xlate
   always_comb begin
     install_taken = '0;
     for (int q = 0; q < QUARTERS; q++) begin
-      install_want[q] = install && (q >= 32'(fill_first[fill_rd_ptr]))
-                     && (!install_behind || (q == 32'(fill_first[fill_rd_ptr])));
+      install_want[q] = install && (q >= 32'(oldest_first))
+                     && (!install_behind || (q == 32'(oldest_first)));
       install_here[q] = 1'b0;
       install_here_slot[q] = '0;
       for (int s = 0; s < SLOTS; s++) begin
@@ -627,7 +664,7 @@ module bsk_bt_xlate
       logic [SLOT_W:0] offset;
       slot_victim[s] = slot_mine[s] && slot_spare[s] &&
           !(slot_valid[s] && (slot_line[s] == ret_line) &&
-            (slot_quarter[s] >= fill_first[fill_rd_ptr]));
+            (slot_quarter[s] >= oldest_first));
       offset = (SLOT_W + 1)'(s) - (SLOT_W + 1)'(install_base);
       turn[s] = (offset >= (SLOT_W + 1)'(share_next[install_owner]))
               ? offset - (SLOT_W + 1)'(share_next[install_owner])
@@ -755,7 +792,7 @@ module bsk_bt_xlate
         logic [3:0] rise;
         logic [3:0] fall;
         rise = 4'(fill_sent && (epoch == e[0]));
-        fall = 4'(ret_valid && (fill_epoch[fill_rd_ptr] == e[0]));
+        fall = 4'(ret_valid && (oldest_epoch == e[0]));
         for (int p = 0; p < PORTS; p++) begin
           rise = rise + 4'(count_enter[p] && (epoch == e[0]))
                       + 4'(count_move[p] && (epoch == e[0]));
