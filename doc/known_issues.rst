@@ -16,10 +16,11 @@ failing the suite. Such tests are listed in section 3.
   out on the 64-word tiles, the query loader and lane array together as
   ``bsk_lane_core``, and with them the glue unit ``bsk_attn_glue`` (the
   block's own logic and the append unit). The fetch scheduler was not laid
-  out, because its RTL was being changed. The lane core and the glue unit
-  were laid out on the RTL of commits c6ddaf3 and 9f170b2, and the other
-  units on the RTL of the release before the timing changes of the other
-  units, and none of those has been repeated on the later RTL. The whole
+  out, because its RTL was being changed. The lane core was laid out on
+  the RTL of commit c6ddaf3, the command processor and the glue unit on that
+  of commit 4e21534, and the other units on the RTL of the release before
+  the timing changes of the other units, and none of those has been
+  repeated on the later RTL. The whole
   ``make pnr`` target, which lays out every unit in one run, has not been
   run. A path that crosses a unit border is timed in layout only against the port
   budget of ``syn/bsk_unit.sdc`` (40% of the period on each side, a quarter
@@ -132,6 +133,24 @@ failing the suite. Such tests are listed in section 3.
   Top level          −87 ps       Append writer's load select into its row
                                   registers
   ================== ============ ==============================================
+
+  The command processor's and the top level's endpoints of the table are
+  cut by a register on commit 4e21534. The performance counters take the
+  beat, translation, stall and drain events from a register, and the append
+  writer captures a row's attributes from a registered one-hot enable, one
+  cycle after the read of the row's first beat. ``make synth`` has not been
+  run on that RTL, so the two units have no figure after the change. A run
+  of ``make synth`` with two threads on commit 610ff3e, just before it, gave
+  a layout estimate of 2,194 ps and these two endpoints at −117 ps (the
+  VALUE_BEATS and KEY_DATA_BEATS counters from the reorder buffer's output
+  read pointer) and −87 ps (the writer's row registers from its load
+  select). The same run gave the top level six endpoints at −1.5 ps, the
+  append unit's slot base registers from ``s_axis_tdata``, whose enable is
+  decoded from the header checks. These were not changed. The command
+  processor's synthesis alone (the first step of ``make pnr-bsk_cmd_proc``)
+  still gives −78 ps in its static report, from the descriptor fetch's
+  queue register into queue control's record slot, and its layout meets the
+  clock with 255.2 ps to spare.
 
   The lane array (+79 ps) and the softmax (+65 ps) meet the clock in that
   report, and the scoreboard and the query loader have no endpoint among
@@ -345,16 +364,19 @@ The following tests fail and are kept outside ``make test``.
   with the tile models against a plain array (five sizes from 32 × 40 to
   256 × 100, about 2,900 reads each), which is not part of ``make test``.
 
-- The equivalence job of the glue unit uses ``golden_x: dont_care``,
-  because its reference holds x constants, so the netlist may give any
-  value there. They are the defaults of nine selects that feed registers of
-  the append unit with a reset and an enable (the intake's packet state on
-  ``take`` and the writer's loader on its buffer read). Whether such an x
-  can reach a register's input has not been traced. The two reads that
-  could pass the end of an array in the glue unit are gone. The fault merge
-  no longer indexes its request vector, and the append writer's plane
-  select reads an element padded to 16 bits (its plane count wraps at 11,
-  so that read never passed the end).
+- The glue unit's reference for the equivalence check holds no x constant
+  on commit 4e21534. The nine selects with an x default came from registers
+  of the append unit that were loaded in exclusive branches under a reset
+  and an enable (the intake's packet state on ``take`` and the writer's
+  loader on its buffer read). Each now takes one select under its own
+  enable. The fault merge no longer indexes its request vector, and the
+  append writer's plane select reads an element padded to 16 bits. The
+  synthesis step of ``make pnr-bsk_attn_glue`` writes no x finding and no
+  read past the end of an array, and the equivalence job
+  of ``make equiv-bsk_attn_glue`` passed without letting the netlist take
+  any value where the reference has x. The same holds for
+  ``make equiv-bsk_cmd_proc``. Both units are listed in ``PNR_X_FREE`` of
+  the Makefile, so an x finding now fails their checks.
 - Synthesized alone by the first step of ``make pnr-<unit>`` (the unit
   constraints, two threads), units still show negative slack in the static
   report before placement, and this release's timing changes did not lower
@@ -384,13 +406,11 @@ The following tests fail and are kept outside ``make test``.
   The synthesis step of ``make pnr-bsk_cmd_proc``, ``pnr-bsk_softmax``,
   ``pnr-bsk_v_unit`` and ``pnr-bsk_writeback`` writes no x finding on this
   RTL, so their equivalence jobs no longer let the netlist give any value
-  where the reference held x. Their layouts and equivalence checks have not
-  been run on this RTL.
-- The append unit's synthesis alone still reports x constants of the same
-  kinds in its intake and writer, and a read of ``row_elements`` in
-  ``bsk_append_writer`` past bit 11 for a plane index of 12 to 15, which the
-  write sequence never reaches. The append unit has no layout or
-  equivalence job.
+  where the reference held x. The command processor's layout and
+  equivalence check passed on commit 4e21534. Those of the other three
+  units have not been run on this RTL.
+- The append unit has no layout or equivalence job of its own. It is laid
+  out and checked as part of the glue unit ``bsk_attn_glue``.
 - In the large build each read port carried data on 17.8% and 21.1% of the
   cycles of its key windows at the start of this round (``make perf``,
   ``top_perf_ports_large``, four 4,096-token jobs with a group of 16, two

@@ -193,7 +193,9 @@ build 1,186,480 cells, 177,034 registers and 192,836 um2.
 
 Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
-the table of the last small-build run.
+the table of the last small-build run. The worst endpoints of the command
+processor and the top level are cut by a register on commit 4e21534, on
+which `make synth` has not been run (see `doc/known_issues.rst`).
 
 ### Layout per unit
 
@@ -246,7 +248,7 @@ The target fails on a missing figure, an open net, a router DRC violation,
 negative slack at either corner or an equivalence result other than a pass.
 Slacks are in ps, cells count the synthesized netlist and then the routed one
 without fill cells, and the run time and peak memory are those of the router
-with three threads.
+with three threads, or with two where the row says so.
 
 The following table gives the figures of each unit laid out in this release,
 each by `make pnr-<unit> equiv-<unit>`. Commit 342236f holds the release's
@@ -254,19 +256,21 @@ RTL with the 64-word tiles, before the timing changes of the fetch
 scheduler and the other units that followed it. Commit c6ddaf3 adds the
 lane core and the later changes of the lane array and scoreboard, and
 commit 9f170b2 adds the fault merge's grant register and the append
-writer's padded plane select to it.
+writer's padded plane select to it. Commit 4e21534 adds the command
+processor's registered counter events and the append unit's selects
+without x defaults.
 
 | Unit | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|
 | Translator (`bsk_bt_xlate`) | 342236f | 20,668 | 0 | 24,365 | 0 | 0 | 191.3 | 27.1 | 292.3 | 20.0 | pass | 2.0 | 0.5 |
 | Softmax (`bsk_softmax`) | 342236f | 27,054 | 0 | 31,878 | 0 | 0 | 259.6 | 30.9 | 327.4 | 19.0 | pass | 2.7 | 0.6 |
-| Command processor (`bsk_cmd_proc`) | 342236f | 35,591 | 12 | 47,275 | 0 | 0 | 311.8 | 26.4 | 345.7 | 19.0 | pass | 3.1 | 0.8 |
+| Command processor (`bsk_cmd_proc`), two threads | 4e21534 | 36,258 | 12 | 51,114 | 0 | 0 | 255.2 | 22.1 | 317.8 | 16.1 | pass | 13.6 | 0.8 |
 | Scoreboard (`bsk_scoreboard`) | 342236f | 33,505 | 64 | 75,634 | 0 | 0 | 605.7 | 35.3 | 925.6 | 12.9 | pass | 4.6 | 1.4 |
 | Threshold (`bsk_threshold`) | 342236f | 90,364 | 12 | 114,537 | 0 | 0 | 801.8 | 35.9 | 1,050.9 | 19.4 | pass | 5.2 | 1.6 |
 | V unit (`bsk_v_unit`) | 342236f | 349,225 | 244 | 452,892 | 0 | 0 | 186.0 | 39.4 | 412.7 | 11.4 | pass | 28.6 | 5.6 |
 | Writeback (`bsk_writeback`) | 342236f | 111,250 | 8 | 136,514 | 0 | 0 | 126.6 | 40.5 | 239.2 | 13.7 | pass | 6.2 | 1.8 |
 | Query loader and lane array (`bsk_lane_core`) | c6ddaf3 | 287,472 | 0 | 357,721 | 0 | 0 | 39.1 | 33.3 | 166.1 | 18.9 | pass | 23.1 | 4.5 |
-| Glue and append unit (`bsk_attn_glue`) | 9f170b2 | 26,728 | 8 | 38,500 | 0 | 0 | 111.7 | 25.2 | 249.1 | 20.0 | pass | 1.8 | 0.7 |
+| Glue and append unit (`bsk_attn_glue`), two threads | 4e21534 | 26,841 | 8 | 38,345 | 0 | 0 | 90.6 | 28.7 | 239.3 | 20.6 | pass | 16.7 | 0.7 |
 
 The scoreboard routed without a violation on the 64-word tiles, where its
 two layouts of the previous release on the 128-word tiles did not converge.
@@ -284,9 +288,18 @@ and 89.9 ps (the second without port buffers). The worst path ran from a
 fault source's valid through the fault merge's round-robin arbiter and
 record select to the command processor (`fault.valid`). The merge now
 chooses its grant a cycle ahead in a register, so a source's valid passes
-only one select on its way to the output. In the third layout, the one in
-the table, the worst path at WC still ends at `fault.valid`, now after four
-cells and two buffers, with 111.7 ps to spare.
+only one select on its way to the output. In the third layout, on commit
+9f170b2, the worst path at WC still ended at `fault.valid`, with 111.7 ps to
+spare. The row gives the fourth layout, the first on commit 4e21534, whose
+worst path at WC ends at the write address output (`m_axi_awaddr`) after
+the write arbiter's select.
+
+The command processor and the glue unit were laid out on commit 4e21534
+with two router threads on a machine shared with other jobs, which explains
+their run times. Both met every criterion in their first layout there, and
+for both the equivalence check ran without letting the netlist take any
+value where the reference has x, because their references hold no x
+constant (`PNR_X_FREE` in the Makefile makes an x finding fail the check).
 
 The fetch scheduler was not laid out in this release, because its RTL was
 being changed. It has no figure, so `make pnr-results` over every unit
