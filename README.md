@@ -295,8 +295,8 @@ worst path at WC ends at the write address output (`m_axi_awaddr`) after
 the write arbiter's select.
 
 The command processor and the glue unit were laid out on commit 4e21534
-with two router threads on a machine shared with other jobs, which explains
-their run times. Both met every criterion in their first layout there, and
+with two router threads on a machine shared with other jobs, so their run
+times cannot be compared with those of the other rows. Both met every criterion in their first layout there, and
 for both the equivalence check ran without letting the netlist take any
 value where the reference has x, because their references hold no x
 constant (`PNR_X_FREE` in the Makefile makes an x finding fail the check).
