@@ -57,14 +57,15 @@ failing the suite. Such tests are listed in section 3.
   descriptor fetch, arbiter and record writer replaced by assumptions. The
   simulation checker of the command processor holds all three bounds. Its
   abort and fence assertions are new in this release and were run only with
-  ``make unit-cmd_proc`` and ``make top-top_quiesce_abort``.
+  ``make unit-cmd_proc``, ``make top-top_quiesce_abort`` and ``make
+  top-top_fence_park``.
 - The invalidate drain bound (``make formal``, the drain ends at most one
   cycle after its last wait on memory, the clients or the fault sink) is
   proved for every reachable state by 3-induction, but only at the sizes of
   the harness: one cluster, two cache lines, two fills in flight and 32
   table entries. The simulation checker of the translator holds it at the
   product sizes (``a_drain_bound``), which was run only with ``make
-  unit-bt_xlate``.
+  unit-bt_xlate`` and ``make top-top_inv_back_to_back``.
 - Fetch completeness (``make formal-long``, tasks of ``fetch_complete.sby``)
   is proved only at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits,
   by 1-induction split into five group tasks and sixteen entry tasks. AR
@@ -73,10 +74,12 @@ failing the suite. Such tests are listed in section 3.
   no fill reserve, so the key and value lanes of a stream and the reorder
   beats kept for fills are not in the proof. At 2 streams and 32 beats it is
   not proved: the ``ids``, ``windows``, ``stages`` and ``progress`` groups
-  pass on this release's RTL, but ``large_watch`` did not finish and the 32
-  entry tasks were not run. ``fetch_complete:small_bmc`` is expected to stop
-  undecided at its limit in ``make formal-long``, and ``large_bmc`` was
-  never run.
+  pass on this release's RTL, but the watch group was stopped undecided
+  after 32 minutes and the 32 entry tasks were not run.
+  ``fetch_complete:large_watch`` and ``fetch_complete:small_bmc`` may stop
+  undecided at their limits in ``make formal-long``, and ``large_bmc`` was
+  never run. The fetch RTL of the branches now in work was run only with
+  four of the small group tasks, on a scratch merge.
 - Pruning soundness is proved by lemmas. The scoreboard's final filter
   lemma (``make formal-long``, task ``soundness:filter``) is checked by BMC
   to 16 cycles only, at 4 slots and for one watched lane.
@@ -93,8 +96,7 @@ failing the suite. Such tests are listed in section 3.
 - ``make formal`` runs in CI with the short tasks only (the ``ci`` set of
   ``formal/tasks.txt``). The lane tasks, every fetch completeness task,
   ``bound_pdr_full``, the append cover, the final filter tasks and the
-  invalidate BMC task run only with ``make formal-long``, by hand. The ``ci``
-  set with its three new induction tasks has not been run as a whole.
+  invalidate BMC task run only with ``make formal-long``, by hand.
 
 - The lane bound harness of the soundness proof
   (``formal/soundness/bsk_lane_bound_fv.sv``, tasks ``lane0`` to ``lane27``
