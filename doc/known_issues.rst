@@ -12,14 +12,15 @@ failing the suite. Such tests are listed in section 3.
 -----------
 
 - ``make pnr`` lays out the small build unit by unit, and the large build is
-  not laid out. In this release every unit but the fetch scheduler was laid
-  out on the 64-word tiles, the query loader and lane array together as
-  ``bsk_lane_core``, and with them the glue unit ``bsk_attn_glue`` (the
-  block's own logic and the append unit). The fetch scheduler was not laid
-  out, because its RTL was being changed. The lane core and the glue unit
-  were laid out on the RTL of commits c6ddaf3 and 9f170b2, and the other
-  units on the RTL of the release before the timing changes of the other
-  units, and none of those has been repeated on the later RTL. The whole
+  not laid out. In this release every unit was laid out on the 64-word
+  tiles, the query loader and lane array together as ``bsk_lane_core``,
+  and with them the glue unit ``bsk_attn_glue`` (the block's own logic and
+  the append unit). The fetch scheduler was laid out on the RTL of commits
+  c9e9038 and 9fdb87c and misses setup at WC (section 2). The lane core and
+  the glue unit were laid out on the RTL of commits c6ddaf3 and 9f170b2,
+  and the other units on the RTL of the release before the timing changes
+  of the other units, and none of those has been repeated on the later
+  RTL. The whole
   ``make pnr`` target, which lays out every unit in one run, has not been
   run. A path that crosses a unit border is timed in layout only against the port
   budget of ``syn/bsk_unit.sdc`` (40% of the period on each side, a quarter
@@ -211,26 +212,82 @@ failing the suite. Such tests are listed in section 3.
   (``fill_rd.rsp_valid``) into the epoch counts. The layout and the
   equivalence check of the translator were not run.
 
-- Layout of the fetch scheduler (``make pnr``, ``bsk_fetch_sched``). Its two
-  layouts of the previous release, with 36 ``fakeregfile_128x64``, did not
-  converge in detailed routing and ended with 3,809 and 4,233 violations,
-  nearly all on M4 at the macro pins. The cause is that macro's abstract
-  (see the weakness on register-file tiles in section 4), which the RAM
-  wrapper no longer uses. The unit was not laid out in this release,
-  because its RTL was being changed, so it has no figure on the current
-  tiles.
+  The fetch scheduler's slot word path of the table above has been cut
+  since that run. Each slot table is split by tile into four RAMs of four
+  tiles, every RAM has its own write registers, and the slot lookup
+  address of a key beat comes from a register per stream.
+  ``make synth`` was started on commit 074413e with one thread and had not
+  finished at the end of this round, so the table above is not updated.
+  The synthesis step of ``make pnr-bsk_fetch_sched`` (small build, two
+  threads) gives the worst static slacks in the following table, before
+  and after these changes.
 
-- Setup of the fetch scheduler at the WC corner, seen after global routing
-  in both layouts of the previous release (``make pnr``,
-  ``bsk_fetch_sched``). The worst path, at
-  −382 ps and −381 ps, runs from the job descriptor input
-  (``job[0].job[945]``) through the run engine, the key request and the read
-  arbiter to the value run's ready output (``vrun[0].req_ready``). A path from input to output has 20%
-  of the period under ``syn/bsk_unit.sdc``. Synthesis of the unit alone
-  reports the same kind of path (``job[0].job[914]`` to
-  ``query_rd[0].req_ready``) 292 ps short. Registering the key request
-  ahead of the arbiter, or taking the job fields from a register in the
-  unit, would take the job port off the ready outputs.
+  ========= ============ ========== ================================================
+  RTL       Worst slack  Estimate   Worst endpoint
+  ========= ============ ========== ================================================
+  610ff3e   (lost)       −173 ps    Latest path of the estimate from the job port
+                                    (``job[0].job[922]``) to ``xlate[0].rsp_ready``
+  c9e9038   −1,887 ps    −130 ps    Record RAM of the reorder buffer through the
+                                    sector sum (fan-out 18, into the beat slot
+                                    table's address pins) into ``load_meta``
+  9fdb87c   −876 ps      −112 ps    Selected entry's address register of the
+                                    reorder buffer into the address pins of its
+                                    32 beat data tiles (fan-out 32)
+  ========= ============ ========== ================================================
+
+  The run on 610ff3e lost its static report, because its reference was
+  written from sources that had changed during the run. The remaining path
+  has one address register for the 32 tiles of the beat data RAM, which
+  the RAM wrapper drives from one port. Banking that RAM by 64 words with
+  an address register per bank would cut it, but the fetch completeness
+  harness reads the RAM's array by its present name.
+
+- Setup of the fetch scheduler at the WC corner in layout (``make
+  pnr-bsk_fetch_sched equiv-bsk_fetch_sched``, two synthesis threads, two
+  router threads). The unit was laid out twice on the 64-word tiles, and
+  both layouts routed every net with no violation and passed the
+  equivalence check, but missed setup at WC on paths from an input port to
+  an output port. Every path between registers met the clock at both
+  corners. The figures are given in the following table.
+
+  ======== ======= ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
+  Layout   RTL     Cells    Routed   Open  DRC   WNS WC   WHS WC  WNS BC   WHS BC  Equivalence  Minutes
+  ======== ======= ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
+  First    c9e9038 101,915  153,751  0     0     −173.3   +23.9   +72.8    +10.9   pass         22.6
+  Second   9fdb87c 103,896  155,846  0     0     −184.3   +30.1   +62.5    +3.3    pass         35.7
+  ======== ======= ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
+
+  Slacks are in ps, both layouts hold 70 macros, and the minutes are those
+  of the router. The equivalence check ran with ``golden_x: dont_care``,
+  because the unit's reference holds an x constant (see section 4).
+
+  The first layout took the RTL of commit c9e9038 (slot tables in banks,
+  job fields from a register), and the second that of commit 9fdb87c,
+  which adds the slot lookup address in flip-flops and the reservation
+  count from registers. The failing endpoints of the first layout at WC
+  were ``xlate[0].rsp_ready`` (−173.3 ps, from ``append_table.ppn[3]``
+  through the in-flight check of the burst translation),
+  ``perf_read_beats[0]`` (−89.2 ps, from ``m_axi_rid`` through the read ID's
+  kind), ``fill_rd.req_ready`` (−53.0 ps) and ``slot[0].reserve_count[1]``
+  (−1.4 ps). The second layout missed at WC on the same three
+  endpoints (−184.3 ps, −137.9 ps and −45.4 ps), on ``xlate[0].req_valid``
+  (−8.3 ps) and on the tile retirement's ``retire[0].token_base[9]``
+  (−2.7 ps), and no longer on the reservation count. The first layout
+  holds the best figure. The three largest misses run through the burst
+  translation, the AR issue and the status counters, which this round did
+  not change.
+
+  A path from input to output has 20% of the period under
+  ``syn/bsk_unit.sdc``, and at WC the port clock's latency spread takes
+  about 170 ps more of it (section 4). The job fields are now taken from a
+  register in the unit. Before that change the synthesis step's latest
+  path ran from the job port (``job[0].job[922]``) to
+  ``xlate[0].rsp_ready``, and in the synthesis step of both layouts it runs
+  from the in-flight table input (``append_table.kv_base``) to the same
+  output. The previous release's worst path in layout, −382 ps from
+  ``job[0].job[945]`` to ``vrun[0].req_ready``, has no endpoint among
+  the ten worst port endpoints of either layout. Its two layouts on the 128-word tiles had not converged in
+  detailed routing.
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
   4,096 tokens, group 8, H = 128, 200-cycle memory), missed by both profiles.
@@ -285,8 +342,13 @@ failing the suite. Such tests are listed in section 3.
   The estimate does not give the slack of whole paths across unit borders.
   The static report before placement shows negative slack in every unit,
   worst in the fetch scheduler (−5,666 ps, from the read clock of port 1's
-  reorder record tiles into the record load register, through the row
-  select of the 64-word tiles) and the V unit (−1,831 ps). A register copy
+  reorder record tiles into the record load register) and the V unit
+  (−1,831 ps). That path was not a row select, because the
+  record RAM holds 64 words in one row of two tiles. It ran from the
+  record's sector field through the sector sum of the slot lookup, whose
+  output drove the address pins of both streams' beat slot tables. The
+  lookup address now comes from a register per stream, and ``make
+  synth-large`` has not been run again. A register copy
   of the offset per tile in the threshold unit, and the commit's selects
   registered a cycle ahead, have not been tried. Two earlier runs gave
   2,839 ps, with the latest path inside the fetch scheduler's run engine,
@@ -300,9 +362,9 @@ failing the suite. Such tests are listed in section 3.
   pairs. The slot gate now decodes its in-flight counts from a register of
   the slot at its read pointer. No flop array of the fetch scheduler
   exceeds 4,096 bits. The largest are the reorder buffer's entry tags
-  (2,816 bits in four banks) and the kept translations of a stream (1,920
-  bits), and the read-ID tables (1,152 bits) stay in flip-flops for the
-  reason given in the architecture's storage table.
+  (2,816 bits in four banks), the kept translations of a stream (1,920
+  bits) and the read-ID tables (1,792 bits), which stay in flip-flops for
+  the reasons given in the architecture's storage table.
 
 3. Failing Tests
 ----------------
@@ -345,6 +407,19 @@ The following tests fail and are kept outside ``make test``.
   with the tile models against a plain array (five sizes from 32 × 40 to
   256 × 100, about 2,900 reads each), which is not part of ``make test``.
 
+- The fetch scheduler's reference for the equivalence check holds an x
+  constant (``x Const in bsk_fetch_sched`` in the findings of the synthesis
+  step of ``make pnr-bsk_fetch_sched``), which the release before these
+  timing changes gives as well. Its equivalence job therefore uses
+  ``golden_x: dont_care``, so the netlist may give any value there. Where
+  the constant comes from has not been traced.
+- After the clock tree the port clock of ``syn/bsk_unit.sdc`` has an early
+  and a late latency that span the trees of both corners. A path from an
+  input straight to an output is launched at the late latency and captured
+  at the early one, so at WC it loses the spread (169 ps in the first
+  layout of the fetch scheduler, 367 ps against 198 ps) on top of the 20% of the period that the port
+  budgets leave it. Between two registers of neighbouring units on one
+  tree, at one corner, the real difference is the skew alone.
 - The equivalence job of the glue unit uses ``golden_x: dont_care``,
   because its reference holds x constants, so the netlist may give any
   value there. They are the defaults of nine selects that feed registers of
