@@ -185,7 +185,11 @@ The fetch scheduler opens tiles of 256 tokens in token order, up to 16 per
 cluster. Scoreboard slots are reserved one page at a time, for the sectors of
 the page that hold a visible token. Only the youngest tile, the one being
 opened, can wait for slots, and every older tile already holds all of its
-own, so the wait always ends. Ready runs wait in a pool of 16 per cluster,
+own, so the wait always ends. The count of a page after the first is
+formed from registered copies of the head size and the slots per sector,
+and the count on the slot interface is chosen by the open state, so
+neither the query port nor the free count reaches it. Ready runs wait in a
+pool of 16 per cluster,
 from which the oldest tile's run is taken first, and the longest one when
 fewer than eight read IDs are free. Each page's live sectors at
 a plane form runs of adjacent sectors, and each run is one burst, capped by
