@@ -69,7 +69,9 @@ failing the suite. Such tests are listed in section 3.
   by 1-induction split into five group tasks and sixteen entry tasks
   (``small_entry0`` to ``small_entry15``). It was proved on the RTL of this
   release, before the per-stream reorder reservation of the reorder buffer
-  and AR issue, and must be run again on the RTL that carries that change.
+  and AR issue, and must be run again on the RTL that carries that change
+  and the reorder buffer's registered slot lookup. Its simulation bench
+  (``make unit-fetch_complete_fv``) passes on that RTL.
   At 2 streams and 32 beats it is not proved: ``large_watch`` and the
   tasks ``large_entry0`` to ``large_entry31`` were never run, and the other
   four groups passed only in an earlier round on earlier RTL. ``small_bmc``
