@@ -350,7 +350,14 @@ failing the suite. Such tests are listed in section 3.
   record's sector field through the sector sum of the slot lookup, whose
   output drove the address pins of both streams' beat slot tables. The
   lookup address now comes from a register per stream, and ``make
-  synth-large`` has not been run again. A register copy
+  synth-large`` has not been run again. The synthesis step of ``make
+  pnr-bsk_fetch_sched`` with the large build's parameters
+  (``PNR_PARAMS_bsk_fetch_sched`` set to ``CLUSTERS=4 RD_PORTS=2
+  GROUP=16``) gave −5,673 ps on commit 610ff3e, on the record path, and
+  −1,500 ps on commit 9fdb87c, from the slot gate's head slot register into
+  its in-flight counts. Its layout estimate went from −873 ps to −588 ps,
+  with the latest path from ``beat_result.valid`` into the slot gate's
+  in-flight counts in both runs. A register copy
   of the offset per tile in the threshold unit, and the commit's selects
   registered a cycle ahead, have not been tried. Two earlier runs gave
   2,839 ps, with the latest path inside the fetch scheduler's run engine,
