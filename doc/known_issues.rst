@@ -260,18 +260,19 @@ failing the suite. Such tests are listed in section 3.
   ======== ======= ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
 
   Slacks are in ps, both layouts hold 70 macros, and the minutes are those
-  of the router. The equivalence check ran with ``golden_x: dont_care``,
-  because the unit's reference holds an x constant (see section 4).
+  of the router. The equivalence check let the netlist give any value
+  where the reference holds x, because the unit's reference holds an x
+  constant (see section 4).
 
   The first layout took the RTL of commit c9e9038 (slot tables in banks,
   job fields from a register), and the second that of commit 9fdb87c,
   which adds the slot lookup address in flip-flops and the reservation
   count from registers. The failing endpoints of the first layout at WC
   were ``xlate[0].rsp_ready`` (−173.3 ps, from ``append_table.ppn[3]``
-  through the in-flight check of the burst translation),
-  ``perf_read_beats[0]`` (−89.2 ps, from ``m_axi_rid`` through the read ID's
-  kind), ``fill_rd.req_ready`` (−53.0 ps) and ``slot[0].reserve_count[1]``
-  (−1.4 ps). The second layout missed at WC on the same three
+  through the burst translation), ``perf_read_beats[0]`` (−89.2 ps),
+  ``fill_rd.req_ready`` (−53.0 ps) and ``slot[0].reserve_count[1]``
+  (−1.4 ps). The synthesis estimate gives the path to
+  ``perf_read_beats[0]`` from ``m_axi_rid`` through the read ID's kind. The second layout missed at WC on the same three
   endpoints (−184.3 ps, −137.9 ps and −45.4 ps), on ``xlate[0].req_valid``
   (−8.3 ps) and on the tile retirement's ``retire[0].token_base[9]``
   (−2.7 ps), and no longer on the reservation count. The first layout
@@ -288,8 +289,9 @@ failing the suite. Such tests are listed in section 3.
   from the in-flight table input (``append_table.kv_base``) to the same
   output. The previous release's worst path in layout, −382 ps from
   ``job[0].job[945]`` to ``vrun[0].req_ready``, has no endpoint among
-  the ten worst port endpoints of either layout. Its two layouts on the 128-word tiles had not converged in
-  detailed routing.
+  the ten worst port endpoints of either layout. The previous release's
+  two layouts on the 128-word tiles had not converged in detailed
+  routing.
 
 - Read port data ratio in the key phase, target at least 90% (``make perf``,
   4,096 tokens, group 8, H = 128, 200-cycle memory), missed by both profiles.
@@ -345,19 +347,21 @@ failing the suite. Such tests are listed in section 3.
   The static report before placement shows negative slack in every unit,
   worst in the fetch scheduler (−5,666 ps, from the read clock of port 1's
   reorder record tiles into the record load register) and the V unit
-  (−1,831 ps). That path was not a row select, because the
-  record RAM holds 64 words in one row of two tiles. It ran from the
-  record's sector field through the sector sum of the slot lookup, whose
-  output drove the address pins of both streams' beat slot tables. The
+  (−1,831 ps). The fetch scheduler's path did not pass a row select,
+  because the record RAM holds 64 words in one row of two tiles. It ran
+  from the record's sector field through the sector sum of the slot
+  lookup, whose output drove the address pins of both streams' beat slot
+  tables. The
   lookup address now comes from a register per stream, and ``make
   synth-large`` has not been run again. The synthesis step of ``make
   pnr-bsk_fetch_sched`` with the large build's parameters
   (``PNR_PARAMS_bsk_fetch_sched`` set to ``CLUSTERS=4 RD_PORTS=2
-  GROUP=16``) gave −5,673 ps on commit 610ff3e, on the record path, and
-  −1,500 ps on commit 9fdb87c, from the slot gate's head slot register into
-  its in-flight counts. Its layout estimate went from −873 ps to −588 ps,
-  with the latest path from ``beat_result.valid`` into the slot gate's
-  in-flight counts in both runs. A register copy
+  GROUP=16``, one thread) gave −1,500 ps on commit 9fdb87c, from the slot gate's head slot register into
+  its in-flight counts. The same step, run by hand with two threads on
+  commit 610ff3e, gave −5,673 ps on the record path. The layout estimate
+  went from −873 ps to −588 ps, with the latest path from
+  ``beat_result.valid`` into the slot gate's in-flight counts in both
+  runs. A register copy
   of the offset per tile in the threshold unit, and the commit's selects
   registered a cycle ahead, have not been tried. Two earlier runs gave
   2,839 ps, with the latest path inside the fetch scheduler's run engine,
@@ -417,11 +421,11 @@ The following tests fail and are kept outside ``make test``.
   256 × 100, about 2,900 reads each), which is not part of ``make test``.
 
 - The fetch scheduler's reference for the equivalence check holds an x
-  constant (``x Const in bsk_fetch_sched`` in the findings of the synthesis
-  step of ``make pnr-bsk_fetch_sched``), which the release before these
-  timing changes gives as well. Its equivalence job therefore uses
-  ``golden_x: dont_care``, so the netlist may give any value there. Where
-  the constant comes from has not been traced.
+  constant, as the findings of the synthesis step of ``make
+  pnr-bsk_fetch_sched`` show, and the release before these timing changes
+  gives it as well. Its equivalence job therefore lets the netlist give any
+  value where the reference holds x. Where the constant comes from has not
+  been traced.
 - After the clock tree the port clock of ``syn/bsk_unit.sdc`` has an early
   and a late latency that span the trees of both corners. A path from an
   input straight to an output is launched at the late latency and captured
