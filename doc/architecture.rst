@@ -236,8 +236,8 @@ the stream's output queue of five entries. The entry is selected, the beat
 and its burst record are read from their RAMs, the record is decoded and the
 slot word looked up, and the beat is loaded. The slot table address of a
 burst's first sector is kept in flip-flops by read ID beside its kind, and
-the address of a key beat is registered for each stream as its entry is
-selected. The slot tables' address pins are therefore driven from registers
+the address of a key beat is registered for each stream from the selected
+entry, while its record is read. The slot tables' address pins are therefore driven from registers
 and not from the record RAM. The AR channel passes through a two-entry
 register slice, so ``m_axi_arready`` reaches only the slice's registers.
 
