@@ -217,10 +217,20 @@ failing the suite. Such tests are listed in section 3.
   The fetch scheduler's slot word path of the table above has been cut
   since that run. Each slot table is split by tile into four RAMs of four
   tiles, every RAM has its own write registers, and the slot lookup
-  address of a key beat comes from a register per stream.
-  ``make synth`` was started on commit 074413e with one thread and had not
-  finished at the end of this round, so the table above is not updated.
-  The synthesis step of ``make pnr-bsk_fetch_sched`` (small build, two
+  address of a key beat comes from a register per stream. ``make synth``
+  on commit 074413e (one thread, 89 minutes, 3.5 GiB), which has these
+  changes but not the registered reservation count, gives the fetch
+  scheduler −924 ps, now from the reorder buffer's selected entry address
+  register into the address pins of its 32 beat data tiles. The slot word
+  path is no longer among its failing endpoints. That run gives a period
+  of 2,193 ps, 1,145,452 cells, 179,673 registers, 417 macros and
+  210,074 um2. The other units' worst slacks in it are the V unit −911 ps,
+  the top level −196 ps, the threshold unit −185 ps, the writeback
+  −109 ps, a RAM wrapper −84 ps and the command processor −36 ps, while
+  the translator (+21 ps), lane array (+79 ps), softmax (+190 ps), query
+  loader (+288 ps) and scoreboard (+359 ps) meet the clock. Their RTL did
+  not change between the two runs, so these moves are the run-to-run
+  spread described above. The synthesis step of ``make pnr-bsk_fetch_sched`` (small build, two
   threads) gives the worst static slacks in the following table, before
   and after these changes.
 
