@@ -228,9 +228,10 @@ failing the suite. Such tests are listed in section 3.
   the top level −196 ps, the threshold unit −185 ps, the writeback
   −109 ps, a RAM wrapper −84 ps and the command processor −36 ps, while
   the translator (+21 ps), lane array (+79 ps), softmax (+190 ps), query
-  loader (+288 ps) and scoreboard (+359 ps) meet the clock. Their RTL did
-  not change between the two runs, so these moves are the run-to-run
-  spread described above. The synthesis step of ``make pnr-bsk_fetch_sched`` (small build, two
+  loader (+288 ps) and scoreboard (+359 ps) meet the clock. The
+  scoreboard, lane array and translator changed after the run of the table,
+  as the paragraphs below say, and the table keeps that run's figures. The
+  synthesis step of ``make pnr-bsk_fetch_sched`` (small build, two
   threads) gives the worst static slacks in the following table, before
   and after these changes.
 
