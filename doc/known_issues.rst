@@ -183,8 +183,8 @@ failing the suite. Such tests are listed in section 3.
 
   Since that run the scoreboard selects its read address from a registered
   request of the lanes without the stall term, and the lane array selects
-  its key bits with one-hot copies of the beat index. ``make synth`` has not
-  been run again. Synthesis of each unit alone, the synthesis step of
+  its key bits with one-hot copies of the beat index. The run of ``make
+  synth`` on commit 074413e below includes these changes. Synthesis of each unit alone, the synthesis step of
   ``make pnr-<unit>`` with two threads, gave the worst slacks in the
   following table before and after these changes.
 
@@ -205,7 +205,7 @@ failing the suite. Such tests are listed in section 3.
 
   The translator's path has been cut at a register since that run, by a
   second response register in each lookup pipeline and by registering the
-  epoch releases, and ``make synth`` has not been run again. The synthesis
+  epoch releases, which the run on commit 074413e below includes. The synthesis
   step of ``make pnr-bsk_bt_xlate``, run alone on the translator with the
   small build's parameters, gives 37,589 cells, 4,738 registers, 4,289 um2
   and a layout estimate of 1,613 ps, against 20,514 cells, 3,866 registers,
