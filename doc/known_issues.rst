@@ -11,20 +11,31 @@ failing the suite. Such tests are listed in section 3.
 1. Not Done
 -----------
 
-- ``make pnr`` lays out the small build unit by unit, and the large build is
-  not laid out. In this release every unit but the fetch scheduler was laid
-  out on the 64-word tiles, the query loader and lane array together as
-  ``bsk_lane_core``, and with them the glue unit ``bsk_attn_glue`` (the
-  block's own logic and the append unit). The fetch scheduler was not laid
-  out, because its RTL was being changed. The lane core and the glue unit
-  were laid out on the RTL of commits c6ddaf3 and 9f170b2, and the other
-  units on the RTL of the release before the timing changes of the other
-  units, and none of those has been repeated on the later RTL. The whole
+- ``make pnr`` lays out the small build unit by unit. The softmax, the
+  scoreboard and the lane core (the query loader and lane array as
+  ``bsk_lane_core``) were laid out again on this release's RTL of those
+  units (commit 610ff3e), and the translator on commit e22a9fa, which
+  registers the oldest fill's fields. The command processor, threshold
+  unit, V unit and writeback keep their layouts on the RTL of commit
+  342236f, and the glue unit ``bsk_attn_glue`` its layout on commit
+  9f170b2. None of these five has been repeated on the later RTL. The fetch
+  scheduler was not laid out, because its RTL was being changed. The whole
   ``make pnr`` target, which lays out every unit in one run, has not been
-  run. A path that crosses a unit border is timed in layout only against the port
-  budget of ``syn/bsk_unit.sdc`` (40% of the period on each side, a quarter
-  for the reset), and across the whole block only by the estimate of
-  ``make synth``.
+  run. A path that crosses a unit border is timed in layout only against
+  the port budget of ``syn/bsk_unit.sdc`` (40% of the period on each side, a
+  quarter for the reset), and across the whole block only by the estimate
+  of ``make synth``.
+- The large build is laid out unit by unit by ``make pnr-large-<unit>
+  equiv-large-<unit>``. Every unit of the large build has parameters apart
+  from the small build's, and of the ten only the translator, the softmax
+  and the scoreboard were laid out, on commit e22a9fa. The lane core was
+  not laid out, because its small-build layout took 72.9 minutes on this
+  machine and a large-build cluster's lane core holds about 57,400
+  registers against 40,300, which left no time for it. The command
+  processor, threshold unit, V unit, writeback, fetch scheduler and glue
+  unit were not laid out, because their RTL was being changed. The whole
+  ``make pnr-large`` target has not been run, and ``make
+  pnr-large-results`` fails on the units without a figure.
 - In the large build a job that reads its block table in token order reads
   a line more than once, because its share of three quarter-line slots
   holds less than a line. The datasheet first gave two reads as the most,
@@ -42,10 +53,17 @@ failing the suite. Such tests are listed in section 3.
   and one top-level case each. The survivor monitor cannot be bound in the
   netlist, so survivors and scores are not compared there. The routed
   netlists of ``make pnr`` have not been simulated.
-- The synthesis, gate-level and layout figures of this release were taken
-  on the RTL before the value bursts used the kept translations and before
-  the fill ahead moved to the second quarter of a line. ``.ci/run`` passed
-  on the final RTL.
+- The synthesis and gate-level figures of this release, and the layouts of
+  the units other than the softmax, scoreboard, lane core and translator,
+  were taken on the RTL before the value bursts used the kept translations
+  and before the fill ahead moved to the second quarter of a line.
+  ``.ci/run`` passed on the RTL before the translator's registered fill
+  fields (commit e22a9fa) and has not been run since. On that commit
+  ``make lint``, ``make unit-bt_xlate``, ``make unit-fetch_sched`` and
+  ``make top-NAME`` for the cases top_inv_range_random,
+  top_inv_then_append, top_append_xlate_faults, top_inv_back_to_back,
+  top_append_race, top_entry_invalid and top_stress_inv_append_reads_large
+  passed. The invalidate proofs of ``make formal`` were not run on it.
 - Queue control now takes the fetch outcome by the queue's own Q_FETCH
   state, and the dispatch's entered flag and the append unit's releases were
   rewritten for timing. The settings, quiesce and append tasks of ``make
@@ -202,14 +220,22 @@ failing the suite. Such tests are listed in section 3.
 
   The translator's path has been cut at a register since that run, by a
   second response register in each lookup pipeline and by registering the
-  epoch releases, and ``make synth`` has not been run again. The synthesis
-  step of ``make pnr-bsk_bt_xlate``, run alone on the translator with the
-  small build's parameters, gives 37,589 cells, 4,738 registers, 4,289 um2
-  and a layout estimate of 1,613 ps, against 20,514 cells, 3,866 registers,
-  2,518 um2 and 1,462 ps for the release before. Its latest paths run from a
-  job's head position into the share pointer and from the fill return
-  (``fill_rd.rsp_valid``) into the epoch counts. The layout and the
-  equivalence check of the translator were not run.
+  epoch releases. Since commit e22a9fa the install and the lookups also take
+  the oldest fill's line, owner, first quarter, epoch and stale bit from
+  registers, which load the entry that the read pointer will reach. The read
+  pointer then drives no select in front of the slot lines. ``make synth``
+  has not been run again, so the −103 ps of the table has no later figure.
+  The synthesis step of ``make pnr-bsk_bt_xlate``, run alone on the
+  translator with the small build's parameters, gave 37,589 cells, 4,738
+  registers, 4,289 um2 and a layout estimate of 1,613 ps before the change,
+  and gives 37,250 cells, 4,801 registers, 4,262 um2 and 1,773 ps on commit
+  e22a9fa. Its latest path runs from a job's head position into the share
+  pointer, which the change does not touch, so the estimate moved by the
+  spread between runs. A report of the paths into the slot lines from the
+  same synthesis script, run outside make with one thread, gave an arrival
+  of 1,649 ps from the read pointer before the change and 1,569 ps from the
+  oldest fill's registers after it. The layouts of the translator on this
+  RTL are in the README.
 
 - Layout of the fetch scheduler (``make pnr``, ``bsk_fetch_sched``). Its two
   layouts of the previous release, with 36 ``fakeregfile_128x64``, did not
@@ -318,11 +344,13 @@ The following tests fail and are kept outside ``make test``.
 - ``syn/bsk_unit.sdc`` sets 10 ps of hold uncertainty, for the variation on
   the unshared branches of the clock tree that the propagated clock does not
   model. The figure is an allowance, because the platform's libraries carry
-  no derate to take it from. Under it the hold repairs of the scoreboard
-  inserted 20,385 buffers (27% of its 75,634 routed cells), those of the
-  V unit 28,767 (6% of 452,892) and those of the lane core 32,161 (9% of
-  357,721). With 50 ps the V unit's layout of the
-  previous release had 99,074 (19%).
+  no derate to take it from. Under it the hold repairs of this release's
+  scoreboard layout inserted 13,661 buffers (18% of its 75,004 routed
+  cells), those of the lane core 32,161 (9% of 357,721), the
+  translator 2,322 (5% of 43,995) and the softmax 1,141 (4% of 32,127).
+  The large build's scoreboard layout inserted 24,163 (27% of 90,559). The
+  V unit's layout on commit 342236f had 28,767 (6% of 452,892), and with
+  50 ps the V unit's layout of the previous release had 99,074 (19%).
 - ``syn/bsk_unit.sdc`` leaves the hold of paths from an input straight to an
   output (``set_false_path -hold``) to the block, where nothing times it yet.
   These paths are the reset terms of the valid and ready outputs. The
@@ -355,6 +383,30 @@ The following tests fail and are kept outside ``make test``.
   no longer indexes its request vector, and the append writer's plane
   select reads an element padded to 16 bits (its plane count wraps at 11,
   so that read never passed the end).
+- The translator's large-build reference holds x, so its equivalence job
+  (``make equiv-large-bsk_bt_xlate``) lets the netlist give any value where
+  the reference holds x, as the glue unit's does. With four clusters and the
+  append path there are five share owners in a 3-bit field, and the install
+  reads the share pointer ``share_next`` by the oldest fill's owner, which
+  synthesis reports as a read that can pass the end of the five entries.
+  The fill table only ever holds owners 0 to 4, so the read never passes
+  the end in operation. Reading the pointer through a loop over the five
+  owners would remove the x. The small build has two owners in a 1-bit
+  field and no such read.
+- Two mutants of the oldest-fill registers of commit e22a9fa, each applied
+  to a copy, survive ``make unit-bt_xlate`` with seeds 1 to 3. The first
+  leaves out the load of a fill sent in the cycle in which the read pointer
+  reaches its entry, which matters only for a fill answered in the cycle
+  after its request. The bench answers fills after four cycles at the
+  least. The second leaves the stale mark of an invalidate's flip out of the
+  registered copy, which matters only for a fill that returns in the cycle
+  after the flip. Neither mutant is in the mutant table, and no test covers
+  either cycle.
+- The large-build layouts read copies of the five interfaces that have a
+  ``GROUP`` parameter, in which the Makefile changes the default from 8 to
+  16, because the interface ports of a unit synthesized as the top take the
+  interface's default. The copies differ from the RTL only in that line. A
+  copy whose default line does not match the expected form stops the target.
 - Synthesized alone by the first step of ``make pnr-<unit>`` (the unit
   constraints, two threads), units still show negative slack in the static
   report before placement, and this release's timing changes did not lower

@@ -74,6 +74,7 @@ make lint test elab mutants coverage formal
 | `make gls` | the small-build netlist of `make synth` from X without timing: control outputs known after reset, and one top-level case (outside CI) |
 | `make gls-large` | the same for the large-build netlist of `make synth-large` (outside CI) |
 | `make pnr` | synthesis, place and route at two corners, and the equivalence check of the routed netlist, for each unit of the small build (outside CI) |
+| `make pnr-large` | the same for each unit with the large build's parameters, one unit by `make pnr-large-<unit> equiv-large-<unit>` (outside CI) |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the unit benches and the small-build cases of the test plan's cover-point table, with a 90% floor on line and branch coverage |
 | `make coverage-full` | the same over every small-build case (outside CI) |
@@ -241,32 +242,65 @@ The query loader has 20,282 ports and is not a layout unit of its own. It is
 laid out together with the lane array as `bsk_lane_core`, which keeps the
 query rows and margin tables between the two inside and has 9,176 ports.
 
-`pnr/results.py` collects the figures below into `build/pnr/results.txt`.
-The target fails on a missing figure, an open net, a router DRC violation,
-negative slack at either corner or an equivalence result other than a pass.
-Slacks are in ps, cells count the synthesized netlist and then the routed one
-without fill cells, and the run time and peak memory are those of the router
-with three threads.
+`make pnr-large-<unit> equiv-large-<unit>`, the same as `make pnr-<unit>
+equiv-<unit> PNR_BUILD=large`, lays out a unit with the parameters that the
+top gives it in the large build, under `build/pnr_large`. Every unit of the
+large build has parameters apart from the small build's, so
+`PNR_LARGE_UNITS` in the Makefile lists all ten, each with its parameters.
+The cluster units take a group of 16, and the translator, fetch scheduler,
+command processor and writeback take four clusters and, where they have
+them, two read ports. The V unit's `CLUSTER` parameter changes no logic, so
+one layout stands for the four clusters. A unit synthesized as the top
+gives its interface ports the interface's default parameters. The large
+build's layouts therefore read copies of the five interfaces with a `GROUP`
+parameter, in which that default is 16. `make pnr-large` runs every unit,
+and `make pnr-large-results` writes `build/pnr_large/results.txt`.
 
-The following table gives the figures of each unit laid out in this release,
-each by `make pnr-<unit> equiv-<unit>`. Commit 342236f holds the release's
-RTL with the 64-word tiles, before the timing changes of the fetch
+`pnr/results.py` collects the figures below into `results.txt`. The target
+fails on a missing figure, an open net, a router DRC violation, negative
+slack at either corner or an equivalence result other than a pass. Slacks
+are in ps, cells count the synthesized netlist and then the routed one
+without fill cells, and the run time and peak memory are those of the
+router with the threads of `PNR_THREADS`, which the table gives. The rows
+on commits 610ff3e and e22a9fa ran beside other jobs at a load average of
+about 27 on the machine's 8 cores, so their minutes lie well above those of
+an idle machine. The lane core took 72.9 minutes there, where its run on
+commit c6ddaf3 with three threads took 23.1.
+
+The following table gives the figures of each small-build unit, each by
+`make pnr-<unit> equiv-<unit>`. Commit 342236f holds the RTL of the previous
+layouts, with the 64-word tiles, before the timing changes of the fetch
 scheduler and the other units that followed it. Commit c6ddaf3 adds the
 lane core and the later changes of the lane array and scoreboard, and
 commit 9f170b2 adds the fault merge's grant register and the append
-writer's padded plane select to it.
+writer's padded plane select to it. The softmax, scoreboard and lane core
+were laid out again on commit 610ff3e, this release's RTL of those units,
+and the translator on commit e22a9fa, which registers the oldest fill's
+fields.
 
-| Unit | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Minutes | Peak GiB |
-|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|
-| Translator (`bsk_bt_xlate`) | 342236f | 20,668 | 0 | 24,365 | 0 | 0 | 191.3 | 27.1 | 292.3 | 20.0 | pass | 2.0 | 0.5 |
-| Softmax (`bsk_softmax`) | 342236f | 27,054 | 0 | 31,878 | 0 | 0 | 259.6 | 30.9 | 327.4 | 19.0 | pass | 2.7 | 0.6 |
-| Command processor (`bsk_cmd_proc`) | 342236f | 35,591 | 12 | 47,275 | 0 | 0 | 311.8 | 26.4 | 345.7 | 19.0 | pass | 3.1 | 0.8 |
-| Scoreboard (`bsk_scoreboard`) | 342236f | 33,505 | 64 | 75,634 | 0 | 0 | 605.7 | 35.3 | 925.6 | 12.9 | pass | 4.6 | 1.4 |
-| Threshold (`bsk_threshold`) | 342236f | 90,364 | 12 | 114,537 | 0 | 0 | 801.8 | 35.9 | 1,050.9 | 19.4 | pass | 5.2 | 1.6 |
-| V unit (`bsk_v_unit`) | 342236f | 349,225 | 244 | 452,892 | 0 | 0 | 186.0 | 39.4 | 412.7 | 11.4 | pass | 28.6 | 5.6 |
-| Writeback (`bsk_writeback`) | 342236f | 111,250 | 8 | 136,514 | 0 | 0 | 126.6 | 40.5 | 239.2 | 13.7 | pass | 6.2 | 1.8 |
-| Query loader and lane array (`bsk_lane_core`) | c6ddaf3 | 287,472 | 0 | 357,721 | 0 | 0 | 39.1 | 33.3 | 166.1 | 18.9 | pass | 23.1 | 4.5 |
-| Glue and append unit (`bsk_attn_glue`) | 9f170b2 | 26,728 | 8 | 38,500 | 0 | 0 | 111.7 | 25.2 | 249.1 | 20.0 | pass | 1.8 | 0.7 |
+| Unit | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
+| Translator (`bsk_bt_xlate`) | e22a9fa | 37,404 | 0 | 43,995 | 0 | 0 | 209.7 | 27.2 | 298.6 | 21.1 | pass | 2 | 8.2 | 0.8 |
+| Softmax (`bsk_softmax`) | 610ff3e | 26,869 | 0 | 32,127 | 0 | 0 | 270.1 | 28.7 | 328.7 | 18.7 | pass | 1 | 11.2 | 0.6 |
+| Command processor (`bsk_cmd_proc`) | 342236f | 35,591 | 12 | 47,275 | 0 | 0 | 311.8 | 26.4 | 345.7 | 19.0 | pass | 3 | 3.1 | 0.8 |
+| Scoreboard (`bsk_scoreboard`) | 610ff3e | 39,244 | 64 | 75,004 | 0 | 0 | 593.5 | 41.4 | 986.0 | 15.9 | pass | 1 | 24.2 | 1.3 |
+| Threshold (`bsk_threshold`) | 342236f | 90,364 | 12 | 114,537 | 0 | 0 | 801.8 | 35.9 | 1,050.9 | 19.4 | pass | 3 | 5.2 | 1.6 |
+| V unit (`bsk_v_unit`) | 342236f | 349,225 | 244 | 452,892 | 0 | 0 | 186.0 | 39.4 | 412.7 | 11.4 | pass | 3 | 28.6 | 5.6 |
+| Writeback (`bsk_writeback`) | 342236f | 111,250 | 8 | 136,514 | 0 | 0 | 126.6 | 40.5 | 239.2 | 13.7 | pass | 3 | 6.2 | 1.8 |
+| Query loader and lane array (`bsk_lane_core`) | 610ff3e | 287,472 | 0 | 357,721 | 0 | 0 | 39.1 | 33.3 | 166.1 | 18.9 | pass | 2 | 72.9 | 4.4 |
+| Glue and append unit (`bsk_attn_glue`) | 9f170b2 | 26,728 | 8 | 38,500 | 0 | 0 | 111.7 | 25.2 | 249.1 | 20.0 | pass | 3 | 1.8 | 0.7 |
+
+Every unit laid out again in this release met every criterion in its first
+layout, so none took a second. The lane core gave the same figures as on
+commit c6ddaf3, because the RTL of the lane array, query loader and
+interfaces is unchanged between the two commits and the flow repeats its
+results. Its worst setup path at WC still runs from the scoreboard's stall
+input to the key beat's ready output (`key_beat.ready`), which has a fifth of
+the period between the port budgets. After global routing that path missed
+by 7.3 ps, because the hold repair had put six buffers on the stall input
+ahead of its branch to the registers, and after detailed routing it met with
+39.1 ps to spare. The translator's worst setup path at WC ends at the
+lookup port's ready output (`xlate[0].req_ready`).
 
 The scoreboard routed without a violation on the 64-word tiles, where its
 two layouts of the previous release on the 128-word tiles did not converge.
@@ -274,10 +308,6 @@ The V unit's first layout in this release missed setup at WC by 80.0 ps on
 the path from the reset input through the unit's reset tree to the
 accumulator's valid output (`acc.valid`). The reset now keeps the quarter
 period of the block's own constraints, and the row gives the second layout.
-The lane core met every criterion in its first layout. Its worst setup
-path at WC runs from the scoreboard's stall input to the key beat's ready
-output (`key_beat.ready`), which has a fifth of the period between the
-port budgets.
 
 The glue unit's two layouts on commit 342236f missed setup at WC by 44.8 ps
 and 89.9 ps (the second without port buffers). The worst path ran from a
@@ -295,6 +325,30 @@ loader and the lane array were laid out apart in the previous release, on
 the 128-word tiles and with 50 ps of hold uncertainty, where the query
 loader's three runs stopped before detailed routing. Those layouts are not
 repeated.
+
+The following table gives the large-build figures, each by `make
+pnr-large-<unit> equiv-large-<unit>` on commit e22a9fa.
+
+| Unit | Parameters | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
+| Translator (`bsk_bt_xlate`) | `CLUSTERS=4 RD_PORTS=2` | 47,478 | 0 | 55,473 | 0 | 0 | 97.0 | 29.0 | 244.7 | 19.8 | pass | 2 | 14.2 | 0.9 |
+| Softmax (`bsk_softmax`) | `GROUP=16` | 29,415 | 0 | 35,707 | 0 | 0 | 244.2 | 30.3 | 318.9 | 17.8 | pass | 1 | 14.8 | 0.6 |
+| Scoreboard (`bsk_scoreboard`) | `GROUP=16` | 43,157 | 64 | 90,559 | 0 | 0 | 626.0 | 47.0 | 970.3 | 14.4 | pass | 1 | 16.6 | 1.4 |
+
+Each of these met every criterion in its first layout. The translator's
+worst setup path at WC ends at the second lookup port's ready output
+(`xlate[1].req_ready`), and its equivalence check lets the netlist
+give any value where the reference holds x, because the install reads the
+share pointer by an owner field that can pass the end of the five shares
+(see `doc/known_issues.rst`).
+
+The other units were not laid out with the large build's parameters, so
+`make pnr-large-results` fails on them. The lane core took 72.9 minutes in
+the small build, and a large-build cluster's lane core holds about 57,400
+registers against 40,300 (from `make synth-large` and `make synth`), so it
+did not fit in the time of this release. The command processor, threshold
+unit, V unit, writeback, fetch scheduler and glue unit were not laid out,
+because their RTL was being changed.
 
 The RTL is about 18,000 lines of SystemVerilog and the testbenches, checkers,
 harnesses and models about 33,800 lines.
