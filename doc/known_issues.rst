@@ -63,7 +63,9 @@ failing the suite. Such tests are listed in section 3.
   ``make top-NAME`` for the cases top_inv_range_random,
   top_inv_then_append, top_append_xlate_faults, top_inv_back_to_back,
   top_append_race, top_entry_invalid and top_stress_inv_append_reads_large
-  passed. The invalidate proofs of ``make formal`` were not run on it.
+  passed, and so did the four invalidate tasks of ``make formal`` (bmc,
+  cover, drain and drain_cover), run one at a time by its task script. The
+  rest of ``make test`` and ``make formal`` was not run on it.
 - Queue control now takes the fetch outcome by the queue's own Q_FETCH
   state, and the dispatch's entered flag and the append unit's releases were
   rewritten for timing. The settings, quiesce and append tasks of ``make
