@@ -88,6 +88,13 @@ failing the suite. Such tests are listed in section 3.
   not run again. No strengthening invariants were written for either
   harness. They are expected to stop undecided at their one-hour limit in
   ``make formal-long``.
+- The mutant table has no rows over the fetch scheduler's lines changed
+  since the writeback draw (commit e22f884), because its RTL is being
+  changed. They are to be drawn with ``python3 dv/mutants/mutate.py draw
+  fetch_sched rtl/fetch/fetch.f unit-fetch_sched --since e22f884``. The five
+  equivalent rows of the latest draw (68, 70, 71, 76 and 77) are argued from
+  the RTL and have not been proved, and row 71 holds only while the query
+  elements beyond the head size are zero, as the query loader writes them.
 - ``make formal`` runs in CI with the short tasks only (the ``ci`` set of
   ``formal/tasks.txt``). The lane tasks, every fetch completeness task, the
   pdr tasks of the append and invalidate proofs, ``bound_pdr_full`` and the

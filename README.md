@@ -81,6 +81,10 @@ make lint test elab mutants coverage formal
 | `make formal-long` | the proof tasks that take longer than CI allows or are known to end undecided (outside CI) |
 | `make mutants` | one-line RTL mutants of the units that have joined, each test first run on the unchanged RTL |
 
+Mutant rows are drawn by `python3 dv/mutants/mutate.py draw UNIT FILES TEST`
+with a seed, and `--since COMMIT` limits a draw to the lines changed since
+that commit.
+
 The simulator, synthesis, router and equivalence tools, their versions and
 the step each runs are listed in `tools/README.rst`. The Python reference
 model needs NumPy and ml_dtypes from PyPI.
@@ -155,7 +159,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | A quiesce finishes within a bound | proved | `make formal`, `make formal-long` | proved by pdr on queue control and dispatch with 2 clusters and 2 queues, and with 2 clusters and 8 queues: done within 7 cycles of the last wait on the environment (descriptor read, cluster idle after the stop); a record waiting on the write channel is no longer a wait. An abort of the same queue (which may also wait on the record slot) and a cluster fence are proved to the same bound. The invalidate drain ends at most one cycle after its last wait on memory, the clients or the fault sink, by BMC to 14 cycles only (see known issues) |
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40; the pdr tasks were stopped undecided in an earlier round and were not rerun (see known issues) |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes in an earlier round and was not rerun (see known issues) |
-| Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 56 rows: 55 killed, 1 waived with its reason (30 drawn first, 26 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test, a draw over the split writeback and the header hold) |
+| Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 76 rows: 67 killed, 5 equivalent by argument from the RTL, 1 waived with its reason, 3 whose lines are gone (30 drawn first, 26 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test, a draw over the split writeback and the header hold, and 20 drawn over the lines of the append unit, translator, lane array and writeback changed since that draw). On this tree the 52 rows of those four units ran through `dv/mutants/mutate.py run` and were all accounted for, the 20 new rows again after the checker changes that kill three of them. The whole of `make mutants` was not run, and the fetch scheduler's changed lines have no rows yet (see known issues) |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 332 ps to spare (2,272 ps). The static report before placement still shows negative slack in six units, the top level and a RAM wrapper (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 10 s, 1.7 GiB, on the netlist of this release's `make synth` |
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,048 checks, 8,919 cycles in 3 min 23 s, 2.3 GiB. Survivors are not compared on the netlist |
