@@ -497,23 +497,25 @@ The following tests fail and are kept outside ``make test``.
   changes its set, as section "Cluster Fence" of the datasheet now says.
   The rule was read from the RTL's requeue path, which rewinds SQ_HEAD so
   that the descriptor is fetched and checked again. No case covers it.
-- ``make coverage`` on the final tree hits 71 of 77 cover points. The six
-  it misses are cover statements of the fetch completeness harness in its
-  simulation bench, which runs the harness at full sizes.
-- Cover points of the formal harnesses in their simulation benches. In this
-  round the two benches were run alone (``make cov-unit-fetch_complete_fv``,
-  ``make cov-unit-soundness_fv``, three seeds each). The soundness bench now
-  hits all three of its cover points, after its extreme job moved from job 1
-  to job 3. The fetch completeness bench misses two of its five: the watched
-  beat past the end of the buffer and the 7-cycle release stall. Their
-  reasons are in ``dv/cov/exclusions.txt``, and the proof's ``small_cover``
-  task reaches both. A trial with four runs of the bench at 4 read IDs and
-  16 beats per stream hit the buffer wrap and the read ID reuse, but issued
-  fewer watched beats and lost the key beat cover, and was not kept.
-  ``dv/bin/cov_report.py`` applies exclusions to RTL lines only, so ``make
-  coverage`` still counts these two as missed. CI runs ``make coverage``, whose
-  top-level cases are only those of the test plan's cover-point table, and
-  ``make coverage-full`` runs every small-build case outside CI.
+- ``make coverage`` on this tree hits all 77 cover points, 98.8% of lines
+  and 99.1% of branches, with 167 runs passed. Among them are the ten cover
+  points of the fetch completeness harness, five for each stream count,
+  which the bench's directed runs below now reach.
+- Cover points of the formal harnesses in their simulation benches. The
+  fetch completeness bench directs four of its six runs. Runs 0 and 1 hold
+  the watched beat of a key burst at memory until every older beat has left
+  and then stall the key client on it for two cycles, so its release waits
+  seven cycles. Runs 2 and 3 issue a 16-beat value burst alone when the
+  buffer tail of the last stream lies within 15 entries of the end, so its
+  last beat passes the end of the buffer. Only runs 4 and 5 leave the kind,
+  beat and issue time of the watched beat random. The directed runs read the
+  harness's own signals by name (the watched beat's state, the beats left per
+  read ID and each burst's issue), so a change to those names breaks the
+  bench. The soundness bench hits all three of its cover points.
+  ``dv/bin/cov_report.py`` applies exclusions to RTL lines only. CI runs
+  ``make coverage``, whose top-level cases are only those of the test plan's
+  cover-point table, and ``make coverage-full`` runs every small-build case
+  outside CI.
 - The scoreboard's banks read in every cycle out of reset, whether or not
   the lanes or retirement asked for a word, so that no request logic drives
   the macros' enable pins. The power of these reads has not been estimated.

@@ -147,7 +147,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | 1,632,512 elements over the 348 seeded runs of every top-level case of both builds, all bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
-| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.8% line, 99.1% branch, every one of the 45 cover points of the test plan, 71 of 77 cover points in all (the 6 missed are cover statements of the fetch completeness harness in its simulation bench, see known issues) |
+| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.8% line (986 of 998), 99.1% branch (1,741 of 1,756), every one of the 45 cover points of the test plan, 77 of 77 cover points in all, 167 runs passed |
 | The same over every small-build case | 90% | `make coverage-full` | not run on this release; the last full run gave 98.9% line, 99.3% branch, 70 of 77 cover points (the 7 missed belong to formal harnesses run in simulation, see known issues) |
 | `.ci/run` on 8 cores, clean clone, empty HOME | under 45 min | `.ci/run` | 41.8 min on a shared machine |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | under 100 min | `.ci/run` | 84.6 min on a shared machine, one commit before the coverage set was completed |
