@@ -168,8 +168,9 @@ module bsk_threshold
 
   // Two copies of the table take the same writes. One is read for the
   // read-modify-write of each lower bound, the other every cycle at the
-  // oldest tile, so a commit finds its word ready. The bound read is enabled
-  // from the registered present mask and not from the stall.
+  // oldest tile, so a commit finds its word ready. Both tables are read
+  // every cycle, so that the present bits of the bus load only the hazard
+  // and the input register.
   localparam int unsigned WORD_W = GROUP * MAX_W;
 
   logic              bus_bound;
@@ -187,7 +188,7 @@ module bsk_threshold
       .wr_en  (bound_valid),
       .wr_addr(write_tile),
       .wr_data(merged_word),
-      .rd_en  (lb.lb_present != '0),
+      .rd_en  (1'b1),
       .rd_addr(bus_tile),
       .rd_data(bound_read)
   );
