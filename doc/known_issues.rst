@@ -275,20 +275,51 @@ failing the suite. Such tests are listed in section 3.
   a single response register 84.1%. The cause has not been found.
 
 - Large build timing (``make synth-large``): the layout estimate misses the
-  2,604 ps clock by 90 ps, a period of about 2,694 ps, on this release's
-  RTL. Its latest path runs inside the V unit, from the MAC's accumulator
-  valid register to the unit's ``acc`` output. A run with only the
-  registers of the job link at each cluster's border gave 2,667 ps, the
-  best figure, with the same latest path, and the release before gave
-  2,834 ps, with its latest path from the dispatch's stop register of a
-  cluster into that cluster's lane array, which those registers now cut.
-  The estimate does not give the slack of whole paths across unit borders.
-  The static report before placement shows negative slack in every unit,
-  worst in the fetch scheduler (−5,666 ps, from the read clock of port 1's
-  reorder record tiles into the record load register, through the row
-  select of the 64-word tiles) and the V unit (−1,831 ps). A register copy
-  of the offset per tile in the threshold unit, and the commit's selects
-  registered a cycle ahead, have not been tried. Two earlier runs gave
+  2,604 ps clock by 83 ps, a period of about 2,687 ps, on the RTL of commit
+  ebc2709. The best figure is still 2,667 ps, from a run of the release
+  before those changes with only the registers of the job link at each
+  cluster's border. The latest path of ebc2709 runs from the scoreboard's
+  stall register (``stall_q``) to the lane array's stall input
+  (``sb.stall``) in a cluster, so it has left the V unit and now lies
+  between the scoreboard and the lane array, where this round made no
+  change. The path of the release before, from the MAC's accumulator valid
+  register through the writeback's cluster select and back into the V
+  unit's chunk register, is gone, because the writeback now raises its
+  accumulator ready from its own registers. The estimate does not give the
+  slack of whole paths across unit borders. The other paths of the
+  estimate that miss are listed in the following table. Commit ebc2709
+  carries the register copy of the offset per tile index, and the commit's
+  selects were registered a cycle ahead only later, in commit 185fd27.
+
+  ============================================== =========== ==============
+  Path                                           Slack       Unit
+  ============================================== =========== ==============
+  Scoreboard ``stall_q`` to lane array           −83 ps      Lane core
+  ``sb.stall``
+  Normalizer mantissa copy to midpoint product   −75 ps      Writeback
+  Write arbiter order register to                −49 ps      Append unit
+  ``m_axi_wvalid``
+  Writeback ``burst_busy`` through the write     −47 ps      Writeback and
+  arbiter's pick to ``m_axi_awlen``                          append unit
+  Accumulator valid register to ``acc.valid``    −25 ps      V unit
+  Offset copy through the threshold subtraction  −22 ps      Threshold
+  Written tile into a ring maximum               −15 ps      Threshold
+  ============================================== =========== ==============
+
+  The later commits 2e12563 and 284e82e take the midpoint product back to
+  a single product of its own operand registers, split the threshold
+  subtraction into halves, decode the ring's own term a cycle ahead and
+  drive the V unit's valid and last outputs from copies of their own.
+  ``make synth-large`` was started on 284e82e but stopped unfinished at the
+  end of the round, because the shared machine gave it about a third of a
+  core, so these changes have no large-build figure. The static report of
+  ebc2709 shows negative slack in every unit, worst in the fetch scheduler
+  (−5,577 ps) and the V unit (−1,651 ps, from the weight buffer's read
+  pointer through the row selects of its 18 tiles per slice, which 284e82e
+  splits into rows of 64 words), then the writeback (−764 ps, from the
+  cluster select copy into the normalizer's magnitude) and the threshold
+  unit (−761 ps, from the lane array's stage 8 present bits through the
+  commit's bus hazard into the oldest tile mask). Two earlier runs gave
   2,839 ps, with the latest path inside the fetch scheduler's run engine,
   and 2,933 ps, with it from ``m_axi_arready`` into the fetch scheduler.
   The ready of the read clients now comes from a skid pair at each client,

@@ -162,8 +162,8 @@ targets are listed unchanged; misses and unbuilt features are in
 | Large-build netlist of `make synth-large`, started from X, control outputs after reset | every one known | `make gls-large` | known from the first cycle after reset; the same check without reset fails as it must. 24 s, 5.8 GiB |
 | Large-build netlist, one top-level case against the model, no timing | passes | `make gls-large` | top_main_offset_max_large passes, 2,072 checks, 15,497 cycles in 5 min 43 s, 7.2 GiB |
 | Small build size | | `make synth` | 1,115,502 cells, 178,503 registers, 417 register-file macros, 207,522 um2 |
-| Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 90 ps (2,694 ps), latest path inside the V unit, from the MAC's accumulator valid register to its `acc` output. Missed (best figure 2,667 ps, on the RTL with only the cluster border registers of this release) |
-| Large build size | | `make synth-large` | 4,299,992 cells, 706,483 registers, 1,664 register-file macros, 811,806 um2 |
+| Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 83 ps (2,687 ps) on commit ebc2709, latest path from the scoreboard's stall register to the lane array's stall input. Missed (best figure 2,667 ps, on the release before with only the cluster border registers). The run on the final RTL was stopped unfinished, see `doc/known_issues.rst` |
+| Large build size | | `make synth-large` | 4,448,818 cells, 712,183 registers, 1,664 register-file macros, 823,111 um2 on commit ebc2709 |
 | Peak memory of synthesis | | `make synth`, `make synth-large` | 4.0 GiB (small, two threads, 18 min), 3.9 GiB (large, two threads, 19 min) |
 
 ### Size per unit
