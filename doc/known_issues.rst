@@ -211,6 +211,37 @@ failing the suite. Such tests are listed in section 3.
   (``fill_rd.rsp_valid``) into the epoch counts. The layout and the
   equivalence check of the translator were not run.
 
+  The V unit, the writeback and the threshold unit were then changed for
+  the paths of the first table. Their changes are the following:
+
+  * the V unit's staging RAM is built as four rows of banks of two tiles,
+    each bank with its own address and enable registers, and the read row
+    is picked by a one-hot select per 32 bits;
+  * the V unit's weight buffer is built as rows of 64 words, with a read
+    and a write pointer for each slice and row, and the MAC drives the
+    accumulator valid and last outputs from copies of their own;
+  * the writeback picks the cluster of the next job a cycle ahead, so its
+    accumulator ready comes from its own registers, and picks the row of
+    that cluster by a one-hot copy per element;
+  * each element of the writeback's normalizer takes its midpoint product
+    from its own copies of the mantissa and the normalized denominator;
+  * the threshold unit loads its commit registers without waiting for the
+    bus hazard and takes G in the cycle of ``commit_done``, keeps the zero
+    and one flags of its open count in registers, registers the selects
+    of the commit word and the ring's own term a cycle ahead, copies the
+    oldest index for its RAM pins and the offset for each tile index,
+    splits the threshold subtraction into halves and reads its bound
+    table every cycle.
+
+  The threshold unit's proof (``make formal``, tasks ``soundness:threshold``
+  and ``soundness:threshold_cover``) passes on this RTL with new invariants
+  for the copies, G one cycle after the take, and a broadcast value that is
+  compared only where it is valid, because the offset copies lag a start by
+  a cycle. On the loaded machine ``soundness:threshold`` took 149 to 463 s
+  of wall time for 58 to 74 s of CPU time over four runs of the round's
+  RTL, against its CI limit of 300 s, so a busy CI host may stop it
+  undecided.
+
 - Layout of the fetch scheduler (``make pnr``, ``bsk_fetch_sched``). Its two
   layouts of the previous release, with 36 ``fakeregfile_128x64``, did not
   converge in detailed routing and ended with 3,809 and 4,233 violations,
