@@ -256,6 +256,15 @@ of each tile index takes the word just written as its own term, because it
 already holds every earlier word of the tile. The index that takes G is marked
 by a one-hot copy of the oldest index.
 
+The commit's M(t) and old G are loaded whenever a commit is asked for and
+no bound of its tile waits in the input register, so only the commit
+itself waits on a bound of that tile on the bus. G takes the new maximum a
+cycle after the commit, while ``commit_done`` holds off the next one. The
+selects of the commit word and the own term of the ring are decoded a cycle
+ahead, and each tile index subtracts its own copy of the offset, which
+follows the job context a cycle late while every threshold is still
+invalid after a start.
+
 Retirement and Final Filter
 ===========================
 
@@ -354,9 +363,12 @@ registered as one select per half element. One valid bit per bank and query
 stands for the clear at job start, and an unwritten word reads as zero.
 
 The value staging RAM is written a cycle after a beat arrives and read a
-cycle after the loader decides, both from registers. The weight buffer is
-split by width into four RAMs, each with its own read and write pointers, so
-no pointer drives more than a quarter of the tiles. A slot record's last
+cycle after the loader decides, both from registers. It is built as rows of
+64 words, each row as banks of two tiles with their own address and enable
+registers, and the read row is picked by a registered one-hot select. The
+weight buffer is split by width into four slices and by depth into rows of
+64 words, each slice and row with its own read and write pointers, so no
+pointer drives the tiles of more than one row of one slice. A slot record's last
 pair is told from its keep mask alone, so the weight buffer's read enable does
 not wait for the two lane searches of the pair.
 
@@ -380,11 +392,14 @@ normalized accumulator by a 16-bit reciprocal and lies within 2^-12 of the
 quotient, which is well inside the half BF16 ulp that the choice between the
 two candidates needs. The reciprocal is shared by the 32 elements, and the
 denominator fields that they read are registered once for every four
-elements. The normalizer takes one chunk a cycle with a latency of 6 cycles,
+elements. Each element takes its midpoint product from its own copies of
+the mantissa and the normalized denominator. The normalizer takes one chunk a cycle with a latency of 6 cycles,
 and writeback writes full 64-byte lines.
 A job has entered writeback when its first accumulator chunk is accepted.
 Writeback takes one job at a time and picks the next job's cluster in round
-robin. Normalized lines wait in a 64-beat buffer, and the output of up to two
+robin. The pick is made a cycle ahead from the valids of that cycle, so the
+accumulator ready comes from writeback's own registers, and a cluster that
+was not picked in time waits one cycle before its first chunk. Normalized lines wait in a 64-beat buffer, and the output of up to two
 jobs can be queued for the write port. Output rows go out in bursts of at most
 16 beats, split at every 4 KiB boundary.
 
