@@ -108,37 +108,49 @@ failing the suite. Such tests are listed in section 3.
 2. Missed Targets
 -----------------
 
-- Small build timing before placement (``make synth``). On this release's
-  RTL the layout estimate meets the 2,604 ps clock with a period of
-  2,272 ps, but the static report before placement, which times wires by
-  fan-out without buffers, still shows negative slack in six units, the top
-  level and a RAM wrapper. Their worst endpoints are given in the following
-  table.
+- Small build timing before placement (``make synth``). On the RTL of
+  commit 284e82e the layout estimate meets the 2,604 ps clock with a period
+  of 2,192 ps, but the static report before placement, which times wires by
+  fan-out without buffers, still shows negative slack in six units and the
+  top level. Their worst endpoints are given in the following table.
 
   ================== ============ ==============================================
   Unit               Worst slack  Path
   ================== ============ ==============================================
-  Fetch scheduler    −925 ps      Slot word register of the tile ring into the
-                                  write data of its beat slot RAM
-  V unit             −911 ps      Stage buffer's read address register into
-                                  the address pins of its 64-word tiles
-  Writeback          −563 ps      Normalizer mantissa into its midpoint
-                                  product
-  Threshold          −526 ps      Lane array's stage 8 item into the oldest
-                                  tile mask
-  Command processor  −239 ps      Reorder buffer's output read pointer of
+  Fetch scheduler    −2,383 ps    Read clock of the reorder record tiles into
+                                  the record load register
+  Writeback          −329 ps      The midpoint product's own mantissa copy
+                                  into that product
+  Threshold          −221 ps      Lane array's stage 8 item through the
+                                  commit's bus hazard into the oldest index
+                                  copy of the RAM pins
+  V unit             −197 ps      Rescale lane's exponent register into its
+                                  result shift
+  Top level          −100 ps      ``s_axis_tlast`` into the append unit's
+                                  slot page registers
+  Command processor  −96 ps       Reorder buffer's output read pointer of
                                   the fetch scheduler into a counter
-  Translator         −103 ps      Fill read pointer into the slot lines
-  Top level          −87 ps       Append writer's load select into its row
-                                  registers
+  Translator         −10 ps       Invalidate count of the CSRs into the
+                                  invalidate's pending lines
   ================== ============ ==============================================
 
-  The lane array (+79 ps) and the softmax (+65 ps) meet the clock in that
-  report, and the scoreboard and the query loader have no endpoint among
-  its 20,000 worst, which reach +342 ps. The register-file tiles of 64 words
-  double the macros that one address register drives, which lengthens the
-  fan-out paths into the RAM pins. The paragraphs below give the figures of
-  the runs made during this release on the units' own branches.
+  The lane array (+117 ps), the softmax (+166 ps) and the query loader
+  (+315 ps) meet the clock in that report, and the scoreboard has no
+  endpoint among its 20,000 worst. The same target on the release's RTL
+  before this round gave a period of 2,272 ps, with the V unit at −911 ps
+  (stage buffer's read address register into the address pins of its
+  64-word tiles), the writeback at −563 ps (normalizer mantissa into its
+  midpoint product) and the threshold unit at −526 ps (lane array's stage 8
+  item into the oldest tile mask), the fetch scheduler at −925 ps, the
+  command processor at −239 ps, the translator at −103 ps and the top level
+  at −87 ps. This round changed only the V unit, the writeback and the
+  threshold unit, so the other units' figures come from RTL changed earlier
+  in the release or from the variation between runs that the paragraphs
+  below describe. The register-file tiles
+  of 64 words double the macros that one address register drives, which
+  lengthens the fan-out paths into the RAM pins. The paragraphs below give
+  the figures of the runs made during this release on the units' own
+  branches.
 
   On the timing changes' own branch, before the other units' changes were
   merged, the lane array (+59 ps), softmax (+150 ps) and query loader
@@ -211,8 +223,9 @@ failing the suite. Such tests are listed in section 3.
   (``fill_rd.rsp_valid``) into the epoch counts. The layout and the
   equivalence check of the translator were not run.
 
-  The V unit, the writeback and the threshold unit were then changed for
-  the paths of the first table. Their changes are the following:
+  The V unit, the writeback and the threshold unit were changed in this
+  round for the paths of the run before it, named above. Their changes are
+  the following:
 
   * the V unit's staging RAM is built as four rows of banks of two tiles,
     each bank with its own address and enable registers, and the read row

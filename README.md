@@ -156,40 +156,40 @@ targets are listed unchanged; misses and unbuilt features are in
 | Append entry registered at its header and held while its writes are unanswered, two table slots | proved | `make formal` | passes, bounded at depth 40; the pdr tasks were stopped undecided in an earlier round and were not rerun (see known issues) |
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes in an earlier round and was not rerun (see known issues) |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 56 rows: 55 killed, 1 waived with its reason (30 drawn first, 26 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test, a draw over the split writeback and the header hold) |
-| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 332 ps to spare (2,272 ps). The static report before placement still shows negative slack in six units, the top level and a RAM wrapper (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
+| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 412 ps to spare (2,192 ps) on commit 284e82e. The static report before placement still shows negative slack in six units and the top level (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 10 s, 1.7 GiB, on the netlist of this release's `make synth` |
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,048 checks, 8,919 cycles in 3 min 23 s, 2.3 GiB. Survivors are not compared on the netlist |
 | Large-build netlist of `make synth-large`, started from X, control outputs after reset | every one known | `make gls-large` | known from the first cycle after reset; the same check without reset fails as it must. 24 s, 5.8 GiB |
 | Large-build netlist, one top-level case against the model, no timing | passes | `make gls-large` | top_main_offset_max_large passes, 2,072 checks, 15,497 cycles in 5 min 43 s, 7.2 GiB |
-| Small build size | | `make synth` | 1,115,502 cells, 178,503 registers, 417 register-file macros, 207,522 um2 |
+| Small build size | | `make synth` | 1,119,476 cells, 181,353 registers, 417 register-file macros, 208,294 um2 on commit 284e82e |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 83 ps (2,687 ps) on commit ebc2709, latest path from the scoreboard's stall register to the lane array's stall input. Missed (best figure 2,667 ps, on the release before with only the cluster border registers). The run on the final RTL was stopped unfinished, see `doc/known_issues.rst` |
 | Large build size | | `make synth-large` | 4,448,818 cells, 712,183 registers, 1,664 register-file macros, 823,111 um2 on commit ebc2709 |
-| Peak memory of synthesis | | `make synth`, `make synth-large` | 4.0 GiB (small, two threads, 18 min), 3.9 GiB (large, two threads, 19 min) |
+| Peak memory of synthesis | | `make synth`, `make synth-large` | 4.0 GiB (small, two threads, 40 min), 4.2 GiB (large, two threads, 46 min), on a heavily shared machine |
 
 ### Size per unit
 
 The following table gives registers, area and the worst slack of the static
 report before placement per unit, with the unit borders kept in synthesis.
-The small-build columns are from `make synth` on this release's RTL, with
-the 64-word register-file tiles. A unit that has no endpoint among the
-20,000 worst of the report is given as +342 ps or more, the slack of the
-last endpoint listed. The large-build columns are from `make synth-large` on the same RTL. At the start of
-this release's storage and fan-out changes `make synth` gave the small
-build 1,186,480 cells, 177,034 registers and 192,836 um2.
+The small-build columns are from `make synth` on commit 284e82e, with the
+64-word register-file tiles. A unit that has no endpoint among the 20,000
+worst of the report is given as +315 ps or more, the slack of the best unit
+listed. The large-build columns are from `make synth-large` on commit
+ebc2709, which lacks the later changes of the V unit, the writeback and the
+threshold unit.
 
 | Unit | Small registers | Small area um2 | Small worst slack ps | Large registers | Large area um2 |
 |---|---:|---:|---:|---:|---:|
-| V unit | 58,500 | 78,377 | −911 | 236,600 | 342,453 |
-| Lane array | 23,374 | 31,557 | +79 | 97,624 | 117,978 |
-| Fetch scheduler | 23,392 | 28,448 | −925 | 75,289 | 91,912 |
-| Writeback | 17,296 | 14,966 | −563 | 17,345 | 15,048 |
-| Scoreboard | 5,201 | 17,703 | +342 or more | 23,960 | 72,735 |
-| Threshold | 10,082 | 9,240 | −526 | 80,360 | 71,336 |
-| Query loader | 16,884 | 9,026 | +342 or more | 132,000 | 68,879 |
-| Top level, append unit and glue | 7,359 | 5,472 | −87 | 10,081 | 6,336 |
-| Command processor | 8,113 | 5,490 | −239 | 11,699 | 7,109 |
-| Softmax | 3,688 | 3,047 | +65 | 15,772 | 12,954 |
-| Translator | 4,614 | 4,197 | −103 | 5,753 | 5,067 |
+| V unit | 59,006 | 78,595 | −197 | 237,688 | 348,281 |
+| Lane array | 23,374 | 31,344 | +117 | 97,624 | 117,697 |
+| Fetch scheduler | 23,408 | 28,651 | −2,383 | 75,321 | 92,458 |
+| Writeback | 18,978 | 15,553 | −329 | 19,673 | 20,655 |
+| Scoreboard | 5,201 | 17,705 | +315 or more | 23,960 | 72,731 |
+| Threshold | 10,725 | 9,329 | −221 | 82,560 | 71,001 |
+| Query loader | 16,884 | 9,023 | +315 | 132,000 | 68,688 |
+| Top level, append unit and glue | 7,362 | 5,462 | −100 | 10,081 | 6,355 |
+| Command processor | 8,113 | 5,485 | −96 | 11,751 | 7,142 |
+| Softmax | 3,688 | 3,056 | +166 | 15,772 | 13,027 |
+| Translator | 4,614 | 4,091 | −10 | 5,753 | 5,077 |
 
 Area includes the register-file macros. Cluster units appear four times in
 the large build, and the figures are their sums. `make synth-units` prints
