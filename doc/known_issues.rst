@@ -42,10 +42,17 @@ failing the suite. Such tests are listed in section 3.
   and one top-level case each. The survivor monitor cannot be bound in the
   netlist, so survivors and scores are not compared there. The routed
   netlists of ``make pnr`` have not been simulated.
-- The synthesis, gate-level and layout figures of this release were taken
-  on the RTL before the value bursts used the kept translations and before
-  the fill ahead moved to the second quarter of a line. ``.ci/run`` passed
-  on the final RTL.
+- The gate-level and layout figures of this release were taken on the RTL
+  before the value bursts used the kept translations and before the fill
+  ahead moved to the second quarter of a line. ``.ci/run`` passed on that
+  final RTL. The timing round of the V unit, the writeback and the threshold
+  unit that followed (commits ebc2709 to 284e82e) was measured by ``make
+  synth`` on 284e82e and by ``make synth-large`` on ebc2709 only. On its
+  RTL the unit benches of the three units, the threshold unit's harness
+  bench and proofs, and 13 top-level cases (10 small, 3 large) passed, but
+  ``make test``, ``make mutants``, ``make coverage``, ``make gls-large``
+  and the layouts (``make pnr-bsk_threshold``, ``make pnr-bsk_writeback``,
+  ``make pnr-bsk_v_unit``) were not run on it.
 - Queue control now takes the fetch outcome by the queue's own Q_FETCH
   state, and the dispatch's entered flag and the append unit's releases were
   rewritten for timing. The settings, quiesce and append tasks of ``make

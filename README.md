@@ -172,8 +172,8 @@ The following table gives registers, area and the worst slack of the static
 report before placement per unit, with the unit borders kept in synthesis.
 The small-build columns are from `make synth` on commit 284e82e, with the
 64-word register-file tiles. A unit that has no endpoint among the 20,000
-worst of the report is given as +315 ps or more, the slack of the best unit
-listed. The large-build columns are from `make synth-large` on commit
+worst of the report is given as +315 ps or more, because the report lists
+endpoints at least to that slack. The large-build columns are from `make synth-large` on commit
 ebc2709, which lacks the later changes of the V unit, the writeback and the
 threshold unit.
 
