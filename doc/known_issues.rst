@@ -49,7 +49,8 @@ failing the suite. Such tests are listed in section 3.
   unit that followed (commits ebc2709 to 284e82e) was measured by ``make
   synth`` on 284e82e and by ``make synth-large`` on ebc2709 only. On its
   RTL the unit benches of the three units, the threshold unit's harness
-  bench and proofs, and 13 top-level cases (10 small, 3 large) passed, but
+  bench and proof, and nine top-level cases (six small, three large)
+  passed, and ``make gls`` was run on the new small-build netlist, but
   ``make test``, ``make mutants``, ``make coverage``, ``make gls-large``
   and the layouts (``make pnr-bsk_threshold``, ``make pnr-bsk_writeback``,
   ``make pnr-bsk_v_unit``) were not run on it.

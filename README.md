@@ -157,8 +157,8 @@ targets are listed unchanged; misses and unbuilt features are in
 | Invalidate proof: no read uses a translation after its invalidate, one port, two lines, two fills | proved | `make formal` | passes, bounded at depth 14; the pdr task was stopped undecided after 42 minutes in an earlier round and was not rerun (see known issues) |
 | Mutants of every unit, drawn once | all killed or accounted for | `make mutants` | 56 rows: 55 killed, 1 waived with its reason (30 drawn first, 26 added with the append unit, the translator bench, the rounding and reduction tests, the slot gate test, a draw over the split writeback and the header hold) |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 412 ps to spare (2,192 ps) on commit 284e82e. The static report before placement still shows negative slack in six units and the top level (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
-| Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 10 s, 1.7 GiB, on the netlist of this release's `make synth` |
-| Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,048 checks, 8,919 cycles in 3 min 23 s, 2.3 GiB. Survivors are not compared on the netlist |
+| Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 8 s, 1.7 GiB, on the netlist of `make synth` on commit 284e82e |
+| Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,048 checks, 8,952 cycles in 1 min 50 s, 2.3 GiB, on the same netlist. Survivors are not compared on the netlist |
 | Large-build netlist of `make synth-large`, started from X, control outputs after reset | every one known | `make gls-large` | known from the first cycle after reset; the same check without reset fails as it must. 24 s, 5.8 GiB |
 | Large-build netlist, one top-level case against the model, no timing | passes | `make gls-large` | top_main_offset_max_large passes, 2,072 checks, 15,497 cycles in 5 min 43 s, 7.2 GiB |
 | Small build size | | `make synth` | 1,119,476 cells, 181,353 registers, 417 register-file macros, 208,294 um2 on commit 284e82e |
