@@ -159,7 +159,7 @@ targets are listed unchanged; misses and unbuilt features are in
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 412 ps to spare (2,192 ps) on commit 284e82e. The static report before placement still shows negative slack in six units and the top level (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must. 8 s, 1.7 GiB, on the netlist of `make synth` on commit 284e82e |
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,048 checks, 8,952 cycles in 1 min 50 s, 2.3 GiB, on the same netlist. Survivors are not compared on the netlist |
-| Large-build netlist of `make synth-large`, started from X, control outputs after reset | every one known | `make gls-large` | known from the first cycle after reset; the same check without reset fails as it must. 24 s, 5.8 GiB |
+| Large-build netlist of `make synth-large`, started from X, control outputs after reset | every one known | `make gls-large` | known from the first cycle after reset; the same check without reset fails as it must. 24 s, 5.8 GiB, on the release's netlist before the timing round of the V unit, writeback and threshold unit |
 | Large-build netlist, one top-level case against the model, no timing | passes | `make gls-large` | top_main_offset_max_large passes, 2,072 checks, 15,497 cycles in 5 min 43 s, 7.2 GiB |
 | Small build size | | `make synth` | 1,119,476 cells, 181,353 registers, 417 register-file macros, 208,294 um2 on commit 284e82e |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | layout estimate: missed by 83 ps (2,687 ps) on commit ebc2709, latest path from the scoreboard's stall register to the lane array's stall input. Missed (best figure 2,667 ps, on the release before with only the cluster border registers). The run on the final RTL was stopped unfinished, see `doc/known_issues.rst` |
