@@ -85,6 +85,18 @@ failing the suite. Such tests are listed in section 3.
   passed, and so did the four invalidate tasks of ``make formal`` (bmc,
   cover, drain and drain_cover), run one at a time by its task script. The
   rest of ``make test`` and ``make formal`` was not run on it.
+- The gate-level and layout figures of this release were taken on the RTL
+  before the value bursts used the kept translations and before the fill
+  ahead moved to the second quarter of a line. ``.ci/run`` passed on that
+  final RTL. The timing round of the V unit, the writeback and the threshold
+  unit that followed (commits ebc2709 to 284e82e) was measured by ``make
+  synth`` on 284e82e and by ``make synth-large`` on ebc2709 only. On its
+  RTL the unit benches of the three units, the threshold unit's harness
+  bench and proof, and nine top-level cases (six small, three large)
+  passed, and ``make gls`` was run on the new small-build netlist, but
+  ``make test``, ``make mutants``, ``make coverage``, ``make gls-large``
+  and the layouts (``make pnr-bsk_threshold``, ``make pnr-bsk_writeback``,
+  ``make pnr-bsk_v_unit``) were not run on it.
 - Queue control now takes the fetch outcome by the queue's own Q_FETCH
   state, and the dispatch's entered flag and the append unit's releases were
   rewritten for timing. The settings, quiesce and append tasks of ``make
@@ -179,29 +191,30 @@ failing the suite. Such tests are listed in section 3.
 2. Missed Targets
 -----------------
 
-- Small build timing before placement (``make synth``). On this release's
-  RTL the layout estimate meets the 2,604 ps clock with a period of
-  2,272 ps, but the static report before placement, which times wires by
-  fan-out without buffers, still shows negative slack in six units, the top
-  level and a RAM wrapper. Their worst endpoints are given in the following
-  table.
+- Small build timing before placement (``make synth``). On the RTL of
+  commit 284e82e the layout estimate meets the 2,604 ps clock with a period
+  of 2,192 ps, but the static report before placement, which times wires by
+  fan-out without buffers, still shows negative slack in six units and the
+  top level. Their worst endpoints are given in the following table.
 
   ================== ============ ==============================================
   Unit               Worst slack  Path
   ================== ============ ==============================================
-  Fetch scheduler    −925 ps      Slot word register of the tile ring into the
-                                  write data of its beat slot RAM
-  V unit             −911 ps      Stage buffer's read address register into
-                                  the address pins of its 64-word tiles
-  Writeback          −563 ps      Normalizer mantissa into its midpoint
-                                  product
-  Threshold          −526 ps      Lane array's stage 8 item into the oldest
-                                  tile mask
-  Command processor  −239 ps      Reorder buffer's output read pointer of
+  Fetch scheduler    −2,383 ps    Read clock of the reorder record tiles into
+                                  the record load register
+  Writeback          −329 ps      The midpoint product's own mantissa copy
+                                  into that product
+  Threshold          −221 ps      Lane array's stage 8 item through the
+                                  commit's bus hazard into the oldest index
+                                  copy of the RAM pins
+  V unit             −197 ps      Rescale lane's exponent register into its
+                                  result shift
+  Top level          −100 ps      ``s_axis_tlast`` into the append unit's
+                                  slot page registers
+  Command processor  −96 ps       Reorder buffer's output read pointer of
                                   the fetch scheduler into a counter
-  Translator         −103 ps      Fill read pointer into the slot lines
-  Top level          −87 ps       Append writer's load select into its row
-                                  registers
+  Translator         −10 ps       Invalidate count of the CSRs into the
+                                  invalidate's pending lines
   ================== ============ ==============================================
 
   The command processor's and the top level's endpoints of the table are
@@ -228,6 +241,23 @@ failing the suite. Such tests are listed in section 3.
   double the macros that one address register drives, which lengthens the
   fan-out paths into the RAM pins. The paragraphs below give the figures of
   the runs made during this release on the units' own branches.
+  The lane array (+117 ps), the softmax (+166 ps) and the query loader
+  (+315 ps) meet the clock in that report, and the scoreboard has no
+  endpoint among its 20,000 worst. The same target on the release's RTL
+  before this round gave a period of 2,272 ps, with the V unit at −911 ps
+  (stage buffer's read address register into the address pins of its
+  64-word tiles), the writeback at −563 ps (normalizer mantissa into its
+  midpoint product) and the threshold unit at −526 ps (lane array's stage 8
+  item into the oldest tile mask), the fetch scheduler at −925 ps, the
+  command processor at −239 ps, the translator at −103 ps and the top level
+  at −87 ps. This round changed only the V unit, the writeback and the
+  threshold unit, so the other units' figures come from RTL changed earlier
+  in the release or from the variation between runs that the paragraphs
+  below describe. The register-file tiles
+  of 64 words double the macros that one address register drives, which
+  lengthens the fan-out paths into the RAM pins. The paragraphs below give
+  the figures of the runs made during this release on the units' own
+  branches.
 
   On the timing changes' own branch, before the other units' changes were
   merged, the lane array (+59 ps), softmax (+150 ps) and query loader
@@ -336,6 +366,46 @@ failing the suite. Such tests are listed in section 3.
   synthesis step of ``make pnr-bsk_fetch_sched`` (small build, two
   threads) gives the worst static slacks in the following table, before
   and after these changes.
+  The V unit, the writeback and the threshold unit were changed in this
+  round for the paths of the run before it, named above. Their changes are
+  the following:
+
+  * the V unit's staging RAM is built as four rows of banks of two tiles,
+    each bank with its own address and enable registers, and the read row
+    is picked by a one-hot select per 32 bits;
+  * the V unit's weight buffer is built as rows of 64 words, with a read
+    and a write pointer for each slice and row, and the MAC drives the
+    accumulator valid and last outputs from copies of their own;
+  * the writeback picks the cluster of the next job a cycle ahead, so its
+    accumulator ready comes from its own registers, and picks the row of
+    that cluster by a one-hot copy per element;
+  * each element of the writeback's normalizer takes its midpoint product
+    from its own copies of the mantissa and the normalized denominator;
+  * the threshold unit loads its commit registers without waiting for the
+    bus hazard and takes G in the cycle of ``commit_done``, keeps the zero
+    and one flags of its open count in registers, registers the selects
+    of the commit word and the ring's own term a cycle ahead, copies the
+    oldest index for its RAM pins and the offset for each tile index,
+    splits the threshold subtraction into halves and reads its bound
+    table every cycle.
+
+  The threshold unit's proof (``make formal``, tasks ``soundness:threshold``
+  and ``soundness:threshold_cover``) passes on this RTL with new invariants
+  for the copies, G one cycle after the take, and a broadcast value that is
+  compared only where it is valid, because the offset copies lag a start by
+  a cycle. On the loaded machine ``soundness:threshold`` took 149 to 463 s
+  of wall time for 58 to 74 s of CPU time over four runs of the round's
+  RTL, against its CI limit of 300 s, so a busy CI host may stop it
+  undecided.
+
+- Layout of the fetch scheduler (``make pnr``, ``bsk_fetch_sched``). Its two
+  layouts of the previous release, with 36 ``fakeregfile_128x64``, did not
+  converge in detailed routing and ended with 3,809 and 4,233 violations,
+  nearly all on M4 at the macro pins. The cause is that macro's abstract
+  (see the weakness on register-file tiles in section 4), which the RAM
+  wrapper no longer uses. The unit was not laid out in this release,
+  because its RTL was being changed, so it has no figure on the current
+  tiles.
 
   ========= ============ ========== ================================================
   RTL       Worst slack  Estimate   Worst endpoint
@@ -477,6 +547,51 @@ failing the suite. Such tests are listed in section 3.
   runs. A register copy
   of the offset per tile in the threshold unit, and the commit's selects
   registered a cycle ahead, have not been tried. Two earlier runs gave
+  2,604 ps clock by 83 ps, a period of about 2,687 ps, on the RTL of commit
+  ebc2709. The best figure is still 2,667 ps, from a run of the release
+  before those changes with only the registers of the job link at each
+  cluster's border. The latest path of ebc2709 runs from the scoreboard's
+  stall register (``stall_q``) to the lane array's stall input
+  (``sb.stall``) in a cluster, so it has left the V unit and now lies
+  between the scoreboard and the lane array, where this round made no
+  change. The path of the release before, from the MAC's accumulator valid
+  register through the writeback's cluster select and back into the V
+  unit's chunk register, is gone, because the writeback now raises its
+  accumulator ready from its own registers. The estimate does not give the
+  slack of whole paths across unit borders. The other paths of the
+  estimate that miss are listed in the following table. Commit ebc2709
+  carries the register copy of the offset per tile index, and the commit's
+  selects were registered a cycle ahead only later, in commit 185fd27.
+
+  ============================================== =========== ==============
+  Path                                           Slack       Unit
+  ============================================== =========== ==============
+  Scoreboard ``stall_q`` to lane array           −83 ps      Lane core
+  ``sb.stall``
+  Normalizer mantissa copy to midpoint product   −75 ps      Writeback
+  Write arbiter order register to                −49 ps      Append unit
+  ``m_axi_wvalid``
+  Writeback ``burst_busy`` through the write     −47 ps      Writeback and
+  arbiter's pick to ``m_axi_awlen``                          append unit
+  Accumulator valid register to ``acc.valid``    −25 ps      V unit
+  Offset copy through the threshold subtraction  −22 ps      Threshold
+  Written tile into a ring maximum               −15 ps      Threshold
+  ============================================== =========== ==============
+
+  The later commits 2e12563 and 284e82e take the midpoint product back to
+  a single product of its own operand registers, split the threshold
+  subtraction into halves, decode the ring's own term a cycle ahead and
+  drive the V unit's valid and last outputs from copies of their own.
+  ``make synth-large`` was started on 284e82e but stopped unfinished at the
+  end of the round, because the shared machine gave it about a third of a
+  core, so these changes have no large-build figure. The static report of
+  ebc2709 shows negative slack in every unit, worst in the fetch scheduler
+  (−5,577 ps) and the V unit (−1,651 ps, from the weight buffer's read
+  pointer through the row selects of its 18 tiles per slice, which 284e82e
+  splits into rows of 64 words), then the writeback (−764 ps, from the
+  cluster select copy into the normalizer's magnitude) and the threshold
+  unit (−761 ps, from the lane array's stage 8 present bits through the
+  commit's bus hazard into the oldest tile mask). Two earlier runs gave
   2,839 ps, with the latest path inside the fetch scheduler's run engine,
   and 2,933 ps, with it from ``m_axi_arready`` into the fetch scheduler.
   The ready of the read clients now comes from a skid pair at each client,
