@@ -421,13 +421,15 @@ module bsk_fetch_sched_chk
               <= (g_engine[c].u_engine.run_sure[g_engine[c].u_engine.load_parent]
                   ? 32'(SURE_DEPTH) : 32'(LOOKAHEAD_DEPTH[g_engine[c].u_engine.load_info.plane]))));
 
-    // Lookahead past the dense planes needs room in the discard budget, and
-    // past the depth table a sure parent as well
+    // Lookahead past the dense planes needs room in the discard budget, dense
+    // lookahead room at twice the budget, and lookahead past the depth table
+    // a sure parent as well
     a_lookahead_budget :
     assert property (@(posedge clk) disable iff (!checking)
       g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
-        && (32'(g_engine[c].u_engine.load_info.plane) > DENSE_PLANES)
-        |-> !g_engine[c].u_engine.over_budget);
+        |-> !g_engine[c].u_engine.far_over_budget
+          && ((32'(g_engine[c].u_engine.load_info.plane) <= DENSE_PLANES)
+              || !g_engine[c].u_engine.over_budget));
 
     a_extended_sure :
     assert property (@(posedge clk) disable iff (!checking)

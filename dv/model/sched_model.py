@@ -86,7 +86,7 @@ class Config:
     youngest_first: bool = False  # youngest tile first once every page is open
     value_cap: int = 0            # reorder beats that value reads may hold from request
     discard_budget: float = 0.0   # lookahead past plane 2 that is not sure stops at this share
-    sure_budget: bool = False     # the budget stops sure lookahead past plane 2 as well
+    sure_budget: bool = False     # the budget stops sure lookahead too, and dense lookahead at twice it
     value_fill: bool = False      # value reads only while no key run is ready
     # Reorder release and weight buffer
     stream_release: bool = True   # keys and values leave the reorder buffer in orders of their own
@@ -472,6 +472,8 @@ class PortModel:
             if run.tile == self.prune.tiles - 1 and run.grade != UNLIKELY:
                 limit = max(limit, self.cfg.last_depth)
             limit = max(limit, (0, self.cfg.likely_ahead, self.cfg.sure_ahead)[max(0, run.grade)])
+            if self.cfg.sure_budget and self.far_over_budget():
+                continue
             if (run.grade != SURE or self.cfg.sure_budget) and run.plane >= self.cfg.dense_ahead \
                     and self.over_budget():
                 continue
@@ -492,6 +494,12 @@ class PortModel:
         cfg = self.cfg
         return bool(cfg.discard_budget) and \
             2 * self.discarded + self.speculative >= 2 * (cfg.discard_budget * self.key_beats + 32)
+
+    def far_over_budget(self):
+        """Discarded beats at twice the budget, without the beats in flight."""
+        cfg = self.cfg
+        return bool(cfg.discard_budget) and \
+            self.discarded >= 2 * cfg.discard_budget * self.key_beats + 32
 
     def lookahead_run(self, parent):
         run = Run(-1, parent.tile, parent.page, parent.first, parent.count, parent.plane + 1,
@@ -1069,7 +1077,8 @@ VARIANTS = (
 SINGLE_ORDER = {"stream_release": False, "weight_tiles": 16}
 
 # The rules that the RTL builds. Keys and values share one release order per
-# stream there, and the budget stops sure lookahead past plane 2 as well.
+# stream there, and the budget stops sure lookahead past plane 2 as well and
+# dense lookahead at twice the budget.
 RTL_RULES = {
     "key_ids": 2, "value_ids": 1, "id_at_last": True, "run_table": 128,
     "dense_ahead": 2, "depth_by_plane": DENSE_TABLE, "sure_ahead": 11, "sure_first": 16,

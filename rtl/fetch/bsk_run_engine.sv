@@ -255,12 +255,15 @@ module bsk_run_engine
   // still in flight, stay under DISCARD_SHARE / 64 of its scored key beats
   // plus a start allowance. Discards are counted when the parent run
   // completes, so the slots in flight stand in for the ones not yet known.
+  // Dense lookahead stops only at twice that share, which long jobs with a
+  // strong threshold reach.
   localparam int unsigned BUDGET_W = 24;
 
   logic [BUDGET_W-1:0] scored_slots;
   logic [BUDGET_W-1:0] discarded_slots;
   logic [BUDGET_W-1:0] extended_slots;
   logic                over_budget;
+  logic                far_over_budget;
   logic [    RUNS-1:0] run_extended;
   logic                load_extended;
 
@@ -270,6 +273,7 @@ module bsk_run_engine
       discarded_slots <= '0;
       extended_slots  <= '0;
       over_budget     <= 1'b0;
+      far_over_budget <= 1'b0;
     end else begin
       if (result_valid && job_active) begin
         scored_slots <= scored_slots + BUDGET_W'(1);
@@ -282,6 +286,8 @@ module bsk_run_engine
                       - BUDGET_W'(result_valid && job_active && run_extended[result_run]);
       over_budget <= ((discarded_slots << 7) + (extended_slots << 6))
                   >= ((BUDGET_W'(DISCARD_SHARE) * scored_slots + (BUDGET_W'(DISCARD_START) << 6)) << 1);
+      far_over_budget <= (discarded_slots << 6)
+                      >= ((BUDGET_W'(DISCARD_SHARE) * scored_slots) << 1) + (BUDGET_W'(DISCARD_START) << 6);
     end
   end
 
@@ -315,7 +321,7 @@ module bsk_run_engine
   always_comb begin
     for (int i = 0; i < RUNS; i++) begin
       run_limit[i] = run_sure[i] ? SURE_DEPTH : DEPTH_TABLE[run_info[i].plane+PLANE_W'(1)];
-      if (over_budget && (run_info[i].plane >= PLANE_W'(DENSE_PLANES))) begin
+      if (far_over_budget || (over_budget && (run_info[i].plane >= PLANE_W'(DENSE_PLANES)))) begin
         run_limit[i] = '0;
       end
       la_eligible[i] = run_valid[i] && run_issued[i] && !run_has_child[i]
