@@ -187,7 +187,7 @@ the page that hold a visible token. Only the youngest tile, the one being
 opened, can wait for slots, and every older tile already holds all of its
 own, so the wait always ends. Ready runs wait in a pool of 16 per cluster,
 from which the oldest tile's run is taken first, and the longest one when
-fewer than eight read IDs are free. Each page's live sectors at
+fewer than eight read credits are free. Each page's live sectors at
 a plane form runs of adjacent sectors, and each run is one burst, capped by
 the active burst cap.
 
@@ -658,7 +658,7 @@ whose source does not hold the grant waits one cycle.
 
 The fetch scheduler compares every translated key and value run with the
 table in the cycle that AR issue takes it, so a packet registered while the
-run waits for a read ID still holds it. A run taken by AR issue raises
+run waits for a read credit still holds it. A run taken by AR issue raises
 ARVALID in the next cycle, so the table alone would let a run compared in a
 header's own cycle reach the bus after the header. The intake therefore
 registers a flag in the cycle before it can take a header, and the flag
@@ -835,12 +835,13 @@ and per read port for the fetch scheduler.
 Array                    Bits                Storage      Reason
 ======================== =================== ============ ======================================================
 Reorder buffer beats     131,072             RAM          One beat written and one read per cycle
-Burst records            8,192               RAM          Written at AR issue and read once per
+Burst records            16,384              RAM          Written at AR issue and read once per
                                                           released beat. The kind, cluster, stream,
-                                                          reorder base and beat count of each read
-                                                          ID (1,152 bits) stay in flip-flops,
-                                                          because the R channel's ID selects them in
-                                                          the cycle a beat is accepted.
+                                                          reorder base and beat count of each of the
+                                                          128 records (2,304 bits) stay in
+                                                          flip-flops, because the record at the head
+                                                          of the R beat's ID list selects them in the
+                                                          cycle a beat is accepted.
 Scoreboard scores        262,144             RAM          One slot read and one written per cycle
 Value staging            131,072             RAM          One beat written and one read per cycle
 Weight buffer            194,816, 292,224    RAM          First in, first out
@@ -877,11 +878,11 @@ cluster consumes half a beat a cycle and two clusters share one port.
 
 With 200 cycles of memory latency and about 20 cycles inside the block, about
 220 beats must be in flight to keep a port busy, which the 256-beat reorder
-buffer covers. A read holds its ID for the latency plus its length, so 64 IDs
-carry one beat a cycle only when reads average at least 220 / 63, about 3.5
-beats. Plane-0 runs are whole page planes of 16 sectors, while later planes
-fragment as sectors die. When IDs are scarce the scheduler prefers the longest
-ready run of the oldest tile.
+buffer covers. A read holds a read credit for the latency plus its length,
+so 64 credits carry one beat a cycle only when reads average at least
+220 / 63, about 3.5 beats. Plane-0 runs are whole page planes of 16 sectors,
+while later planes fragment as sectors die. When credits are scarce the scheduler prefers the
+longest ready run of the oldest tile.
 
 A sector's next plane is requested only after its current plane is scored, so
 each live sector has at most one beat in flight and about 220 live sectors must
@@ -889,24 +890,42 @@ be held in the scoreboard. That sets the 256 slots. A token that survives every
 plane needs 12 round trips, about 2,600 cycles, and tiles retire in order, so
 up to 16 tiles are open at once and sectors that die early free their slots for
 younger tiles. With the lookahead setting, on by default, the scheduler may
-request plane k + 1 of a run whose plane k is still in flight, when no ready
-run is waiting and the port has a free read ID and reorder room for a full
-burst. The lane array discards that beat for pairs that plane k prunes.
+request plane k + 1 of a run whose plane k is still in flight. The lane array
+discards that beat for pairs that plane k prunes.
 
 A lookahead run covers exactly the sectors of its parent run and is made only
 after the parent has been issued, so a sector's planes are issued in plane
 order and each key stream releases them in that order. A lookahead run may
-have a lookahead run of its own while the plane it requests allows it. The
-depth by plane, the number of planes a request may run ahead of its sector's
-last scored plane, is given in the following table. It keeps the discarded
-beats under 5% of the job's key beats (``LOOKAHEAD_DEPTH`` in
-``bsk_fetch_pkg``).
+have a lookahead run of its own while its depth, the number of planes it runs
+ahead of its sector's last scored plane, is below the limit for the plane it
+requests. The limits by plane are given in the following table
+(``LOOKAHEAD_DEPTH`` in ``bsk_fetch_pkg``).
 
 ======== === === === === === === === === === === === ===
 Plane    0   1   2   3   4   5   6   7   8   9   10  11
 ======== === === === === === === === === === === === ===
-Depth    0   0   0   0   0   1   1   1   2   2   2   2
+Depth    0   1   2   0   0   1   1   1   2   2   2   2
 ======== === === === === === === === === === === === ===
+
+Few sectors die before plane 3, so planes 1 and 2 are dense. Their lookahead
+runs are requested ahead of the ready runs whenever the port has a free read
+credit and reorder room for a full burst. Each scored slot also reports
+whether it is sure, which it is when one of its live pairs has a lower bound
+at or above its tile's threshold. A run whose sectors were all sure at their
+last scored plane may run up to 11 planes ahead. While fewer than 16 reads are
+at the memory, its lookahead is also requested ahead of the ready runs. Any
+other lookahead is made only when no ready run is waiting, with the same room
+on the port.
+
+A sure sector can still die when its tile's threshold rises, so lookahead is
+held to a discard budget. Lookahead past plane 2 stops while the job's
+discarded lookahead beats, together with half the beats of such lookahead
+still in flight, reach 4/64 of the job's scored key beats plus 32 beats.
+Discards are known only when the parent run completes, so the beats in
+flight stand in for the ones not yet counted. The dense lookahead of planes
+1 and 2 stops only when the discarded beats reach 8/64 of the scored key
+beats plus 32, which a long job with a strong threshold can reach. The
+budget is an estimate and does not bound the job's final share.
 
 The lanes forward a slot's score and live bits across their whole
 pipeline, so beats of one slot may follow each other on consecutive cycles.
@@ -945,8 +964,9 @@ stream whose job ends, stops or fails drops all of its entries. A burst
 whose entry is of an old epoch, dropped or being replaced when it reaches
 its lane goes back for a lookup of its own. The value reads of a retired
 tile can still use a replaced entry, so the counts of replaced and dropped
-entries are gathered in an open bank. The bank closes with the read IDs then
-in use, and its counts are returned when all of those IDs have been freed.
+entries are gathered in an open bank. The bank closes with the burst records
+then in use, and its counts are returned when all of those records have been
+freed.
 Further drops gather in a new open bank meanwhile, so steady replacements
 never hold back a release.
 
@@ -958,6 +978,27 @@ stream has reorder room for the burst, so a stream whose reorder space is
 full never holds back another. The first stream of port 0 keeps four reorder
 beats that only block-table fills may take. Fills still leave the reorder
 buffer in that stream's order.
+
+The memory returns the reads of one AXI ID in issue order and may interleave
+those of different IDs. Each stream's key reads alternate between two AXI IDs
+and its value reads take a third, while descriptor, query and block-table
+reads share one more ID (IDs 0 to 3 in the small build, 0 to 6 in the large
+build). A stream releases its beats in issue order, so its oldest key burst
+is always at the head of one of its two key IDs and is never held behind
+younger bursts of that ID. Each port keeps the reads of every AXI ID as a list of
+burst records in issue order, and an R beat takes the record at the head of
+its ID's list. A read takes one of the port's 64 read credits at AR issue
+and returns it when its last beat arrives, and it keeps its record until
+that beat leaves the reorder buffer. The port holds 128 records, so a read that has
+arrived but waits for older ones in the release order holds no credit. The
+run table of each cluster holds 128 runs.
+
+Value reads of a stream hold at most 96 reorder beats, counted from the
+request until each beat leaves the reorder buffer, so a tile's value reads
+never fill the stream's release order ahead of its key runs. A value request
+larger than that goes when no value beat is held. The count restarts with
+each job, never goes below zero and is ignored once the cluster halts, so
+a dropped burst cannot hold value requests back.
 
 Each port counts the idle slots of its key windows by cause in the counters
 KEY_IDLE_AR_P0 to KEY_IDLE_OTHER_P1 of the interface specification. The
@@ -1193,8 +1234,18 @@ the budget the scattered job discards 5.2% of its key beats, and those beats
 are part of its ratio. A likely point at 0.29 of the bound range, or the last
 tile's lookahead kept to sectors above 0.85 of it, brings one scattered run
 under 92%. The budget is a running estimate and does not bound the job's
-share, which reaches 5.2% with a likely point at 0.20. None of these rules is
-in the RTL yet, and ``make perf`` was not run with them.
+share, which reaches 5.2% with a likely point at 0.20.
+
+The RTL builds the AXI order, the read credit freed at the last beat, the run
+table of 128 runs, the dense lookahead of planes 1 and 2, the sure lookahead
+to plane 11 with sure lookahead first below 16 reads, and the value cap of
+96 beats, as the fetch window and the lookahead depth above describe. Its
+budget differs from the model's, because it stops lookahead past plane 2,
+sure or not, at 4/64 of the scored key beats and dense lookahead at 8/64. The RTL has no
+likely bit, no last-tile depth, no value reads held back for ready key runs
+and a weight buffer of two tiles. Its key and value reads share one release
+order per stream. The model row ``rtl`` of ``make sched-model`` runs this
+set of rules.
 
 The following table gives the figures when one rule of the last step is
 changed, and the last step at larger windows and slot counts.
@@ -1293,45 +1344,74 @@ Weight buffer of four tiles     The weight buffer grows to 512 words of 761 bits
 Measured Figures
 ================
 
-The figures of ``make perf`` on the merged release are given in the
-following table, for seeds 1 to 3. The ratio counts every read beat in the
-key window, as KEY_BEATS_P0 does. The figure without discarded beats takes
-away the discarded lookahead beats that the scheduler checker counts, and
-the discarded fraction is taken over the window's beats. The model column
-is the schedule model's own schedule with the same depth table at the same
-memory seed.
+The figures of the bandwidth cases with the fetch window as built are given
+in the following table, for memory seeds 1 to 3 (``make perf``). The ratio
+counts every read beat in the key window, as KEY_BEATS_P0 does. The figure
+without discarded beats takes away the discarded lookahead beats that the
+scheduler checker counts, and the discarded fraction is taken over the
+window's beats. The model column is the schedule model's row ``rtl`` at the
+same memory seed, with the rules that the RTL builds.
 
 =============== ==== ========== ================== ========== ========
 Profile         Seed make perf  Without discarded  Discarded  Model
 =============== ==== ========== ================== ========== ========
-gqa             1    72.5%      71.6%              1.2%       72.4%
-gqa             2    72.8%      71.9%              1.2%       72.7%
-gqa             3    72.7%      71.8%              1.2%       71.6%
-scattered       1    77.9%      74.7%              4.1%       77.9%
-scattered       2    80.3%      77.0%              4.2%       78.7%
-scattered       3    76.2%      73.1%              4.0%       78.7%
-offset_max      1    73.0%      73.0%              0%         
+gqa             1    91.6%      88.6%              3.3%       89.2%
+gqa             2    91.9%      89.0%              3.2%       89.4%
+gqa             3    91.1%      88.2%              3.2%       89.6%
+scattered       1    90.5%      88.0%              2.7%       91.6%
+scattered       2    90.4%      87.8%              2.9%       91.5%
+scattered       3    90.3%      87.9%              2.7%       92.0%
+offset_max      1    55.6%      55.6%              0%
 =============== ==== ========== ================== ========== ========
 
+Every gqa and scattered run reaches 90%, the scattered ones by 0.3 to 0.5
+points. The discarded beats are 3.7% and 3.8% of the gqa job's key beats
+and 2.9% to 3.2% of the scattered job's. Before these rules the same cases
+gave 72.5% to 72.8% (gqa) and 76.2% to 80.3% (scattered). The rules were
+measured one at a time on the single cases (``make top-top_perf_gqa`` and
+``make top-top_perf_scattered``), each with the ones before it, as given in
+the following table for seeds 1 to 3.
+
+=========================== ===================== =====================
+Rule added                  gqa                   scattered
+=========================== ===================== =====================
+AXI order                   76.3%, 77.2%, 77.4%   84.7%, 84.3%, 84.5%
+128 runs, dense lookahead   83.4%, 84.4%, 84.1%   88.0%, 88.0%, 88.2%
+Read credit to last beat    86.6%, 84.9%, 86.5%   90.8%, 89.4%, 90.8%
+Sure lookahead to plane 11  90.1%, 88.4%, 89.6%   91.9%, 92.1%, 92.0%
+Sure lookahead first        88.3%, 89.2%, 89.2%   91.4%, 92.2%, 91.5%
+Value cap and budget        91.6%, 91.9%, 91.1%   90.5%, 90.4%, 90.3%
+=========================== ===================== =====================
+
+Without the budget the sure lookahead discarded 7.1% to 7.3% of the
+scattered job's key beats. A budget of 3/64 gave 90.6%, 90.4% and 89.6%
+(gqa) and 91.4% on every scattered seed. A budget of 2/64 on the sure
+lookahead alone gave 89.9% to 90.5% on both jobs. A value cap of 160 beats
+gave 89.8%, 89.0% and 88.5% (gqa).
+Runs of the last tile two planes ahead left the gqa job unchanged and
+raised the scattered job's discarded beats to 8.6%, so that rule was left
+out.
+
 The idle slots of the seed 1 runs are given in the following table, by the
-counters KEY_IDLE_AR_P0 to KEY_IDLE_OTHER_P0, with the model's beside them.
+counters KEY_IDLE_AR_P0 to KEY_IDLE_OTHER_P0.
 
 ================== ======= ====== ====== ====== ====== ====== ======
 Profile            Window  AR     IDs    ROB    Xlate  No run Other
 ================== ======= ====== ====== ====== ====== ====== ======
-gqa                7,197   0      123    140    627    870    173
-gqa, model                 0      143    57     0      1,726  380
-scattered          8,032   0      0      353    414    804    117
-scattered, model           0      9      124    0      1,545  276
-offset_max         30,347  0      0      3      2,075  5,126  912
+gqa                5,665   0      60     0      144    137    38
+scattered          6,410   0      100    0      212    162    49
+offset_max         38,432  0      0      4      1,000  15,550 407
 ================== ======= ====== ====== ====== ====== ====== ======
 
-The model has no translation wait, while the RTL loses about a twelfth of
-the window to it. The model's "no ready run" slots are about twice the
-RTL's, because the model also counts there a request still on its way from
-the run engine to AR issue. In the large build (``make
-top-top_perf_ports_large``) the two ports carry 61.1% and 59.5% of their
-key windows, and a 131,072-token job (``make top-top_perf_long``) 85.4%.
+The translation stage counts as a wait every burst on its way through the
+stage, so most of its slots are the stage's own latency. The offset-maximum
+job fell from 73.0% to 55.6%. Its every pair survives, its value reads are
+bound by the MACs, and the value cap holds them to 96 beats in flight, which
+is below the MACs' pace at 200 cycles of latency. The same job gave 75.1%
+with the cap raised to 1,024 beats. In the large build (``make
+top-top_perf_ports_large``) the two ports carry 68.4% and 69.3% of their key
+windows, and a 131,072-token job (``make top-top_perf_long``) 86.2%, with
+12.6% of its key beats discarded.
 
 =========
 Timing

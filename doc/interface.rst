@@ -106,7 +106,7 @@ Port                    Dir   Small      Large      Description
 ``s_axil_rresp``        out   2          2          OKAY, or SLVERR for an unmapped address
 ``m_axi_arvalid``       out   [1]        [2]        Read address valid
 ``m_axi_arready``       in    [1]        [2]        Read address ready
-``m_axi_arid``          out   [1][6]     [2][6]     Read ID, 64 per port
+``m_axi_arid``          out   [1][6]     [2][6]     Read ID, 0 to 3 or 0 to 6 (see Bus Rules)
 ``m_axi_araddr``        out   [1][64]    [2][64]    Byte address, 64-byte aligned
 ``m_axi_arlen``         out   [1][8]     [2][8]     Beats minus one, at most 15
 ``m_axi_arsize``        out   [1][3]     [2][3]     Always 6 (64 bytes)
@@ -156,11 +156,25 @@ strobed bytes of the register. For a write-one-to-clear or command field an
 unstrobed byte counts as zeros.
 
 The read masters issue INCR bursts of 64-byte beats, 1 to 16 beats long, and no
-burst crosses a 4 KiB boundary. A port never has two reads outstanding with the
-same ID, so read data of different IDs may return in any order and may be
-interleaved. ``m_axi_rready`` stays high, because reorder-buffer space is
-reserved when a read is issued. Every port reads the same memory, and which
-port carries a descriptor read or a block-table fill is free.
+burst crosses a 4 KiB boundary. A port has up to 64 reads outstanding and
+issues several of them on one ID. The memory must return the reads of one ID
+in issue order, as AXI4 requires, while read data of different IDs may return
+in any order and may be interleaved. The IDs are given in the following
+table, where a stream is the traffic of one cluster on its port.
+``m_axi_rready`` stays high, because reorder-buffer space is reserved when a
+read is issued.
+
+================================= ============== ==============
+Reads                             Small build    Large build
+================================= ============== ==============
+Key reads of stream s, in turn    0 and 1        3s and 3s + 1
+Value reads of stream s           2              3s + 2
+Descriptor, query and fill reads  3              6
+================================= ============== ==============
+
+In the large build, stream s of port p carries cluster 2s + p. Every port
+reads the same memory, and which port carries a descriptor read or a
+block-table fill is free.
 
 The write master issues INCR bursts of 1 to 16 beats that never cross a 4 KiB
 boundary. Output rows are written with every strobe set. A completion or fault
@@ -194,7 +208,7 @@ can be lowered by the host but never raised above the value shown.
 =================================== ============== =============================================
 Resource                            Limit          Note
 =================================== ============== =============================================
-Reads outstanding per read port     64             Lowered by ``ACT_RDLIMIT``
+Reads outstanding per read port     64             AR to last beat, lowered by ``ACT_RDLIMIT``
 Reorder buffer per read port        256 beats      Reserved at read issue
 Read burst length                   16 beats       Key bursts are lowered by ``ACT_BURSTCAP``
 Write IDs                           16             Responses may return in any order
@@ -506,10 +520,9 @@ A job runs through the following steps.
 A job reads its descriptor, its query rows, the block-table lines of the pages
 it uses, the key sectors that still hold a live pair at each plane, and the
 value sectors that hold a survivor. With lookahead on it may also read later
-planes of a key sector whose pairs an earlier plane pruned. Until every tile
-of the job has been opened this is at most the next plane. After that a
-lookahead run can be followed by a lookahead run of its own, so such a sector
-can be read up to plane 11. The block
+planes of a key sector whose pairs an earlier plane pruned. A lookahead run
+can be followed by a lookahead run of its own, so such a sector can be read
+up to plane 11. The block
 may also read ahead the block-table line after the furthest line that the
 job's lookups have reached, when that line's first page is below bt_length.
 It reads nothing else. Every logical page below ceil(V / 64), where V is the
@@ -1398,7 +1411,7 @@ n   Name                Counts
 11  XLATE_LOOKUPS       Lookups in the translation cache
 12  XLATE_MISSES        Lookups counted by XLATE_LOOKUPS that missed in the cache
 13  KEY_IDLE_AR_P0      Idle slots of port 0's key windows with ARVALID high and ARREADY low
-14  KEY_IDLE_IDS_P0     Idle slots of port 0 with every read ID in use
+14  KEY_IDLE_IDS_P0     Idle slots of port 0 with every read credit or every burst record in use
 15  KEY_IDLE_ROB_P0     Idle slots of port 0 with a burst waiting for its reorder reservation
 16  KEY_IDLE_XLATE_P0   Idle slots of port 0 with a burst waiting for a lookup, a fill or a replay
 17  KEY_IDLE_NORUN_P0   Idle slots of port 0 with no request anywhere on the way to AR issue
