@@ -114,9 +114,10 @@ module bsk_kv_append_chk
   assert property (header_take |-> header_offered);
 
   // An idle stream holds no run, so the hold follows only an offered header,
-  // the last beat of a packet or reset
+  // the last beat of a packet or reset. The sampled reset in the antecedent
+  // skips the edge that ends reset, where the hold still has its reset value.
   idle_not_held :
-  assert property (!s_axis_tvalid |=> !header_offered);
+  assert property (rst_n && !s_axis_tvalid |=> !header_offered);
 
   // Packet buffer data is taken only for the read of the cycle before
   logic read_before;
