@@ -22,7 +22,7 @@ top_files     = $(call bench_files,$(if $(filter %_large,$(1)),large,small))
 CASE_DIR     := dv/tests/cases
 CASE_SOURCES := $(wildcard dv/model/*.py)
 
-.PHONY: all lint test elab synth model model-check sched-model perf mutants unit top cases $(addprefix model-,bsk_xlate_msgs bsk_xlate_pipe) \
+.PHONY: all lint test elab synth model model-check sched-model perf mutants mutant-equiv unit top cases $(addprefix model-,bsk_xlate_msgs bsk_xlate_pipe) \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
         $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
@@ -488,3 +488,13 @@ MUTANT_UNITS ?= fetch_sched bt_xlate lane_array threshold query_loader scoreboar
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit has joined"; exit 1; }
 	python3 dv/mutants/mutate.py run --unit "$(MUTANT_UNITS)" --jobs $(JOBS)
+
+# Proofs of the equivalent rows, each on a mutated copy of the RTL. They
+# run by hand, not in CI, because their partitioning takes minutes.
+MUTANT_EQUIV ?= $(sort $(wildcard dv/mutants/equiv/row*.eqy dv/mutants/equiv/row*.sby))
+
+mutant-equiv:
+	@test -n "$(MUTANT_EQUIV)" || { echo "mutant-equiv: no proof to run"; exit 1; }
+	@failed=0; for config in $(MUTANT_EQUIV); do \
+	  python3 dv/mutants/equiv/equiv.py $$config $(BUILD_DIR)/mutant-equiv || failed=1; \
+	done; exit $$failed
