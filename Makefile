@@ -489,9 +489,9 @@ mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit has joined"; exit 1; }
 	python3 dv/mutants/mutate.py run --unit "$(MUTANT_UNITS)" --jobs $(JOBS)
 
-# Proofs of the equivalent rows, each on a mutated copy of the RTL. They
-# run by hand, not in CI, because their partitioning takes minutes.
-MUTANT_EQUIV ?= $(sort $(wildcard dv/mutants/equiv/row*.eqy dv/mutants/equiv/row*.sby))
+# Proofs of the equivalent mutant rows, each on a mutated copy of the RTL.
+# They run by hand, not in CI, because each takes about five minutes.
+MUTANT_EQUIV ?= $(sort $(wildcard dv/mutants/equiv/row*.eqy dv/mutants/equiv/row*.sby dv/mutants/equiv/row*.ys))
 
 mutant-equiv:
 	@test -n "$(MUTANT_EQUIV)" || { echo "mutant-equiv: no proof to run"; exit 1; }

@@ -167,10 +167,20 @@ failing the suite. Such tests are listed in section 3.
 - The mutant table has no rows over the fetch scheduler's lines changed
   since the writeback draw (commit e22f884), because its RTL is being
   changed. They are to be drawn with ``python3 dv/mutants/mutate.py draw
-  fetch_sched rtl/fetch/fetch.f unit-fetch_sched --since e22f884``. The five
-  equivalent rows of the latest draw (68, 70, 71, 76 and 77) are argued from
-  the RTL and have not been proved, and row 71 holds only while the query
-  elements beyond the head size are zero, as the query loader writes them.
+  fetch_sched rtl/fetch/fetch.f unit-fetch_sched --since e22f884``. Rows 68,
+  76 and 77 are proved equivalent with Yosys's equivalence passes
+  (equiv_make, equiv_simple and equiv_induct) on a mutated copy of their unit
+  at the small build's parameters by ``make mutant-equiv``, which runs by
+  hand and not in CI. These are not eqy proofs, because eqy took five to eight
+  minutes to partition each unit and had proved 2,839 of the 13,178
+  partitions of the translator after another eight minutes. Rows 70 and 71 are still argued from the
+  RTL and have no proof. Row 70 leaves the lane array's select copies
+  different from the RTL after a reset or stop, so a proof must show that no
+  valid stage reads them before the next beat, which needs a miter of the two
+  lane arrays with that argument as its invariant. Row 71 holds only while the
+  query elements beyond the head size are zero, as the query loader writes
+  them, so it can be neither killed with a legal input nor proved without a
+  miter that assumes this rule.
 - ``make formal`` runs in CI with the short tasks only (the ``ci`` set of
   ``formal/tasks.txt``). The lane tasks, every fetch completeness task,
   ``bound_pdr_full``, the append cover, the final filter tasks and the

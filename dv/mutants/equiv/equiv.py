@@ -67,7 +67,7 @@ def main():
     job = os.path.join(work, name + kind)
     with open(job, "w") as handle:
         handle.write(text)
-    tool = ["eqy", "-f"] if kind == ".eqy" else ["sby", "-f"]
+    tool = {".eqy": ["eqy", "-f"], ".sby": ["sby", "-f"], ".ys": ["yosys", "-q", "-l", name + ".log", "-s"]}[kind]
     result = subprocess.run(tool + [job], cwd=work)
     status = "passed" if result.returncode == 0 else "FAILED"
     print(f"mutant-equiv: row {row_id} {status}")

@@ -1,19 +1,0 @@
-# ============================================================================
-# row76.eqy : job array with two entries past the pointers
-# ============================================================================
-
-[gold]
-read_slang --allow-toplevel-iface-ports --top bsk_writeback -G WRITE_IDS=15 -f @GOLD@
-prep -top bsk_writeback
-memory_map
-opt_clean
-
-[gate]
-read_slang --allow-toplevel-iface-ports --top bsk_writeback -G WRITE_IDS=15 -f @GATE@
-prep -top bsk_writeback
-memory_map
-opt_clean
-
-[strategy sat]
-use sat
-depth 5

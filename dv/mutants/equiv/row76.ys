@@ -1,0 +1,38 @@
+# ============================================================================
+# row76.ys : job array with two entries past the pointers
+# ============================================================================
+
+# Unchanged unit
+read_slang --allow-toplevel-iface-ports --top bsk_writeback -G WRITE_IDS=15 -f @GOLD@
+prep -top bsk_writeback
+memory_map
+flatten
+rename bsk_writeback gold
+design -stash gold
+
+# Mutated copy
+read_slang --allow-toplevel-iface-ports --top bsk_writeback -G WRITE_IDS=15 -f @GATE@
+prep -top bsk_writeback
+memory_map
+flatten
+rename bsk_writeback gate
+
+# The gold job array is 144 bits. Its name is given to the low half of the
+# mutated array, so that equiv_make pairs the two entries that the pointers
+# can reach.
+cd gate
+rename jobs jobs_full
+add -wire jobs 144
+connect -set jobs jobs_full[143:0]
+cd ..
+design -stash gate
+
+# Registers matched by name
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+async2sync
+equiv_simple -seq 2
+equiv_induct -seq 2
+equiv_status -assert
