@@ -490,7 +490,8 @@ mutants:
 	python3 dv/mutants/mutate.py run --unit "$(MUTANT_UNITS)" --jobs $(JOBS)
 
 # Proofs of the equivalent mutant rows, each on a mutated copy of the RTL.
-# They run by hand, not in CI, because each takes about five minutes.
+# They run by hand, not in CI, because each takes five to ten minutes and
+# up to 4 GB.
 MUTANT_EQUIV ?= $(sort $(wildcard dv/mutants/equiv/row*.eqy dv/mutants/equiv/row*.sby dv/mutants/equiv/row*.ys))
 
 mutant-equiv:
