@@ -226,15 +226,19 @@ DR-26  Tiles 0 to 12 of a job span all four cache     Hang or loss     The cache
        be freed. In the large build four jobs need                     cluster and 4 for the append path in the large and top_append_long_large (make test,
        eight lines.                                                    build. A fill writes only into its requester's pass). XLATE_MISSES of top_perf_long
                                                                        share. A job's next line is filled ahead when  (make perf) against the 128 lines the
-                                                                       its head enters the last quarter of a line.    job spans, given in the known issues.
-                                                                       The fetch scheduler keeps each open tile's
-                                                                       page translations, tagged with the epoch, and
-                                                                       looks up again after a flip.
+                                                                       its head enters the second quarter of a line   job spans, given in the README.
+                                                                       in the small build and the last quarter in
+                                                                       the large build. The fetch scheduler keeps
+                                                                       each open tile's page translations, tagged
+                                                                       with the epoch, and looks up again after a
+                                                                       flip.
 
 DR-27  The model window of about 7,000 cycles at      Method           The schedule model counts its window's beats   make sched-model (run): beat classes and
        79.5% carried about 5,560 beats, about 1,100                    by class and computes the limits from those    the bound. make perf (run): both ratios,
        more than the budget. A read holds its ID for                   counts. The ratio counts every data beat, the  the discarded fraction and the idle
        about 200 cycles plus its length, and dense                     ratio without discarded beats is given beside  slots by cause, for seeds 1 to 3.
        and value reads need 50,000 to 67,000                           it, and discarded beats stay under 5% of the
-       ID-cycles, so no limit was shown to bind.                       key beats.
+       ID-cycles, so no limit was shown to bind.                       key beats. The discard budget holds the        make perf also reports the long job's
+                                                                       4,096-token jobs to 3.7%, but the              discarded key beats, 12.6%, a miss listed
+                                                                       131,072-token job discards 12.6%.              in the known issues.
 ====== ============================================== ================ ============================================== ========================================
