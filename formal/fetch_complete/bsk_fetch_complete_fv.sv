@@ -704,6 +704,7 @@ module bsk_fetch_complete_fv
   logic [STAGE_W-1:0] expect_value_stage;
   logic [TOKEN_W-1:0] expect_token_base;
   logic               expect_job_kind;
+  logic [SECTOR_ID_W-1:0] expect_slot_addr;
   logic [SLOT_WORD_W-1:0] expect_slots;
 
   always_comb begin
@@ -716,7 +717,8 @@ module bsk_fetch_complete_fv
                        + (TOKEN_W'(expect_sector) << (watch_req.h128 ? 2 : 3));
     expect_job_kind    = (watch_req.kind == CL_QUERY) || (watch_req.kind == CL_KEY)
                        || (watch_req.kind == CL_VALUE);
-    expect_slots       = slot_word({watch_req.tile, watch_req.lpage[1:0], expect_sector});
+    expect_slot_addr   = {watch_req.tile, watch_req.lpage[1:0], expect_sector};
+    expect_slots       = slot_word(expect_slot_addr);
   end
 
   // The watched beat's record, wherever it waits
@@ -1043,6 +1045,8 @@ module bsk_fetch_complete_fv
           if (id_live[id]) begin
             `BSK_INVARIANT(check_ids, ids_ok, record_ok(rob_record[id], id_burst[id]))
             `BSK_INVARIANT(check_ids, ids_ok, u_rob.id_kind[id] == id_burst[id].kind && u_rob.id_cluster[id] == id_burst[id].cluster)
+            `BSK_INVARIANT(check_ids, ids_ok, u_rob.id_slot_base[id]
+                           == {id_burst[id].tile, id_burst[id].lpage[1:0], id_burst[id].sector})
             `BSK_INVARIANT(check_ids, ids_ok, u_rob.id_stream[id] == id_stream_ref[id] && 32'(id_stream_ref[id]) < STREAMS)
             `BSK_INVARIANT(check_ids, ids_ok, 32'(rob_base[id]) < STREAM_BEATS)
             `BSK_INVARIANT(check_ids, ids_ok, shape_ok(id_burst[id]) || id_burst[id].kind == CL_FILL)
@@ -1325,6 +1329,10 @@ module bsk_fetch_complete_fv
             `BSK_INVARIANT(check_watch, watch_ok, rec_watched && u_rob.rec_id == watch_id)
             `BSK_INVARIANT(check_watch, watch_ok, u_rob.rec_err == watch_err && u_rob.read_data == watch_data)
             `BSK_INVARIANT(check_watch, watch_ok, watch_meta_ok(u_rob.rec_meta))
+            if (watch_req.kind == CL_KEY) begin
+              `BSK_INVARIANT(check_watch, watch_ok, u_rob.lookup_en[watch_stream]
+                             && u_rob.lookup_addr[watch_stream] == expect_slot_addr)
+            end
           end else begin
             `BSK_INVARIANT(check_watch, watch_ok, sel_here[watch_stream] && sel_watched && u_rob.sel_id == watch_id)
             `BSK_INVARIANT(check_watch, watch_ok, u_rob.sel_err == watch_err && u_rob.sel_addr == watch_addr)
