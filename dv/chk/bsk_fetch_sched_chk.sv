@@ -438,12 +438,21 @@ module bsk_fetch_sched_chk
             >= LOOKAHEAD_DEPTH[g_engine[c].u_engine.load_info.plane])
         |-> g_engine[c].u_engine.run_sure[g_engine[c].u_engine.load_parent]);
 
-    // A lookahead run keeps its parent's grade
+    // A lookahead run keeps its parent's grade. The run and the parent's
+    // grade are taken into registers here, because the coverage build
+    // refuses a variable select inside $past.
+    logic load_run_parent_sure;
+    logic [$bits(g_engine[c].u_engine.load_run)-1:0] load_run_past;
+
+    always @(posedge clk) begin
+      load_run_parent_sure <= g_engine[c].u_engine.run_sure[g_engine[c].u_engine.load_parent];
+      load_run_past        <= g_engine[c].u_engine.load_run;
+    end
+
     a_lookahead_grade :
     assert property (@(posedge clk) disable iff (!checking)
       g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
-        |=> g_engine[c].u_engine.run_sure[$past(g_engine[c].u_engine.load_run)]
-          == $past(g_engine[c].u_engine.run_sure[g_engine[c].u_engine.load_parent]));
+        |=> g_engine[c].u_engine.run_sure[load_run_past] == load_run_parent_sure);
 
     // A run taken ahead of the ready pool is a dense lookahead with read
     // room on the port
