@@ -58,29 +58,35 @@ failing the suite. Such tests are listed in section 3.
 ~~~~~~~~~~
 
 - Fetch completeness (``make formal-long``, tasks of ``fetch_complete.sby``)
-  is proved at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits, by
-  1-induction split into five group tasks and sixteen entry tasks, on the
-  RTL before the scheduling rules of this release. The harness builds AR
-  issue with one issue lane, no fill reserve and its former credit mode, so
-  the per-ID read lists of the read port, the credits freed at a read's
-  last beat, the key and value lanes of a stream and the reorder beats kept
-  for fills are not in the proof. On the final RTL the ``ids``, ``windows``, ``stages`` and ``progress``
-  groups pass, while the ``watch`` group fails its induction step with its
-  base case passing, so its invariants do not yet cover the reorder
-  buffer's registered slot lookup and the read lists, and the entry tasks
-  were not run. Fetch completeness is therefore not proved on the final
-  RTL. At 2 streams and 32 beats the
-  ``ids``, ``windows``, ``stages`` and ``progress`` groups passed on the RTL
-  before these rules, ``large_watch`` was stopped undecided after 32
-  minutes, and the 32 entry tasks and ``large_bmc`` were not run.
-  ``fetch_complete:large_watch`` and ``fetch_complete:small_bmc`` may stop
-  undecided at their limits in ``make formal-long``.
-- The append and invalidate proofs and the invalidate drain bound are
-  unbounded (tasks ``induction`` of ``append.sby`` and of
-  ``invalidate.sby`` and ``drain_induction``, k-induction with invariants),
-  but only at the sizes of their harnesses: two table slots for the append
-  unit, where the product has eight, and one cluster, two cache lines, two
-  fills and 32 table entries for the translator. The simulation checker of
+  is proved at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits by
+  1-induction, split into five group tasks and sixteen entry tasks. On the
+  final RTL the harness needed two more invariants, which tie the reorder
+  buffer's registered slot lookup and each read ID's slot address to the
+  burst as issued. With them the five group tasks and the sixteen entry
+  tasks pass on this RTL, each run alone by its task script. The harness
+  builds AR issue with one issue lane, no fill reserve and each record as
+  its own read credit, so the read port's per-ID read lists, the 64 credits
+  freed at a read's last beat against 128 burst records, the key and value
+  lanes of a stream and the reorder beats kept for fills are not in the
+  proof. At 2
+  streams and 32 beats the ``ids``, ``windows``, ``stages`` and
+  ``progress`` groups passed on the RTL before the scheduling rules,
+  ``large_watch`` was stopped undecided after 32 minutes, and the 32 entry
+  tasks and ``large_bmc`` were not run. ``fetch_complete:large_watch`` and
+  ``fetch_complete:small_bmc`` may stop undecided at their limits in ``make
+  formal-long``.
+- The invalidate proof and the invalidate drain bound are unbounded (tasks
+  ``induction`` and ``drain_induction`` of ``invalidate.sby``, k-induction
+  with invariants), but only at the sizes of the harness: one cluster, two
+  cache lines, two fills and 32 table entries. The append proof is bounded
+  on the final RTL (``append:deep``, depth 40). Its 4-induction with
+  invariants at two table slots passed on the append unit before the
+  unit's timing change (registered row capture and single-select intake
+  registers) and fails its induction step on the final RTL with its base
+  case passing (``make formal``, assertion at line 601 of the harness), so
+  an invariant no longer holds for the changed registers. The task runs in
+  the long set until its invariants follow the RTL, and
+  ``append:induction`` is expected to fail there. The simulation checker of
   the translator holds the drain bound at the product's sizes. The
   invalidate BMC task is in the long set, because it stopped at a 20-minute
   limit in step 13 on the shared machine, and ``invalidate:bmc`` may stop
@@ -94,9 +100,9 @@ failing the suite. Such tests are listed in section 3.
   to 16 cycles only, at 4 slots and for one watched lane, and no induction
   was written for it. The query loader's lemma covers any sequence of jobs,
   stops and read errors, but only one row beat at head dimension 128.
-- ``make formal`` runs in CI with the 21 tasks of the ``ci`` set of
+- ``make formal`` runs in CI with the 20 tasks of the ``ci`` set of
   ``formal/tasks.txt``. The lane tasks, the fetch completeness tasks,
-  ``bound_pdr_full``, the append cover, the final filter tasks and the
+  ``bound_pdr_full``, the append cover and induction, the final filter tasks and the
   invalidate BMC task run only with ``make formal-long``, which has not
   been run as a whole in this release.
 
@@ -159,6 +165,16 @@ failing the suite. Such tests are listed in section 3.
   seen, and no bound has been derived from the share rules.
 - ``make coverage-full``, over every small-build case, has not been run in
   this release.
+- ``.ci/run`` was not timed end to end on the final tree. Its run on a
+  clean clone, pinned to 6 of the 8 cores beside other jobs, passed ``make
+  lint``, ``make test``, ``make elab`` and ``make mutants`` in about 52
+  minutes and then failed in ``make coverage``, because the coverage build
+  refused a checker assertion that the simulator had accepted. After the
+  fix, ``make coverage`` passed in the same clone in 12.5 minutes and
+  ``make formal`` took 4.0 minutes on the final tree, so the run comes to
+  about 73 minutes there, above the 45 minutes aimed at. The 2-core run was stopped after 61
+  minutes and is not measured, so the limit of 100 minutes on 2 cores is
+  not shown.
 
 2. Missed Targets
 -----------------

@@ -78,7 +78,7 @@ make lint test elab mutants coverage formal
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the unit benches and the small-build cases of the test plan's cover-point table, with a 90% floor on line and branch coverage |
 | `make coverage-full` | the same over every small-build case (outside CI) |
-| `make formal` | SymbiYosys proofs at small sizes, the short tasks that CI runs (21 tasks, 15.4 CPU-minutes in the last run; see `formal/README.rst`) |
+| `make formal` | SymbiYosys proofs at small sizes, the short tasks that CI runs (20 tasks, about 11 CPU-minutes in the last run; see `formal/README.rst`) |
 | `make formal-long` | the proof tasks that take longer than CI allows or are known to end undecided (outside CI) |
 | `make mutants` | one-line RTL mutants of the units that have joined, each test first run on the unchanged RTL |
 | `make mutant-equiv` | the equivalence proofs of the mutant rows that name one, each on a mutated copy of its unit (outside CI) |
@@ -100,7 +100,23 @@ case. `.ci/run` installs the Debian and Python packages that the targets
 call, and passes with an empty HOME.
 
 The following table gives the time of each target of `.ci/run` on a clean
-clone with an empty HOME. «CITIME»
+clone with an empty HOME. The final run was pinned to 6 of the machine's 8
+cores (`taskset -c 2-7`), beside a 2-core run of the same tree and proof
+tasks at low priority, at a load average of 12 to 20.
+
+| Part of `.ci/run` | Minutes | Result |
+|---|---:|---|
+| Packages, `make lint`, top-level batches of both builds (small 16.2 min, large 19.0 min), the rest of `make test`, `make elab` and `make mutants` | about 52 | passed: 235 test targets, 82 mutant rows accounted for |
+| `make coverage`, first run | 4.8 | failed: the coverage build refused a variable select inside `$past` in the fetch scheduler checker |
+| `make coverage` after the checker fix, in the same clone on all 8 cores, and `make formal` on the final tree with 3 jobs | 12.5 and 4.0 | coverage passed; `make formal` failed on `append:induction`, which now runs outside CI (see known issues) |
+
+The whole of `.ci/run` was therefore not timed end to end on the final tree.
+On 6 cores and under that load its parts add up to about 73 minutes,
+above the 45 minutes aimed at. The 2-core run (`taskset -c 0,1`) was stopped
+after 61 minutes, in the large build's top-level batch, to free the cores
+for the coverage rerun. Its small-build batch had taken 37.4 minutes, so the
+2-core figure is not measured. The release before ran `.ci/run` in 40.7
+minutes on all 8 cores.
 
 ## Measured results
 
@@ -125,15 +141,15 @@ name it.
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | every element of every top-level case of both builds bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
-| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.8% line, 99.1% branch, 77 of 77 cover points, 167 runs passed, on the tree before the merge of this release's units; «COVCI» |
+| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.9% line (1,034 of 1,046), 99.1% branch (1,828 of 1,844), 77 of 77 cover points, on the final tree |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 85, abort 167, invalidate 452 cycles, on the release before this one |
 | Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs of 3 cases, on the release before this one |
-| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal-long` | proved at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits by 1-induction in 21 tasks, on the RTL before the scheduling rules; not proved with two streams (see known issues) |
+| Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal-long` | proved at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits by 1-induction in 21 tasks on the final RTL, with the read lists and read credits of the read port left out of the harness; not proved with two streams (see known issues) |
 | Pruning soundness proof, same sizes | proved | `make formal`, `make formal-long` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum and slot report, threshold bound and query loader (several jobs, stops and read errors) by induction, margin by pdr; the scoreboard's final filter only by BMC to 16 cycles (see known issues) |
 | No job sees a mix of old and new settings | proved | `make formal` | proved by 1-induction with 2 clusters and 2 queues, and with 4 clusters and 8 queues |
 | A quiesce, an abort and a cluster fence finish within a bound | proved | `make formal`, `make formal-long` | proved by pdr on queue control and dispatch: done within 7 cycles of the last wait on the environment |
 | The invalidate drain ends at most one cycle after its last wait on memory, the clients or the fault sink | proved | `make formal` | proved by 3-induction at one cluster, two lines and two fills |
-| Append entry registered at its header and held while its writes are unanswered | proved | `make formal` | proved by 4-induction with invariants at two table slots (`append:induction`), and by BMC to depth 40 |
+| Append entry registered at its header and held while its writes are unanswered | proved | `make formal` | bounded: BMC to depth 40 on the final RTL; the 4-induction with invariants at two table slots passed on the append unit before its timing change and fails its induction step on the final RTL (see known issues) |
 | No read uses a translation after its invalidate | proved | `make formal` | proved by 3-induction with invariants at one port, two lines and two fills (`invalidate:induction`) |
 | Mutants of every unit | all killed or accounted for, at most two waived | `make mutants` | 82 rows: 70 killed, 6 equivalent (3 proved by `make mutant-equiv`, 3 argued), 3 waived with their reasons, 3 whose lines are gone; one waiver more than allowed (see known issues). Six rows were drawn over the fetch window's changed lines on this release |
 | Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 413 ps to spare (2,191 ps) on the final RTL, 4.4 GiB. The static report before placement still shows negative slack in the fetch scheduler (−924 ps), the top level (−88 ps) and the command processor (−41 ps) (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
@@ -141,7 +157,7 @@ name it.
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,048 checks, on the netlist of commit 284e82e. Survivors are not compared on the netlist |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | missed by 83 ps (2,687 ps) on commit ebc2709, best 2,667 ps on the release before; not run on the final RTL (see known issues) |
 | Large-build netlist from X and one top-level case | every control output known, passes | `make gls-large` | known after reset, and top_main_offset_max_large passes with 2,072 checks in 7.2 GiB, on the netlist of the release before |
-| Layout of every small-build unit at WC and BC, routed netlist equal to the RTL | no negative slack, 0 DRC, equivalence passes | `make pnr-<unit> equiv-<unit>` | met by nine units; the fetch scheduler misses setup at WC by 173.3 ps (table below) |
+| Layout of every small-build unit at WC and BC, routed netlist equal to the RTL | no negative slack, 0 DRC, equivalence passes | `make pnr-<unit> equiv-<unit>` | met by nine units on the RTL that their rows name, of which five units have changed since; the fetch scheduler misses setup at WC by 173.3 ps after two layouts (table below) |
 
 ### Size per unit
 
