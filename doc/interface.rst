@@ -149,11 +149,11 @@ Bus Rules
 
 The register slave serves one write and one read at a time. Write address and
 write data may arrive in either order or together, and the write takes effect
-when both have been accepted. The response follows, and the next write address
-or data is not accepted until the response has been taken. Address bits [1:0]
-are ignored. A write with ``s_axil_wstrb`` other than 4'hF changes only the
-strobed bytes of the register. For a write-one-to-clear or command field an
-unstrobed byte counts as zeros.
+in the cycle in which its response is first offered. The response follows, and
+the next write address or data is not accepted until the response has been
+taken. Address bits [1:0] are ignored. A write with ``s_axil_wstrb`` other than
+4'hF changes only the strobed bytes of the register. For a write-one-to-clear
+or command field an unstrobed byte counts as zeros.
 
 The read masters issue INCR bursts of 64-byte beats, 1 to 16 beats long, and no
 burst crosses a 4 KiB boundary. A port has up to 64 reads outstanding and
@@ -393,7 +393,8 @@ Byte        Bits    Field               Meaning
 0x04        31:24   reserved            0
 0x08        63:0    address             Failing byte address
 0x10        31:0    lpage               Logical page, 0 if none
-0x14        31:0    entry               Block-table entry value for translator causes, else 0
+0x14        31:0    entry               Block-table entry value for translator causes other than
+                                        FILL_READ, else 0
 0x18        63:0    reserved            0
 =========== ======= =================== ===================================================
 
@@ -790,7 +791,7 @@ Offset          Name                    Type    Reset           Content
 0x050           ACT_WEIGHTS             RO      0x11111111      Active queue weights
 0x060           INV_BASE_LO             RW      0               Invalidate range, first entry address [31:0]
 0x064           INV_BASE_HI             RW      0               Invalidate range, first entry address [63:32]
-0x068           INV_COUNT               RW      0               Invalidate range, entries
+0x068           INV_COUNT               RW      0               Invalidate range, entries [31:0]
 0x06C           INV_CMD                 CMD     0               Invalidate command and status
 0x070           FENCE                   RW      0               Clusters out of service
 0x074           FENCE_STATUS            RO      0               Fence done per cluster
@@ -955,15 +956,16 @@ FAULT_SIZE 0 no record is written to memory and no overflow is reported.
 FAULT_TAIL advances when a record's write response returns. The block writes
 one fault record at a time, and up to four more wait in the block. A record
 that arrives while four wait is dropped and reported as for a full ring. A
-fault record whose write fails advances nothing, and the next record is
-written to the same entry. The RECORD_WRITE record of that failure carries the
-failed record's tag, queue and cluster and the failed entry's address. It is
-held in FAULT_LAST, sets IRQ_CAUSE.fault and is not written to the ring. A
-write of FAULT_SIZE above 65,536 is ignored. The low 5 bits of
-FAULT_BASE are ignored. Writing FAULT_SIZE sets FAULT_HEAD and FAULT_TAIL to 0,
-and a FAULT_HEAD value at or above FAULT_SIZE is ignored. The fault ring must be programmed before any queue is
-enabled or any packet is appended, because a record being written while
-FAULT_BASE or FAULT_SIZE changes goes to an unspecified entry.
+fault record whose write fails advances nothing, and the next record is written
+to the same entry. The RECORD_WRITE record of that failure carries the failed
+record's tag, queue and cluster and the failed entry's address. It is held in
+FAULT_LAST, sets IRQ_CAUSE.fault and is not written to the ring. A write of
+FAULT_SIZE above 65,536 is ignored. The low 5 bits of FAULT_BASE are ignored,
+and they read back as written. Writing FAULT_SIZE sets FAULT_HEAD and
+FAULT_TAIL to 0, and a FAULT_HEAD value at or above FAULT_SIZE is ignored. The
+fault ring must be programmed before any queue is enabled or any packet is
+appended, because a record being written while FAULT_BASE or FAULT_SIZE changes
+goes to an unspecified entry.
 
 Writes While Jobs Run
 =====================
@@ -1011,13 +1013,14 @@ Offset  Name            Type    Reset   Content                                 
 0x2C    QSTATUS         RO/W1C  0       Queue status                                Bits 3:2 clear
 ======= =============== ======= ======= =========================================== =================================
 
-Ring base and size registers are taken only while the queue is disabled and
-not busy, and a write at another time is ignored. Writing SQ_SIZE sets SQ_HEAD
-and SQ_TAIL to 0, and writing CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0. The low
-bits of a base below its alignment are ignored, and they read back as written. A write of
-SQ_SIZE or CQ_SIZE above 65,536, or of SQ_TAIL or CQ_HEAD at or above its ring size, is
-ignored. SQ_TAIL and CQ_HEAD may be written at any time, and a descriptor is
-taken only after the SQ_TAIL write that covers it has been accepted.
+Ring base and size registers are taken only while the queue is disabled and not
+busy, and a write at another time is ignored. Writing SQ_SIZE sets SQ_HEAD and
+SQ_TAIL to 0, and writing CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0. The low bits
+of a base below its alignment are ignored, and they read back as written. A
+write of SQ_SIZE or CQ_SIZE above 65,536, or of SQ_TAIL or CQ_HEAD at or above
+its ring size, is ignored. SQ_TAIL and CQ_HEAD may be written at any time, and
+a descriptor is taken only after the SQ_TAIL write that covers it has been
+accepted.
 
 The fields of QCTRL are given in the following table.
 
@@ -1033,9 +1036,9 @@ Bit     Field           Meaning
 
 Clearing enable stops the queue from taking new descriptors. A running job is
 not stopped by it and completes normally. A quiesce or abort request is a
-level. The queue takes no descriptor while either is set, and it resumes when
-the host clears the request. When both are set the abort applies, and both
-done bits are set when it ends.
+level. The queue starts no descriptor fetch while either is set (section
+"Quiesce and Abort"), and it resumes when the host clears the request. When
+both are set the abort applies, and both done bits are set when it ends.
 
 The fields of QSTATUS are given in the following table.
 
@@ -1253,15 +1256,17 @@ Quiesce and Abort
 
 A quiesce or abort of a queue stops its job at a plane-round boundary. A job
 parked on its fence, or fetched and still waiting for a cluster, is removed at
-once. A job whose descriptor read is in flight is stopped when the read
-returns. A quiesce leaves it in its ring, and an
-abort retires it with an ABORTED record whose cluster field is 0xFF. A running
-job that has not entered writeback issues no more runs, and every read it has
-issued returns and is dropped. Its slots, tiles, reorder entries, staging buffers, epoch counts and
-read IDs are released. A quiesced job stays in its ring, SQ_HEAD returns to it
-and no record is written. An aborted job retires with an ABORTED record. A job
-has entered writeback when writeback has taken its first accumulator beat. Such
-a job is not affected and retires with its own record.
+once. The queue starts no descriptor fetch while a request is set. A fetch
+started before the request may issue its read afterwards, and its job is
+stopped when the read returns. A quiesce leaves it in its ring, and an abort
+retires it with an ABORTED record whose cluster field is 0xFF, even when the
+descriptor fails its check. A running job that has not entered writeback issues
+no more runs, and every read it has issued returns and is dropped. Its slots,
+tiles, reorder entries, staging buffers, epoch counts and read IDs are
+released. A quiesced job stays in its ring, SQ_HEAD returns to it and no record
+is written. An aborted job retires with an ABORTED record. A job has entered
+writeback when writeback has taken its first accumulator beat. Such a job is
+not affected and retires with its own record.
 
 The done bit is set within 1,000 cycles of the return of the job's last read,
 or at once when the queue holds no job that the request stops. A block-table
@@ -1270,14 +1275,16 @@ any record of the queue has been written, so a job in writeback can keep busy
 set after done. The host may reuse the rings and output buffers when done is
 set and busy is clear.
 
-Exactly one completion record is written for every retired job. When a read
-error or translation fault and an abort meet on one job, the first of them to
-reach the command processor decides the status, READ_ERROR or FAULT against
-ABORTED. When a quiesce meets an error, the first decides whether the job
-retires with the error status or returns to its ring. The fault record of the
-error is written in every case. A job in writeback always retires with its
-writeback status. Read errors on beats that return after the job was stopped
-are dropped without a record.
+Exactly one completion record is written for every retired job. The record of a
+stopped job is written after every query, key and value read of the job has
+returned, while a block-table fill that the job does not wait for may still be
+outstanding. When a read error or translation fault and an abort meet on one
+job, the first of them to reach the command processor decides the status,
+READ_ERROR or FAULT against ABORTED. When a quiesce meets an error, the first
+decides whether the job retires with the error status or returns to its ring.
+The fault record of the error is written in every case. A job in writeback
+always retires with its writeback status. Read errors on beats that return
+after the job was stopped are dropped without a record.
 
 Block Tables Rewritten by the Host
 ==================================
@@ -1346,19 +1353,20 @@ sector that holds a survivor.
 
 An append header is malformed when head_dim is not 64 or 128, kv_base is not 4
 KiB aligned, bt_base is not 64-byte aligned, token is 131,072 or more, or
-``s_axis_tlast`` is not on the packet's last beat. A packet whose tlast comes
-early is dropped and ends at that beat. A packet without tlast on its last
-beat is dropped and the beats up to the next tlast are discarded. A packet
-dropped after some of its writes were issued leaves the token's bytes
-unspecified, and the host must send it again. An append write error does not
-drop the packet. Its other writes complete, the bytes of the failed burst are
-unspecified, and the packet produces one APPEND_WRITE record, for the first of
-its writes that returned an error. A packet that both faults in translation
-and ends malformed gives an APPEND_XLATE and then an APPEND_FORMAT record when
-the translation fault comes first, and only the APPEND_FORMAT record
-otherwise. A dropped packet's in-flight entry clears once the writes it issued
-have responded, at once when it issued none. Every accepted header counts in
-APPEND_COUNT, including those of dropped packets.
+``s_axis_tlast`` is not on the packet's last beat. A packet whose header fails
+a field check is dropped and ends at its next tlast. A packet whose tlast comes
+early is dropped and ends at that beat. A packet without tlast on its last beat
+is dropped and the beats up to the next tlast are discarded. A packet dropped
+after some of its writes were issued leaves the token's bytes unspecified, and
+the host must send it again. An append write error does not drop the packet.
+Its other writes complete, the bytes of the failed burst are unspecified, and
+the packet produces one APPEND_WRITE record, for the first of its writes that
+returned an error. A packet that both faults in translation and ends malformed
+gives an APPEND_XLATE and then an APPEND_FORMAT record when the translation
+fault comes first, and only the APPEND_FORMAT record otherwise. A dropped
+packet's in-flight entry clears once the writes it issued have responded, at
+once when it issued none. Every accepted header counts in APPEND_COUNT,
+including those of dropped packets.
 
 A queue stopped by an error takes no descriptor until the host clears
 QCTRL.enable and sets it again. A failed completion record does not advance
@@ -1400,7 +1408,7 @@ n   Name                Counts
 3   KEY_BEATS_P1        As KEY_BEATS_P0 for port 1, 0 in the small build
 4   KEY_DATA_BEATS      Key beats taken by the lanes of all clusters
 5   VALUE_BEATS         Value beats taken by the V units of all clusters
-6   JOBS                Completion records written, counted at their write response
+6   JOBS                Completion records whose write response is a success
 7   UNDERFLOW           weight_underflow summed over jobs
 8   DRAIN_CYCLES        For the latest quiesce, abort, fence or invalidate to complete, the cycles
                         from the last affected read's return to its done. For an invalidate it
