@@ -149,9 +149,9 @@ Bus Rules
 
 The register slave serves one write and one read at a time. Write address and
 write data may arrive in either order or together, and the write takes effect
-in the cycle in which its response is first offered. The response follows, and
-the next write address or data is not accepted until the response has been
-taken. Address bits [1:0] are ignored. A write with ``s_axil_wstrb`` other than
+in the cycle in which its response is first offered. The next write address or
+data is not accepted until the response has been taken. Address bits [1:0] are
+ignored. A write with ``s_axil_wstrb`` other than
 4'hF changes only the strobed bytes of the register. For a write-one-to-clear
 or command field an unstrobed byte counts as zeros.
 
