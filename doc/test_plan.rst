@@ -219,6 +219,23 @@ hexadecimal, counts and responses decimal.
    * - ``SHOW addr name``
      - read a register, which must answer OKAY, and print it as
        ``SHOW name value``
+   * - ``W_AFTER beats delay limit addr data window bytes...``
+     - count the read beats whose address lies in one of the windows, and
+       present the register write so that it is accepted ``delay`` cycles
+       after the edge that takes the counted beat numbered ``beats`` (0 is
+       that same edge); the cycle of acceptance is printed, error if the
+       beats do not arrive within the limit
+   * - ``MEM addr data mask``
+     - compare one memory line now, in the format of ``expect_mem.txt``
+   * - ``BYTE_IN addr value...``, ``REG_IN addr mask value...``
+     - the memory byte, or the register read under the mask, must equal one
+       of the values
+   * - ``IF_BYTE addr value command``, ``IF_REG addr mask value command``
+     - run the command only when the memory byte, or the register read
+       under the mask, equals the value
+   * - ``REC_FIND base entries low high data mask``
+     - among the 32-byte records at base + 32n for n below entries, low to
+       high must equal the 256-bit data under the mask
    * - ``D command``
      - a disturbance, skipped in a ``+calm`` run
    * - ``CHECK``

@@ -1591,6 +1591,178 @@ module tb_top #(
         perf_report(int'(dec_word(text)));
       end
 
+      // ----------------------------------------------------------------------
+      // Stop races, writes timed to read beats and checks of either outcome
+      // ----------------------------------------------------------------------
+
+      // A beat is counted at the falling edge before the rising edge that
+      // takes it, so that a delay of 0 presents the write at that same edge
+      "W_AFTER": begin
+        longint unsigned beats;
+        longint unsigned delay;
+        longint unsigned limit;
+        longint unsigned addr;
+        longint unsigned value;
+        longint unsigned seen;
+        longint unsigned start;
+        longint unsigned beat_cycle;
+        longint unsigned accepted;
+        window_t         windows[$];
+        beats = dec_word(text);
+        delay = dec_word(text);
+        limit = dec_word(text);
+        addr  = hex_word(text);
+        value = hex_word(text);
+        forever begin
+          window_t window;
+          string   word;
+          word = next_word(text);
+          if (word == "") break;
+          void'($sscanf(word, "%h", window.base));
+          window.size = dec_word(text);
+          windows.push_back(window);
+        end
+        seen  = 0;
+        start = cycle;
+        while (seen < beats && cycle - start <= limit) begin
+          @(negedge clk);
+          for (int port = 0; port < PORTS; port++) begin
+            if (rst_n && m_axi_rvalid[port] && m_axi_rready[port] &&
+                beat_queue[port][m_axi_rid[port]].size() != 0) begin
+              foreach (windows[n]) begin
+                if (in_window(windows[n], beat_queue[port][m_axi_rid[port]][0].addr)) begin
+                  seen++;
+                  break;
+                end
+              end
+            end
+          end
+        end
+        checks++;
+        if (seen < beats) begin
+          fail($sformatf("W_AFTER: %0d of %0d beats within %0d cycles", seen, beats, limit));
+        end else begin
+          beat_cycle = cycle;
+          repeat (delay) @(negedge clk);
+          fork
+            reg_write(addr[11:0], value[31:0], 4'hF, 2'b00);
+            begin
+              bit aw_taken;
+              bit w_taken;
+              aw_taken = 0;
+              w_taken  = 0;
+              while (!(aw_taken && w_taken)) begin
+                @(posedge clk);
+                if (s_axil_awvalid && s_axil_awready) aw_taken = 1;
+                if (s_axil_wvalid && s_axil_wready) w_taken = 1;
+              end
+              accepted = cycle;
+            end
+          join
+          $display("W_AFTER %03h=%h accepted %0d cycles after beat %0d (cycle %0d)", addr[11:0],
+                   value[31:0], accepted - beat_cycle, beats, beat_cycle);
+        end
+      end
+
+      "MEM": begin
+        longint unsigned addr;
+        tb_pkg::line_t   expected;
+        tb_pkg::line_t   mask;
+        tb_pkg::line_t   actual;
+        string           word;
+        addr = hex_word(text);
+        word = next_word(text);
+        void'($sscanf(word, "%h", expected));
+        word = next_word(text);
+        void'($sscanf(word, "%h", mask));
+        actual = tb_pkg::mem_read(addr);
+        checks++;
+        if ((actual & mask) !== (expected & mask))
+          fail($sformatf("memory %h: %h, expected %h under mask %h", addr, actual, expected,
+                         mask));
+      end
+
+      "BYTE_IN", "REG_IN": begin
+        longint unsigned addr;
+        longint unsigned mask;
+        longint unsigned found;
+        string           allowed;
+        bit              hit;
+        addr = hex_word(text);
+        mask = 64'hFF;
+        if (op == "REG_IN") begin
+          mask = hex_word(text);
+          reg_read(addr[11:0], data, resp);
+          found = data & mask[31:0];
+        end else begin
+          found = tb_pkg::mem_read(addr)[8*(addr % LINE_BYTES) +: 8];
+        end
+        allowed = text;
+        hit     = 0;
+        forever begin
+          string word;
+          longint unsigned value;
+          word = next_word(text);
+          if (word == "") break;
+          void'($sscanf(word, "%h", value));
+          if (found == (value & mask)) hit = 1;
+        end
+        checks++;
+        $display("%s %0h: %0h", op, addr, found);
+        if (!hit) fail($sformatf("%s %h: %h, expected one of%s", op, addr, found, allowed));
+      end
+
+      "IF_BYTE", "IF_REG": begin
+        longint unsigned addr;
+        longint unsigned mask;
+        longint unsigned value;
+        longint unsigned found;
+        addr = hex_word(text);
+        mask = 64'hFF;
+        if (op == "IF_REG") begin
+          mask = hex_word(text);
+          reg_read(addr[11:0], data, resp);
+          found = data & mask[31:0];
+        end else begin
+          found = tb_pkg::mem_read(addr)[8*(addr % LINE_BYTES) +: 8];
+        end
+        value = hex_word(text);
+        if (found == (value & mask)) run_command(text);
+      end
+
+      // Records of 32 bytes at base + 32 n for n below entries, of which low
+      // to high must match
+      "REC_FIND": begin
+        longint unsigned base;
+        longint unsigned entries;
+        longint unsigned low;
+        longint unsigned high;
+        logic [255:0]    expected;
+        logic [255:0]    mask;
+        int              hits;
+        string           word;
+        base    = hex_word(text);
+        entries = dec_word(text);
+        low     = dec_word(text);
+        high    = dec_word(text);
+        word    = next_word(text);
+        void'($sscanf(word, "%h", expected));
+        word    = next_word(text);
+        void'($sscanf(word, "%h", mask));
+        hits = 0;
+        for (longint unsigned n = 0; n < entries; n++) begin
+          longint unsigned addr;
+          addr = base + 32 * n;
+          if ((tb_pkg::mem_read(addr)[8*(addr % LINE_BYTES) +: 256] & mask) === (expected & mask))
+            hits++;
+        end
+        checks++;
+        $display("REC_FIND %h: %0d records match", base, hits);
+        if (hits < low || hits > high)
+          fail($sformatf("REC_FIND %h: %0d records match %h under %h, expected %0d to %0d", base,
+                         hits, expected, mask, low, high));
+      end
+
       "CHECK": begin
         checks++;
         check_memory({case_dir, "/expect_mem.txt"});
