@@ -1048,6 +1048,65 @@ top_reset_mid_traffic       5 and 6
 top_fence_restart_large     3                   ``+bp=40 +latency=300``
 ==========================  ==================  =====================================
 
+Stop races
+----------
+
+The cases in the following table come from ``dv/model/cases_stop.py``. Each
+sweeps a stop request cycle by cycle across a race, with ``W_AFTER`` timing
+the register write from a read beat on the bus. Every step of a sweep runs a
+copy of one job (100 tokens, H = 64, a full group, an offset of half a bit of
+weight), so that only the request moves. Where the datasheet allows two
+outcomes the case accepts either and compares everything else exactly: one
+completion record for the job, with the model's counters and rows when it is
+OK and the output buffer untouched otherwise, the done bit within 1,000 cycles
+of the last read beat, and a job on the same queue and cluster after each
+step that must match the model. Every case also runs on the large build under
+its ``_large`` name, where the cases of read errors and faults run each step
+on cluster 0 and then on cluster 1 (port 1) with cluster 0 fenced.
+
+====================================  =========================================================
+Case                                  Sequence and check
+====================================  =========================================================
+top_stop_writeback_abort              An abort accepted 16 to 48 cycles after the job's last
+                                      value beat, across the cycle where writeback takes the
+                                      first accumulator beat. The job retires ABORTED or OK.
+top_stop_writeback_quiesce            The same with a quiesce. SQ_HEAD and CQ_TAIL agree on
+                                      whether the job retired or returned to its ring, and
+                                      after the resume its one record and rows match the
+                                      model.
+top_stop_writeback_fence_large        The job's cluster fenced 16 to 48 cycles after its last
+                                      value beat. FENCE_STATUS within 1,000 cycles of the
+                                      job's last read on its port, a settings commit then
+                                      completes, the record names cluster 0 or 1, and
+                                      cluster 0 takes the next job.
+top_stop_key_error_abort              The first beat of the first plane-0 key read returns
+                                      SLVERR and an abort is accepted 0 to 8 cycles later.
+                                      The KEY_READ record is in the ring and in FAULT_LAST,
+                                      and the job retires READ_ERROR or ABORTED.
+top_stop_key_error_quiesce            The same with a quiesce. The job retires READ_ERROR, or
+                                      returns to its ring and, with the error removed, runs
+                                      to the model after the resume.
+top_stop_value_error_abort            As top_stop_key_error_abort on plane 0 of the value
+                                      sector of the first survivor (VALUE_READ).
+top_stop_query_error_abort            As top_stop_key_error_abort on the first query beat
+                                      (QUERY_READ).
+top_stop_entry_invalid_abort          The block-table fill brings an invalid entry for page 0
+                                      and an abort is accepted 0 to 8 cycles after its beat.
+                                      The ENTRY_INVALID record is written, and the job retires
+                                      FAULT or ABORTED.
+top_stop_key_error_pair               Both plane-0 key reads fail on their first beat. The
+                                      earlier-issued one, on the other key read ID, is held
+                                      until 20, 150 or 500 cycles after the later one has
+                                      returned. The record of the error that returned first
+                                      must be in the ring, the other may be, and the job
+                                      retires READ_ERROR.
+====================================  =========================================================
+
+An error beat that returns no later than the edge at which the stop's register
+write is accepted has returned before the job was stopped, because a request
+takes effect only after its write is accepted. Its fault record is therefore
+required at every step of these sweeps.
+
 Reconfiguration runs
 --------------------
 
