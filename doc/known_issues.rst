@@ -278,9 +278,44 @@ failing the suite. Such tests are listed in section 3.
 3. Failing Tests
 ----------------
 
-No test is known to fail. ``make perf`` passes on this release, with every
-run of the grouped and scattered profiles at 90% or more, so its cases have
-left this list.
+The following tests fail on the present RTL. ``make perf`` passes on this
+release, with every run of the grouped and scattered profiles at 90% or
+more, so its cases have left this list.
+
+- ``top-top_stop_writeback_abort``: an abort accepted 28 cycles after the last
+  value beat hangs the queue without a record.
+- ``top-top_stop_writeback_abort_large``: the same on the large build, at 28
+  cycles.
+- ``top-top_stop_writeback_quiesce``: a quiesce accepted 29 cycles after the
+  last value beat hangs the queue without a record.
+- ``top-top_stop_writeback_quiesce_large``: the same on the large build, at 28
+  cycles.
+- ``top-top_stop_writeback_fence_large``: a fence set 28 cycles after the last
+  value beat never sets FENCE_STATUS and holds the next commit.
+- ``top-top_stop_key_error_abort``: a KEY_READ error 0 to 3 cycles before the
+  abort is accepted has no fault record.
+- ``top-top_stop_key_error_abort_large``: the same on both read ports of the
+  large build.
+- ``top-top_stop_key_error_quiesce``: a KEY_READ error 0 to 3 cycles before
+  the quiesce is accepted has no fault record.
+- ``top-top_stop_key_error_quiesce_large``: the same on both read ports of the
+  large build.
+- ``top-top_stop_value_error_abort``: a VALUE_READ error 0 to 3 cycles before
+  the abort is accepted has no fault record.
+- ``top-top_stop_value_error_abort_large``: the same on both read ports of the
+  large build.
+- ``top-top_stop_query_error_abort``: a QUERY_READ error 0 to 3 cycles before
+  the abort is accepted has no fault record.
+- ``top-top_stop_query_error_abort_large``: the same on both read ports of the
+  large build.
+- ``top-top_stop_entry_invalid_abort``: an ENTRY_INVALID fill 0 to 3 cycles
+  before the abort is accepted has no fault record.
+- ``top-top_stop_entry_invalid_abort_large``: the same on both read ports of
+  the large build.
+- ``top-top_stop_key_error_pair``: of two key read errors the one that
+  returned first has no fault record.
+- ``top-top_stop_key_error_pair_large``: the same on both read ports of the
+  large build.
 
 4. Weaknesses
 -------------
