@@ -1060,9 +1060,10 @@ outcomes the case accepts either and compares everything else exactly: one
 completion record for the job, with the model's counters and rows when it is
 OK and the output buffer untouched otherwise, the done bit within 1,000 cycles
 of the last read beat, and a job on the same queue and cluster after each
-step that must match the model. Every case also runs on the large build under
-its ``_large`` name, where the cases of read errors and faults run each step
-on cluster 0 and then on cluster 1 (port 1) with cluster 0 fenced.
+step that must match the model. Every case but the fence case also runs on
+the large build under its ``_large`` name, where the cases of read errors and
+faults run each step on cluster 0 and then on cluster 1 (port 1) with
+cluster 0 fenced.
 
 ====================================  =========================================================
 Case                                  Sequence and check
