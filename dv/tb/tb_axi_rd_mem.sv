@@ -114,7 +114,8 @@ module tb_axi_rd_mem #(
 
   // A burst may send when its latency has passed and no older burst of the
   // same ID is still open; among those, one is picked at random, so bursts of
-  // different IDs return out of order and interleave beat by beat.
+  // different IDs return out of order and interleave beat by beat. In issue
+  // order the oldest one is taken, so a started burst runs to its last beat.
   function automatic bit released(input int n);
     if (!bursts[n].held) return 1;
     if (bursts[n].generation != tb_pkg::rd_hold_generation) return 1;
@@ -132,6 +133,7 @@ module tb_axi_rd_mem #(
       if (!older_same_id && bursts[n].due <= cycle && released(n)) eligible.push_back(n);
     end
     if (eligible.size() == 0) return -1;
+    if (tb_pkg::cfg_rd_in_order) return eligible[0];
     return eligible[tb_pkg::rng_next(rng) % eligible.size()];
   endfunction
 

@@ -20,6 +20,7 @@ package tb_pkg;
   int unsigned      cfg_rd_id_limit = 0;   // 0: not checked
   int unsigned      cfg_bp       = 0;
   bit               cfg_wr_stall = 0;   // AWREADY and WREADY held low
+  bit               cfg_rd_in_order = 0;   // read bursts returned in issue order
   longint unsigned  cfg_timeout  = 64'd3_000_000;
   longint unsigned  cfg_seed     = 64'd1;
   int unsigned      errors       = 0;

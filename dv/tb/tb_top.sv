@@ -588,6 +588,7 @@ module tb_top #(
     ratio  = real'(perf_beats_at_last_key) / real'(cycles);
     $display("PERF key_phase_cycles=%0d beats=%0d ratio=%.4f", cycles, perf_beats_at_last_key,
              ratio);
+    $display("PERF read order %s", tb_pkg::cfg_rd_in_order ? "issue" : "random");
     $display("PERF block KEY_CYCLES_P0=%0d KEY_BEATS_P0=%0d ratio=%.4f", block_cycles,
              block_beats, real'(block_beats) / real'(block_cycles == 0 ? 1 : block_cycles));
     begin
@@ -1318,6 +1319,8 @@ module tb_top #(
           "timeout":  tb_pkg::cfg_timeout = value;
           "wstall":   tb_pkg::cfg_wr_stall = value != 0;
           "rdlimit":  tb_pkg::cfg_rd_id_limit = int'(value);
+          "inorder":  if (!$value$plusargs("inorder=%d", override_value))
+                        tb_pkg::cfg_rd_in_order = value != 0;
           default:    fail($sformatf("unknown setting %s", name));
         endcase
       end
@@ -1642,6 +1645,7 @@ module tb_top #(
     int lines;
     string line;
     longint unsigned seed;
+    int in_order;
 
     checks = 0;
     if (!$value$plusargs("case=%s", case_dir)) begin
@@ -1652,6 +1656,7 @@ module tb_top #(
     else tb_pkg::cfg_seed = {$urandom, $urandom};
     void'($value$plusargs("latency=%d", tb_pkg::cfg_latency));
     void'($value$plusargs("bp=%d", tb_pkg::cfg_bp));
+    if ($value$plusargs("inorder=%d", in_order)) tb_pkg::cfg_rd_in_order = in_order != 0;
     u_host.seed(64'd400);
     script_rng = tb_pkg::rng_seed(64'd500);
 
