@@ -8,6 +8,7 @@ import glob
 import importlib
 import math
 import os
+import re
 import shutil
 import sys
 import zlib
@@ -1405,6 +1406,8 @@ def perf_profile(case, profile, ctx=4096, head_dim=128, group=8):
                        -2048, 2047).astype(np.int64)
         bits = None if profile == "offset_max" else 10
         bits_per_std = 3.0
+    elif profile in ("shift_one", "shift_eight"):
+        return shifted_profile(case, profile == "shift_one", ctx, head_dim, group)
     else:
         q = rng.integers(-400, 400, size=(group, head_dim))
         keys = rng.integers(-600, 600, size=(ctx, head_dim))
@@ -1431,11 +1434,42 @@ def perf_profile(case, profile, ctx=4096, head_dim=128, group=8):
                          values=values)
 
 
-PERF_TARGET = {"gqa": 90, "scattered": 90, "offset_max": 0}
+# Shifted profiles
+SHIFT_QUERY_STD   = 150.0
+SHIFT_QUERY_NOISE = 30.0
+SHIFT_KEY_RANGE   = 200
+SHIFT_SHARE       = 0.04
+SHIFT_LENGTH      = 640.0
+SHIFT_OFFSET      = 800000
+SHIFT_SCALE       = (1000, 10)
+
+
+def shifted_profile(case, common, ctx, head_dim, group):
+    """Uniform keys with a few tokens moved toward a query direction."""
+    rng = case.rng
+    if common:
+        directions = np.repeat(rng.normal(0.0, SHIFT_QUERY_STD, size=(1, head_dim)), group, axis=0)
+    else:
+        directions = rng.normal(0.0, SHIFT_QUERY_STD, size=(group, head_dim))
+    q = np.clip(np.rint(directions + rng.normal(0.0, SHIFT_QUERY_NOISE, size=(group, head_dim))),
+                -2048, 2047).astype(np.int64)
+    keys = rng.integers(-SHIFT_KEY_RANGE, SHIFT_KEY_RANGE, size=(ctx, head_dim))
+    shifted = rng.choice(ctx, size=int(round(SHIFT_SHARE * ctx)), replace=False)
+    for token in shifted:
+        direction = directions[int(rng.integers(0, group))]
+        step = SHIFT_LENGTH * direction / np.linalg.norm(direction)
+        keys[token] = np.clip(np.rint(keys[token] + step), -2048, 2047)
+    values = rng.integers(-2048, 2048, size=(ctx, head_dim))
+    return case.make_job(head_dim, group, ctx, offset=SHIFT_OFFSET, ls=SHIFT_SCALE, q=q,
+                         keys=keys.astype(np.int64), values=values)
+
+
+PERF_TARGET = {"gqa": 90, "scattered": 90, "offset_max": 0, "shift_one": 90, "shift_eight": 90}
 
 
 def case_perf(case, profile):
     start(case, latency=200, bp=0, timeout=20000000)
+    case.cmd("CFG inorder 1")
     queue = case.add_queue(0)
     case.program_queue(queue)
     job = perf_profile(case, profile)
@@ -1677,6 +1711,10 @@ CASES.update({
     "top_extremes":              (case_extremes, "INT12 range ends in queries, keys, values"),
     "top_quiesce_abort":         (case_quiesce_abort, "quiesce, resume and abort of long jobs"),
     "top_settings_commit":       (case_settings_commit, "commit while a job runs"),
+    "top_perf_shift_one":        (lambda c: case_perf(c, "shift_one"),
+                                  "bandwidth, shifted keys, one query direction"),
+    "top_perf_shift_eight":      (lambda c: case_perf(c, "shift_eight"),
+                                  "bandwidth, shifted keys, eight query directions"),
 })
 
 
@@ -1698,10 +1736,27 @@ def register(name, function, title):
     SEEDS[name] = zlib.crc32(name.encode())
 
 
+DRAW = re.compile(r"^draw([1-9][0-9]*)/(.+)$")
+
+
+def case_seed(name):
+    """Seed of a case. A name draw<N>/<case> is draw N of that case's data,
+    which make perf runs with memory seed N."""
+    if m := DRAW.match(name):
+        return [SEEDS.get(m[2], zlib.crc32(m[2].encode())), int(m[1])]
+    return SEEDS.get(name, zlib.crc32(name.encode()))
+
+
 def resolve(name):
     """Function, title, group and widening of a case name. A name that ends in
     _large runs on the large build: either a case written for it, or a
     small-build case whose full groups widen to 16 rows."""
+    if m := DRAW.match(name):
+        found = resolve(m[2])
+        if found is None:
+            return None
+        function, title, group, widen = found
+        return function, f"{title}, draw {m[1]}", group, widen
     if name in CASES:
         function, title = CASES[name]
         if name.endswith(LARGE_SUFFIX):
@@ -1738,7 +1793,7 @@ def main():
     names = args.cases or list(CASES)
     for name in names:
         function, title, group, widen = resolve(name)
-        case = Case(name, SEEDS.get(name, zlib.crc32(name.encode())), title, group, widen)
+        case = Case(name, case_seed(name), title, group, widen)
         function(case)
         case.emit(os.path.normpath(args.out))
         print(f"{name}: {len(case.outputs)} outputs, {len(case.surv_jobs)} jobs at the cluster")

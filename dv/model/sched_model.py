@@ -134,9 +134,12 @@ class Burst:
 # Job data
 # ============================================================================
 
-def perf_job(profile):
+def perf_job(profile, draw=None):
+    """The bandwidth job of a profile, or of one of its draws in make perf."""
     name = f"top_perf_{profile}"
-    case = gen_cases.Case(name, gen_cases.SEEDS[name], "")
+    if draw is not None:
+        name = f"draw{draw}/{name}"
+    case = gen_cases.Case(name, gen_cases.case_seed(name), "")
     return gen_cases.perf_profile(case, profile)
 
 
