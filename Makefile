@@ -76,20 +76,29 @@ sched-model:
 	python3 dv/model/sched_model.py
 	python3 dv/model/sched_model.py --policies
 
-# Every seed runs even when an earlier one misses its target, and the report
-# judges them together
-perf: $(patsubst %,$(CASE_DIR)/%/summary.txt,$(PERF_TESTS))
-	@awk '!/^#/ && NF && $$3 == "perf"' dv/tests/tests.txt | \
-	while read -r name seeds outcome args; do \
-	  build=small; case $$name in *_large) build=large ;; esac; \
-	  mkdir -p $(BUILD_DIR)/top/$$name; \
-	  for seed in $$(echo $$seeds | tr , ' '); do \
-	    echo "perf $$name seed $$seed $$args"; \
-	    $(call sim_run,rtl/bsk_$$build.f -f dv/chk/chk.f -f dv/tb/tb_top.f,tb_top,$$seed,$(call sim_random_state,$$seed,$(TOP)) +case=$(CASE_DIR)/$$name $$args) \
-	      > $(BUILD_DIR)/top/$$name/seed$$seed.log 2>&1 || true; \
-	  done; \
+# Every seed of a perf row runs on its own draw of the case's data
+# (draw<seed>/<case>), and every run is kept for the report, which judges
+# them together. Stale draws are written eight to a model process.
+PERF_DIR    := $(BUILD_DIR)/perf
+PERF_JOBS   ?= 4
+PERF_SMALL  := $(filter-out %_large,$(PERF_TESTS))
+PERF_LARGE  := $(filter %_large,$(PERF_TESTS))
+
+perf:
+	@mkdir -p $(PERF_DIR)
+	@dv/bin/top_runs.sh --draws $(PERF_DIR) $(TOP) $(PERF_SMALL) > $(PERF_DIR)/small.runs
+	@dv/bin/top_runs.sh --draws $(PERF_DIR) $(TOP) $(PERF_LARGE) > $(PERF_DIR)/large.runs
+	@sed -n 's|.* +case=$(CASE_DIR)/\([^ ]*\).*|\1|p' $(PERF_DIR)/small.runs $(PERF_DIR)/large.runs | \
+	sort -u | while read -r name; do \
+	  summary=$(CASE_DIR)/$$name/summary.txt; \
+	  if [ ! -f $$summary ] || [ -n "$$(find $(CASE_SOURCES) -newer $$summary)" ]; then echo $$name; fi; \
+	done | xargs -r -n 8 -P $(PERF_JOBS) python3 dv/model/gen_cases.py --out $(CASE_DIR) > /dev/null || true
+	@for build in small large; do \
+	  if [ -s $(PERF_DIR)/$$build.runs ]; then \
+	    $(call sim_batch,$(call bench_files,$$build),tb_top,$(PERF_DIR)/$$build.runs,$(PERF_DIR)/$$build.batch,$(PERF_JOBS)) || true; \
+	  fi; \
 	done
-	python3 dv/bin/perf_report.py --logs $(BUILD_DIR)/top
+	python3 dv/bin/perf_report.py --jobs $(PERF_JOBS) $(PERF_DIR)/small.runs $(PERF_DIR)/large.runs
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 

@@ -4,21 +4,26 @@
 # ============================================================================
 
 import argparse
+import multiprocessing
 import os
 import re
+import statistics
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
-TARGET = 0.90
-JUDGED = {"top_perf_gqa": "gqa", "top_perf_scattered": "scattered"}
-CAUSES = ("ar", "ids", "rob", "xlate", "norun", "other")
+TARGET    = 0.90
+DRAWS_MIN = 16
+JUDGED    = {"top_perf_gqa": "gqa", "top_perf_scattered": "scattered",
+             "top_perf_shift_one": "shift_one", "top_perf_shift_eight": "shift_eight"}
+CAUSES    = ("ar", "ids", "rob", "xlate", "norun", "other")
 
 WINDOW_LINE = re.compile(r"^PERF key_phase_cycles=(\d+) beats=(\d+) ratio=")
 BLOCK_LINE  = re.compile(r"^PERF block KEY_CYCLES_P0=(\d+) KEY_BEATS_P0=(\d+)")
 PORT_LINE   = re.compile(r"^PERF port (\d+) key windows (\d+) cycles, (\d+) beats")
 IDLE_LINE   = re.compile(r"^PERF idle port=(\d+) " + " ".join(f"{c}=(\\d+)" for c in CAUSES))
+ORDER_LINE  = re.compile(r"^PERF read order (issue|random)")
 DISCARD     = re.compile(r"covers (?:tail|deep)_lookaheads \d+ gate_holds \d+ discarded_beats (\d+)")
 ERROR_LINE  = re.compile(r"^ERROR: (.*)")
 TARGET_MISS = re.compile(r"PERF target \d+% missed")
@@ -32,16 +37,23 @@ class Missing(Exception):
 # Runs
 # ============================================================================
 
-def perf_rows(tests):
-    rows = []
-    with open(tests) as handle:
-        for line in handle:
-            fields = line.split()
-            if not fields or fields[0].startswith("#") or len(fields) < 3 or fields[2] != "perf":
-                continue
-            for seed in fields[1].split(","):
-                rows.append((fields[0], int(seed)))
-    return rows
+def read_runs(paths):
+    """Runs of the lists that make perf writes: (row, seed, log), where a row
+    is the case name with the plusargs of its line in the test list."""
+    runs = []
+    for path in paths:
+        with open(path) as handle:
+            for text in handle:
+                words = text.split()
+                if len(words) < 4 or not words[3].startswith("+case="):
+                    continue
+                name = os.path.basename(words[3][len("+case="):])
+                runs.append((" ".join([name] + words[4:]), int(words[1]), words[0]))
+    return runs
+
+
+def expected_order(row):
+    return "random" if "+inorder=0" in row.split()[1:] else "issue"
 
 
 def parse(path):
@@ -53,6 +65,7 @@ def parse(path):
 
     windows = {}
     idle = {}
+    order = None
     discarded = []
     errors = []
     finished = False
@@ -63,6 +76,8 @@ def parse(path):
             windows[int(m[1])] = (int(m[2]), int(m[3]))
         elif m := IDLE_LINE.match(line):
             idle[int(m[1])] = dict(zip(CAUSES, map(int, m.groups()[1:])))
+        elif m := ORDER_LINE.match(line):
+            order = m[1]
         elif m := DISCARD.search(line):
             discarded.append(int(m[1]))
         elif m := ERROR_LINE.match(line):
@@ -93,29 +108,31 @@ def parse(path):
         causes = {c: sum(idle[p][c] for p in windows) for c in CAUSES}
     return {"cycles": cycles, "beats": beats, "ratio": beats / cycles,
             "useful": (beats - drop) / cycles, "discarded": drop,
-            "fraction": drop / beats if beats else 0.0, "idle": causes, "errors": errors,
-            "missing": missing}
+            "fraction": drop / beats if beats else 0.0, "idle": causes, "order": order,
+            "errors": errors, "missing": missing}
 
 
 # ============================================================================
 # Model
 # ============================================================================
 
-def model_runs(profiles, seeds, rules):
+def model_run(task):
     import sched_model as sm
+    profile, seed, rules = task
     settings = {"depth_by_plane": sm.DEPTH_BY_PLANE} if rules == "depth" else sm.RULES[rules]
-    figures = {}
-    for profile in profiles:
-        job = sm.perf_job(profile)
-        for seed in seeds:
-            report = sm.PortModel(job, sm.Config(seed=seed, **settings)).run()
-            total = report["beats"]
-            figures[profile, seed] = {
-                "ratio": report["ratio"], "useful": report["ratio_useful"],
-                "discarded": report["discarded"],
-                "fraction": report["discarded"] / total if total else 0.0,
-                "idle": report["idle"]}
-    return figures
+    report = sm.PortModel(sm.perf_job(profile, draw=seed), sm.Config(seed=seed, **settings)).run()
+    total = report["beats"]
+    return {"ratio": report["ratio"], "useful": report["ratio_useful"],
+            "discarded": report["discarded"],
+            "fraction": report["discarded"] / total if total else 0.0,
+            "idle": report["idle"]}
+
+
+def model_runs(pairs, rules, jobs):
+    """The schedule model on the draw and memory seed of every judged run."""
+    tasks = [(profile, seed, rules) for profile, seed in pairs]
+    with multiprocessing.Pool(max(1, jobs)) as pool:
+        return dict(zip(pairs, pool.map(model_run, tasks)))
 
 
 # ============================================================================
@@ -128,35 +145,58 @@ def idle_text(idle):
     return "/".join(str(round(idle[c])) for c in CAUSES)
 
 
+def spread(rows, ratios, orders):
+    """Minimum, median and maximum of every row over its draws, and the draws
+    under the target where the row is judged."""
+    print(f"{'row':38} {'order':6} {'draws':>5} {'min':>6} {'median':>6} {'max':>6} "
+          f"{'< 90%':>5}  judged")
+    for row in rows:
+        values = ratios.get(row, [])
+        seen = orders.get(row, set())
+        order = seen.pop() if len(seen) == 1 else "mixed" if seen else "-"
+        judged = row.split()[0] in JUDGED
+        if not values:
+            print(f"{row:38} {order:6} {0:5d}")
+            continue
+        below = str(sum(value < TARGET for value in values)) if judged else "-"
+        print(f"{row:38} {order:6} {len(values):5d} {100 * min(values):5.1f}% "
+              f"{100 * statistics.median(values):5.1f}% {100 * max(values):5.1f}% {below:>5}  "
+              f"{'yes' if judged else 'no'}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="bandwidth runs beside the schedule model")
-    parser.add_argument("--logs", default="build/top", help="folder of the top-level logs")
-    parser.add_argument("--tests", default="dv/tests/tests.txt")
+    parser.add_argument("runs", nargs="+", help="run lists of make perf")
+    parser.add_argument("--jobs", type=int, default=1, help="model processes")
     parser.add_argument("--no-model", action="store_true")
     parser.add_argument("--model-rules", default="rtl",
                         help="depth for the lookahead depth table alone, or a rule of the model "
                              "(rtl, the default, for the rules that the RTL builds)")
     args = parser.parse_args()
 
-    rows = perf_rows(args.tests)
-    judged = sorted({(JUDGED[name], seed) for name, seed in rows if name in JUDGED})
-    model = {} if args.no_model else model_runs(sorted({p for p, _ in judged}),
-                                                sorted({s for _, s in judged}),
-                                                args.model_rules)
+    runs = read_runs(args.runs)
+    if not runs:
+        sys.exit("perf: no run listed")
+    rows = list(dict.fromkeys(row for row, _, _ in runs))
+    pairs = sorted({(JUDGED[row.split()[0]], seed) for row, seed, _ in runs
+                    if row.split()[0] in JUDGED})
+    model = {} if args.no_model else model_runs(pairs, args.model_rules, args.jobs)
 
     failures = []
-    print(f"{'case':24} {'seed':>4} {'cycles':>6} {'beats':>5} {'ratio':>6} {'useful':>6} "
+    ratios = {}
+    orders = {}
+    print(f"{'row':38} {'seed':>4} {'cycles':>6} {'beats':>5} {'ratio':>6} {'useful':>6} "
           f"{'disc%':>5}  {'idle ar/ids/rob/xlate/norun/other':34} "
           f"{'model':>6} {'useful':>6} {'disc%':>5}  model idle")
-    for name, seed in rows:
-        path = os.path.join(args.logs, name, f"seed{seed}.log")
+    for row, seed, path in runs:
+        name = row.split()[0]
         try:
             run = parse(path)
         except Missing as reason:
-            print(f"{name:24} {seed:4d}  missing: {reason}")
-            failures.append(f"{name} seed {seed}: {reason}")
+            print(f"{row:38} {seed:4d}  missing: {reason}")
+            failures.append(f"{row} seed {seed}: {reason}")
             continue
-        line = (f"{name:24} {seed:4d} {run['cycles']:6d} {run['beats']:5d} "
+        line = (f"{row:38} {seed:4d} {run['cycles']:6d} {run['beats']:5d} "
                 f"{100 * run['ratio']:5.1f}% {100 * run['useful']:5.1f}% "
                 f"{100 * run['fraction']:4.1f}%  {idle_text(run['idle']):34}")
         profile = JUDGED.get(name)
@@ -165,19 +205,38 @@ def main():
             line += (f" {100 * m['ratio']:5.1f}% {100 * m['useful']:5.1f}% "
                      f"{100 * m['fraction']:4.1f}%  {idle_text(m['idle'])}")
         print(line)
+        ratios.setdefault(row, []).append(run["ratio"])
+        orders.setdefault(row, set()).add(run["order"] or "-")
         for problem in run["missing"] + run["errors"]:
-            failures.append(f"{name} seed {seed}: {problem}")
-        if profile and run["ratio"] < TARGET:
-            failures.append(f"{name} seed {seed}: ratio {100 * run['ratio']:.1f}% under "
+            failures.append(f"{row} seed {seed}: {problem}")
+        if profile is None:
+            continue
+        if run["order"] != expected_order(row):
+            failures.append(f"{row} seed {seed}: read order {run['order'] or 'not printed'}, "
+                            f"the row asks for {expected_order(row)}")
+        if run["ratio"] < TARGET:
+            failures.append(f"{row} seed {seed}: ratio {100 * run['ratio']:.1f}% under "
                             f"{100 * TARGET:.0f}%")
 
+    for row in rows:
+        count = len([seed for other, seed, _ in runs if other == row])
+        if row.split()[0] in JUDGED and count < DRAWS_MIN:
+            failures.append(f"{row}: {count} draws, at least {DRAWS_MIN} are judged")
+    for name in JUDGED:
+        if not any(row.split()[0] == name for row in rows):
+            failures.append(f"{name}: no line in the run lists")
+
     print()
-    print("disc% is discarded lookahead beats over the beats of the key window")
+    print("disc% is discarded lookahead beats over the beats of the key window. The model")
+    print("returns the bursts of different read IDs in random order.")
+    print()
+    spread(rows, ratios, orders)
+    print()
     for failure in failures:
         print(f"FAIL {failure}")
     if failures:
         sys.exit(1)
-    print("perf: every gqa and scattered run at 90% or more")
+    print(f"perf: every draw of the judged rows at {100 * TARGET:.0f}% or more")
 
 
 if __name__ == "__main__":

@@ -3,11 +3,17 @@
 # top_runs.sh : run lists of top-level cases
 # ============================================================================
 #
-# Usage: top_runs.sh OUT_DIR MODULE CASE...
+# Usage: top_runs.sh [--draws] OUT_DIR MODULE CASE...
 # Writes OUT_DIR/CASE/runs.txt for each case, one line per row and seed of
-# dv/tests/tests.txt, and prints every line.
+# dv/tests/tests.txt, and prints every line. With --draws the run of seed N
+# takes the vectors of draw N (dv/tests/cases/drawN/CASE).
 
 set -eu
+draws=0
+if [ "${1:-}" = --draws ]; then
+  draws=1
+  shift
+fi
 out=$1
 module=$2
 shift 2
@@ -19,7 +25,7 @@ done
 
 # A row that repeats an earlier row's seed and plusargs is left out, because
 # its run would be the same
-awk -v out="$out" -v module="$module" -v names="$*" '
+awk -v out="$out" -v module="$module" -v names="$*" -v draws="$draws" '
   BEGIN { count = split(names, list, " "); for (i = 1; i <= count; i++) wanted[list[i]] = 1 }
   /^#/ || !NF || !($1 in wanted) { next }
   {
@@ -31,8 +37,9 @@ awk -v out="$out" -v module="$module" -v names="$*" '
       key = $1 " " seed[i] args
       if (key in seen) continue
       seen[key] = 1
+      vectors = draws ? "draw" seed[i] "/" $1 : $1
       line = out "/" $1 "/row" row[$1] "-seed" seed[i] ".log " seed[i] " " module \
-             " +case=dv/tests/cases/" $1 args
+             " +case=dv/tests/cases/" vectors args
       print line > (out "/" $1 "/runs.txt")
       print line
     }
