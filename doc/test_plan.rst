@@ -75,7 +75,9 @@ if the case sets them. Error regions are given by address and apply to
 whichever port reads the beat. Each
 cycle one eligible burst is picked at random among those that are the oldest
 open burst of their ID, so bursts of different IDs complete out of order and
-their beats interleave. RVALID is withheld at random with the backpressure
+their beats interleave. With ``CFG inorder 1`` (or ``+inorder=1``) the oldest
+eligible burst is picked instead, so at a fixed latency the bursts return
+whole and in issue order. RVALID is withheld at random with the backpressure
 percentage, and the beat is held until RREADY. RRESP is taken from the error
 regions by beat address. Lines never written read as ``BAADF00D`` repeated.
 
@@ -1052,20 +1054,28 @@ figure, a failed run or a dump that differs from its calm run.
 Bandwidth runs
 --------------
 
-The bandwidth target is measured by ``make perf`` on three 4,096-token jobs
-with H = 128, a group of 8, a 200-cycle read latency and no backpressure. The
-testbench watches read port 0. The key phase runs from the first key AR
-accepted to the last key beat returned, and the ratio is the number of read
-beats accepted in that window divided by its length in cycles. The figure is
-printed as ``PERF key_phase_cycles=... beats=... ratio=...`` and compared with
-KEY_CYCLES_P0 and KEY_BEATS_P0, which may differ from the bus figures by at
-most four.
+The bandwidth target is measured by ``make perf`` on 4,096-token jobs with
+H = 128, a group of 8, decode positions, lookahead and the tenant check on, a
+burst cap of 16 and a read limit of 64. The memory answers after 200 cycles
+with ARREADY always high and its beats back to back. These cases set the
+read model to return the bursts in issue order (``CFG inorder 1``), and a
+line with ``+inorder=0`` runs the same draws with the bursts of different IDs
+returned in random order and interleaved, as in every other case. The testbench watches read port 0. The key phase runs from the first
+key AR accepted to the last key beat returned, and the ratio is the number of
+read beats accepted in that window divided by its length in cycles. The
+figure is printed as ``PERF key_phase_cycles=... beats=... ratio=...`` and
+compared with KEY_CYCLES_P0 and KEY_BEATS_P0, which may differ from the bus
+figures by at most four.
 
-The data of each profile is fixed here, before any measurement, and is never
-changed on a result. The following table gives the profiles. The scale s is
-chosen from the data so that one standard deviation of the scores is the
-stated number of bits of weight, and the offset is the score distance at
-which the weight falls to the stated power of two.
+Each seed of a ``perf`` line runs on its own draw of the profile's data. The
+generator writes draw N of a case to ``dv/tests/cases/drawN/CASE`` from a
+random state seeded by the case's seed and N, and the testbench runs it with
+seed N. The profiles are fixed here, before any measurement, and are never
+changed on a result. They are given in the following table. For gqa and
+scattered the scale s is chosen from each draw's data so that one standard
+deviation of the scores is the stated number of bits of weight, and the
+offset is the score distance at which the weight falls to the stated power of
+two.
 
 ==============  ==============================================================
 Profile         Data
@@ -1073,47 +1083,81 @@ Profile         Data
 gqa             common query direction c, elements N(0, 300); each query
                 c + N(0, 150); each key N(0, 400) + a c with a drawn from an
                 exponential distribution of mean 0.4; 3 bits per standard
-                deviation, offset 2^-10; target 90%
+                deviation, offset 2^-10
 scattered       queries U[-400, 400), keys U[-600, 600); one sector in 12,
                 chosen at random, holds one token whose elements are
                 U[1200, 2048) with the sign of the summed query; scale from
-                the other tokens at 2.5 bits, offset 2^-12; target 90%
+                the other tokens at 2.5 bits, offset 2^-12
+shift_one       direction d, elements N(0, 150); each query d + N(0, 30);
+                keys U[-200, 200); 164 tokens (4%), chosen at random, have
+                640 d / \|d\| added; offset 800,000, scale 1000 >> 10
+shift_eight     as shift_one, but each query i has its own direction d_i,
+                elements N(0, 150), and each shifted token takes
+                640 d_i / \|d_i\| for an i drawn at random
 offset_max      the gqa data with the offset at its maximum; reported only,
                 because the MACs pace this job and cap the port near 75%
 ==============  ==============================================================
 
+Every element is rounded to the nearest integer and clipped to
+[-2048, 2047]. Over draws 1 to 16 the model keeps 3.5% to 4.1% of the pairs
+of shift_one and 2.3% to 7.0% of those of shift_eight.
+
+The following table gives the lines of ``make perf`` for the target, each
+over seeds 1 to 16. Every draw of these lines is judged against 90%.
+
+=======================  ==============  ========================================
+Case                     Read order      Profile
+=======================  ==============  ========================================
+top_perf_gqa             issue, random   gqa
+top_perf_scattered       issue, random   scattered
+top_perf_shift_one       issue           shift_one
+top_perf_shift_eight     issue           shift_eight
+=======================  ==============  ========================================
+
 ``top_perf_long`` runs one 131,072-token job of the gqa profile (2,048
-pages over a pool of 4,096) at a 200-cycle latency and prints XLATE_LOOKUPS
+pages over a pool of 4,096) at a 200-cycle latency, with the bursts of
+different IDs returned in random order, and prints XLATE_LOOKUPS
 and XLATE_MISSES with ``SHOW``, from which the translation hit rate is read,
 together with the key-phase ratio of port 0. It has no target, and its
-outputs, record and survivors are checked as in every other case. Its vectors take 106 MB, and a run takes about two
-minutes.
+outputs, record and survivors are checked as in every other case. Its vectors
+take 106 MB, and a run takes about two minutes.
 
 ``top_perf_ports_large`` runs four jobs of the gqa profile with a group of
-16 on the large build, two clusters on each read port, and compares the key
+16 on the large build, two clusters on each read port and random return
+order, and compares the key
 windows and beat counters of both ports with the bus as ``BUS_COUNTERS``
 does. It reports the data ratio of each port and has no target.
 
-``make perf`` runs every seed of every line with outcome ``perf`` and then
-``dv/bin/perf_report.py``, which prints for each run the ratio, the ratio
-without the discarded lookahead beats that the scheduler checker counts, the
-discarded beats over the window's beats and the idle slots by cause from the
-``PERF idle port=...`` lines, with the schedule model's figures for the same
-profile and memory seed beside them. The report fails when a line is
-missing, a run has an error other than the target miss, or a gqa or
-scattered run is under 90%. The gqa and scattered cases run with seeds 1 to
-3.
+``make perf`` writes the draws that are missing or older than the model,
+runs every seed of every line with outcome ``perf`` through the simulator's
+batch mode with ``PERF_JOBS`` runs at a time (4 by default), and then runs
+``dv/bin/perf_report.py``. For each run the report prints the ratio, the
+ratio without the discarded lookahead beats that the scheduler checker
+counts, the discarded beats over the window's beats and the idle slots by
+cause from the ``PERF idle port=...`` lines. Beside every run of a judged
+line it prints the schedule model's figures for the same draw and memory
+seed, in which the bursts of different IDs return in random order. It then
+prints, for every line, the minimum, median and maximum ratio over its draws
+and the number of draws under 90%. The report fails when a line is missing,
+a run has an error other than the target miss, a judged line has fewer than
+16 draws or a run of it shows another read order than the line asks for, or
+any draw of a judged line is under 90%. Two runs of ``make perf`` with four
+jobs, 99 simulations and 64 model runs, took 7 and 15 minutes on a shared
+machine and gave the same figures.
 
 All values are U[-2048, 2048). The model reports the following key sector
-fetch fractions per plane for an ideal threshold (tiles in order, every plane
-judged with that plane's own bounds). They describe the data and are a lower
-limit for what the block fetches.
+fetch fractions per plane of draw 1 for an ideal threshold (tiles in order,
+every plane judged with that plane's own bounds), and the summary file of
+each draw gives its own. They describe the data and are a lower limit for
+what the block fetches.
 
 ==============  ==============================================================
-Profile         Sectors fetched by plane 0 to 11 (%)
+Profile         Sectors fetched by plane 0 to 11 in draw 1 (%)
 ==============  ==============================================================
-gqa             100 100 91 35 19 12 9 8 8 7 7 7
-scattered       100 100 100 100 26 13 8 8 8 8 8 8
+gqa             100 100 59 23 16 13 11 10 9 9 9 9
+scattered       100 100 100 100 14 8 8 8 8 8 8 8
+shift_one       100 100 100 100 100 100 68 29 19 16 15 15
+shift_eight     100 100 100 100 100 100 100 92 69 53 47 44
 offset_max      100 for every plane
 ==============  ==============================================================
 
