@@ -6,7 +6,8 @@ module tb_writeback_env
   import bsk_pkg::*;
 #(
     parameter int unsigned CLUSTERS = 1,
-    parameter int unsigned JOBS     = 12
+    parameter int unsigned JOBS     = 12,
+    parameter int unsigned STOPS    = 40
 ) (
     input  logic clk,
     output logic done,
@@ -15,6 +16,9 @@ module tb_writeback_env
 
   localparam int unsigned ELEMENTS = 32;
   localparam int unsigned RECORDS = 1000;
+  localparam int NO_STOP = -100;
+  localparam int FIRST_OFFER = 3;
+  localparam int STOP_SETTLE = 4;
 
   typedef logic signed [191:0] wide_t;
 
@@ -170,6 +174,16 @@ module tb_writeback_env
   int                 split_count;
   int                 tie_count      [4];
   int                 top_count;
+  bit                 start_due      [CLUSTERS];
+  logic               job_start      [CLUSTERS];
+  logic               job_stop       [CLUSTERS];
+  int                 stop_offset    [CLUSTERS];
+  bit                 stop_trial     [CLUSTERS];
+  bit                 stop_late      [CLUSTERS];
+  int                 stop_percent;
+  int                 stops_sent;
+  int                 stops_on_offer;
+  int                 entered_before_stop;
 
   function automatic wide_t pick_acc(input wide_t den);
     wide_t value;
@@ -269,6 +283,10 @@ module tb_writeback_env
     job_entered[c]     = 1'b0;
     job_outstanding[c] = 0;
     job_running[c]     = 1'b1;
+    start_due[c]       = 1'b1;
+    stop_offset[c]     = ($urandom_range(0, 99) < stop_percent) ? $urandom_range(0, 4) - 1 : NO_STOP;
+    stop_trial[c]      = stop_offset[c] != NO_STOP;
+    stop_late[c]       = $urandom_range(0, 1);
   endtask
 
   // ==========================================================================
@@ -278,33 +296,95 @@ module tb_writeback_env
   int acc_percent;
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_source
-    int sent;
+    int   sent;
+    int   age;
+    int   stop_age;
+    logic stop_q;
 
     always_comb begin
-      job[c].start               = 1'b0;
-      job[c].stop                = 1'b0;
+      job[c].start               = job_start[c];
+      job[c].stop                = job_stop[c];
       job[c].job                 = '0;
       job[c].job.desc.out_base   = job_base[c];
       job[c].job.desc.head_dim   = 8'(job_head_dim[c]);
       job[c].job.desc.group_size = 8'(job_group_size[c]);
     end
 
+    // The source stands for the V unit and the dispatch. The dispatch decides
+    // a stop from this cycle's entry and registers it. The V unit flushes in
+    // the cycle it sees the stop, which is a cycle late in the large build.
     always @(posedge clk) begin
+      logic entered_here;
+      logic flush;
+      entered_here = wb_done.entered && wb_done.entered_cluster == CLUSTER_W'(c);
+      flush        = stop_late[c] ? stop_q : job_stop[c];
       if (!rst_n) begin
         acc[c].valid <= 1'b0;
+        job_start[c] <= 1'b0;
+        job_stop[c]  <= 1'b0;
+        stop_q       <= 1'b0;
         sent = 0;
+        age = -1;
+        stop_age = -1;
       end else begin
+        // Job start
+        job_start[c] <= start_due[c];
+        if (job_start[c]) begin
+          age      = 0;
+          stop_age = -1;
+        end else if (start_due[c]) begin
+          age = -1;
+        end else if (age >= 0) begin
+          age++;
+        end
+        start_due[c] = 1'b0;
+
+        // A stopped job never enters, and its cluster goes idle
+        if (job_stop[c] && acc[c].valid && sent == 0) begin
+          stops_on_offer++;
+        end
+        if (entered_here && (job_stop[c] || stop_age >= 0)) begin
+          $error("C%0d: a stopped job entered writeback", c);
+        end
+        if (stop_age >= 0) begin
+          stop_age++;
+          if (stop_age == STOP_SETTLE && !idle[c]) begin
+            $error("C%0d: not idle %0d cycles after a stop", c, STOP_SETTLE);
+          end
+        end
+
+        // Accumulator handshake. A beat that meets the stop is dropped.
         if (acc[c].valid && acc[c].ready) begin
-          if (!(wb_done.entered && wb_done.entered_cluster == CLUSTER_W'(c)) && sent == 0) begin
+          if (sent == 0 && !entered_here && !job_stop[c]) begin
             $error("C%0d: first beat taken without entered", c);
           end
-          if (sent == 0) job_entered[c] = 1'b1;
+          if (entered_here) job_entered[c] = 1'b1;
           sent++;
-        end else if (wb_done.entered && wb_done.entered_cluster == CLUSTER_W'(c)) begin
+        end else if (entered_here) begin
           $error("C%0d: entered without a first beat", c);
         end
-        if (!acc[c].valid || acc[c].ready) begin
-          if (job_running[c] && sent < job_beats[c] && $urandom_range(0, 99) < acc_percent) begin
+
+        // Dispatch stop decision
+        stop_q      <= job_stop[c];
+        job_stop[c] <= 1'b0;
+        if (job_running[c] && stop_offset[c] != NO_STOP && age == FIRST_OFFER + stop_offset[c]) begin
+          if (job_entered[c] || entered_here) begin
+            entered_before_stop++;
+          end else begin
+            job_stop[c] <= 1'b1;
+            stop_age = 0;
+            stops_sent++;
+          end
+          stop_offset[c] = NO_STOP;
+        end
+
+        // Next beat, or the flush of a stopped job
+        if (flush) begin
+          acc[c].valid <= 1'b0;
+          job_running[c] = 1'b0;
+        end else if (!acc[c].valid || acc[c].ready) begin
+          if (job_running[c] && age >= FIRST_OFFER && sent < job_beats[c] &&
+              ($urandom_range(0, 99) < acc_percent || (sent == 0 && stop_trial[c]))) begin
             acc[c].valid <= 1'b1;
             acc[c].acc   <= job_data[c][sent].values;
             acc[c].den   <= job_data[c][sent].den;
@@ -668,6 +748,10 @@ module tb_writeback_env
     id_seen       = '0;
     fault_backlog = 0;
     record_percent = 1;
+    stop_percent  = 0;
+    stops_sent    = 0;
+    stops_on_offer = 0;
+    entered_before_stop = 0;
     fault_percent = 50;
     rst_n         = 1'b0;
     acc_percent   = 70;
@@ -732,6 +816,37 @@ module tb_writeback_env
       repeat (2) @(posedge clk);
       if (idle !== '1) $error("not idle after the jobs: %b", idle);
     end
+
+    // Stops from a cycle before a job's first offer to after its entry, with
+    // the V unit flushing in the stop cycle or a cycle later
+    stop_percent = 70;
+    for (int round = 0; round < STOPS; round++) begin
+      int cycles;
+      acc_percent = $urandom_range(30, 100);
+      aw_percent  = $urandom_range(20, 100);
+      w_percent   = $urandom_range(20, 100);
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (!job_running[c]) make_job(c, 1'b0);
+      end
+      cycles = 0;
+      while (any_running()) begin
+        @(posedge clk);
+        cycles++;
+        if (cycles > 50000) begin
+          $error("stop round %0d did not finish", round);
+          break;
+        end
+      end
+      repeat (STOP_SETTLE) @(posedge clk);
+      if (idle !== '1) $error("not idle after the stop round: %b", idle);
+    end
+    stop_percent = 0;
+    if (stops_sent == 0 || stops_on_offer == 0 || entered_before_stop == 0) begin
+      $error("C%0d build: %0d stops, %0d on an offered first beat, %0d jobs entered first",
+             CLUSTERS, stops_sent, stops_on_offer, entered_before_stop);
+    end
+    $display("CLUSTERS=%0d: %0d stops, %0d on an offered first beat, %0d jobs entered first",
+             CLUSTERS, stops_sent, stops_on_offer, entered_before_stop);
 
     // Every record write fails while the fault port stalls, so that failed
     // records hold their write IDs and queue for fault records
