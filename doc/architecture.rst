@@ -409,6 +409,13 @@ elements. Each element takes its midpoint product from its own copies of
 the mantissa and the normalized denominator. The normalizer takes one chunk a cycle with a latency of 6 cycles,
 and writeback writes full 64-byte lines.
 A job has entered writeback when its first accumulator chunk is accepted.
+The dispatch decides a stop from the entry that writeback reports in the same
+cycle, and the stop reaches writeback a cycle later and the V unit of the
+large build a cycle after that. Writeback therefore takes no chunk from a
+cluster between the cycle its stop arrives and its next start, so a job
+enters writeback exactly when the dispatch has not stopped it. A chunk that
+meets the stop with its ready high is dropped, and the V unit's flush
+discards it.
 Writeback takes one job at a time and picks the next job's cluster in round
 robin. The pick is made a cycle ahead from the valids of that cycle, so the
 accumulator ready comes from writeback's own registers, and a cluster that

@@ -14,6 +14,10 @@ module bsk_writeback_chk
     input logic                                                   rst_n,
     input logic       [            CLUSTERS-1:0]                  acc_valid,
     input logic       [            CLUSTERS-1:0]                  acc_ready,
+    input logic       [            CLUSTERS-1:0]                  start,
+    input logic       [            CLUSTERS-1:0]                  stop,
+    input logic                                                   entered,
+    input logic       [           CLUSTER_W-1:0]                  entered_cluster,
     input logic                                                   awvalid,
     input logic                                                   awready,
     input logic       [WR_ID_W+ADDR_W+LEN_W-1:0]                  aw_payload,
@@ -71,6 +75,25 @@ module bsk_writeback_chk
   one_source :
   assert property ($onehot0(acc_valid & acc_ready));
 
+  // A stopped job never enters, because the dispatch has already decided
+  // that it did not. Its cluster gets no ready until the next start.
+  logic [CLUSTERS-1:0] stop_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_seen <= '0;
+    end else begin
+      stop_seen <= (stop_seen | stop) & ~start;
+    end
+  end
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_stop
+    stopped_no_entry :
+    assert property (entered && 32'(entered_cluster) == c |-> !stop[c] && !stop_seen[c]);
+    stopped_no_ready :
+    assert property (stop_seen[c] |-> !acc_ready[c]);
+  end
+
   // Beat buffer credits
   credit_bound :
   assert property (32'(credits) + 32'(fifo_total) <= FIFO_BEATS);
@@ -116,38 +139,42 @@ bind bsk_writeback bsk_writeback_chk #(
     .COUNT_W    (FIFO_COUNT_W),
     .OUT_COUNT_W($clog2(WR_IDS + 1))
 ) u_writeback_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .acc_valid   (acc_valid[CLUSTERS-1:0]),
-    .acc_ready   (acc_ready),
-    .awvalid     (m_axi_awvalid),
-    .awready     (m_axi_awready),
-    .aw_payload  ({m_axi_awid, m_axi_awaddr, m_axi_awlen}),
-    .wvalid      (m_axi_wvalid),
-    .wready      (m_axi_wready),
-    .w_payload   ({m_axi_wdata, m_axi_wstrb, m_axi_wlast}),
-    .bvalid      (m_axi_bvalid),
-    .bready      (m_axi_bready),
-    .bid         (m_axi_bid),
-    .rec_valid   (rec.req_valid),
-    .rec_ready   (rec.req_ready),
-    .rec_addr    (rec.req_addr),
-    .done_valid  (wb_done.valid),
-    .done_ready  (wb_done.ready),
-    .done_payload({wb_done.cluster, wb_done.write_error, 1'b0}),
-    .fault_valid (fault.valid),
-    .fault_ready (fault.ready),
-    .fault_rec   (fault.rec),
-    .credits     (credits),
-    .fifo_total  (fifo_total),
-    .job_count   (job_count),
-    .id_busy     (u_response.id_busy),
-    .grant       (|grant),
-    .free_id     (free_id),
-    .outstanding (u_response.outstanding),
-    .idle        (idle),
-    .slice_count (u_w_slice.count),
-    .fault_count (u_response.fault_count),
-    .fault_load  (u_response.fault_load),
-    .fault_id    (u_response.fault_id)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .acc_valid      (acc_valid[CLUSTERS-1:0]),
+    .acc_ready      (acc_ready),
+    .start          (job_start),
+    .stop           (job_stop),
+    .entered        (wb_done.entered),
+    .entered_cluster(wb_done.entered_cluster),
+    .awvalid        (m_axi_awvalid),
+    .awready        (m_axi_awready),
+    .aw_payload     ({m_axi_awid, m_axi_awaddr, m_axi_awlen}),
+    .wvalid         (m_axi_wvalid),
+    .wready         (m_axi_wready),
+    .w_payload      ({m_axi_wdata, m_axi_wstrb, m_axi_wlast}),
+    .bvalid         (m_axi_bvalid),
+    .bready         (m_axi_bready),
+    .bid            (m_axi_bid),
+    .rec_valid      (rec.req_valid),
+    .rec_ready      (rec.req_ready),
+    .rec_addr       (rec.req_addr),
+    .done_valid     (wb_done.valid),
+    .done_ready     (wb_done.ready),
+    .done_payload   ({wb_done.cluster, wb_done.write_error, 1'b0}),
+    .fault_valid    (fault.valid),
+    .fault_ready    (fault.ready),
+    .fault_rec      (fault.rec),
+    .credits        (credits),
+    .fifo_total     (fifo_total),
+    .job_count      (job_count),
+    .id_busy        (u_response.id_busy),
+    .grant          (|grant),
+    .free_id        (free_id),
+    .outstanding    (u_response.outstanding),
+    .idle           (idle),
+    .slice_count    (u_w_slice.count),
+    .fault_count    (u_response.fault_count),
+    .fault_load     (u_response.fault_load),
+    .fault_id       (u_response.fault_id)
 );

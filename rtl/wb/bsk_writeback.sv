@@ -81,12 +81,33 @@ module bsk_writeback
   logic        [CLUSTER_SLOTS-1:0][       DEN_W-1:0]            acc_den;
   logic        [CLUSTER_SLOTS-1:0][      ADDR_W-1:0]            out_base;
   logic        [CLUSTER_SLOTS-1:0][FIFO_COUNT_W-1:0]            job_beats;
+  logic        [     CLUSTERS-1:0]                              job_start;
+  logic        [     CLUSTERS-1:0]                              job_stop;
+  logic        [     CLUSTERS-1:0]                              stopped;
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster_port
     logic [7:0] group_size;
     logic       head128;
 
-    assign acc_valid[c] = acc[c].valid;
+    assign job_start[c] = job[c].start;
+    assign job_stop[c]  = job[c].stop;
+
+    // The dispatch decides a stop a cycle before it arrives here, and the V
+    // unit of the large build sees it a cycle after writeback. The cluster's
+    // chunks are therefore ignored from its stop to its next start, so that
+    // no job enters once the dispatch has stopped it. A chunk that meets the
+    // stop with ready high is dropped, and the V unit flushes it.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stopped[c] <= 1'b0;
+      end else if (job_start[c]) begin
+        stopped[c] <= 1'b0;
+      end else if (job_stop[c]) begin
+        stopped[c] <= 1'b1;
+      end
+    end
+
+    assign acc_valid[c] = acc[c].valid && !job_stop[c] && !stopped[c];
     assign acc_last[c] = acc[c].last;
     assign acc_data[c] = acc[c].acc;
     assign acc_den[c] = acc[c].den;
@@ -140,7 +161,7 @@ module bsk_writeback
   assign accept_cluster = owned ? owner : select;
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_ready
-    assign acc_ready[c] = rst_n && room && (owned ? owner == CLUSTER_IDX_W'(c)
+    assign acc_ready[c] = rst_n && room && !stopped[c] && (owned ? owner == CLUSTER_IDX_W'(c)
         : (select == CLUSTER_IDX_W'(c)) && (job_count < 2'(JOB_SLOTS)));
   end
 
