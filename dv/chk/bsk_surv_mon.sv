@@ -148,21 +148,27 @@ module bsk_surv_mon
       // claim the first waiting job whose first tile matches; a job that may
       // run again is taken over from the cluster that a fence stopped, and is
       // claimed again even after its last tile, because a quiesce can stop it
-      // after that tile and before writeback
-      for (int n = 0; n < tb_pkg::surv_jobs.size(); n++) begin
-        bit rerun;
-        rerun = tb_pkg::surv_jobs[n].done && tb_pkg::surv_jobs[n].may_stop &&
-                tb_pkg::surv_jobs[n].required;
-        if ((!tb_pkg::surv_jobs[n].claimed || rerun ||
-             (restartable(n) && !tb_pkg::surv_jobs[n].done &&
-              tb_pkg::surv_jobs[n].owner != CLUSTER)) &&
-            tb_pkg::surv_jobs[n].tiles > 0 && start_matches(tb_pkg::surv_jobs[n].first_tile, 0)) begin
-          if (rerun) forget_job(n);
-          job = n;
-          tb_pkg::surv_jobs[n].claimed = 1;
-          tb_pkg::surv_jobs[n].done    = 0;
-          tb_pkg::surv_jobs[n].owner   = CLUSTER;
-          break;
+      // after that tile and before writeback. A job seen to its last tile is
+      // taken again only when no waiting job matches, so that a run of equal
+      // restartable jobs is not all charged to the first of them.
+      for (int pass = 0; pass < 2 && job < 0; pass++) begin
+        for (int n = 0; n < tb_pkg::surv_jobs.size(); n++) begin
+          bit rerun;
+          bit waiting;
+          rerun = tb_pkg::surv_jobs[n].done && tb_pkg::surv_jobs[n].may_stop &&
+                  tb_pkg::surv_jobs[n].required;
+          waiting = !tb_pkg::surv_jobs[n].claimed ||
+                    (restartable(n) && !tb_pkg::surv_jobs[n].done &&
+                     tb_pkg::surv_jobs[n].owner != CLUSTER);
+          if ((pass == 0 ? waiting : rerun) && tb_pkg::surv_jobs[n].tiles > 0 &&
+              start_matches(tb_pkg::surv_jobs[n].first_tile, 0)) begin
+            if (pass == 1) forget_job(n);
+            job = n;
+            tb_pkg::surv_jobs[n].claimed = 1;
+            tb_pkg::surv_jobs[n].done    = 0;
+            tb_pkg::surv_jobs[n].owner   = CLUSTER;
+            break;
+          end
         end
       end
       if (job < 0) begin
