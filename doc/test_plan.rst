@@ -201,6 +201,33 @@ hexadecimal, counts and responses decimal.
        write response that covers each of them
    * - ``HAZARD_DONE``
      - every such sector must have seen its header and write response
+   * - ``APPEND_GUARD flag``
+     - with flag 1, each accepted header whose block-table entry in memory
+       translates guards the packet's 12 key and 12 value sectors. No read
+       burst over them may raise ARVALID from the header's cycle until every
+       write of the packet has responded
+   * - ``APPEND_GUARD_DONE count``
+     - exactly this many headers were guarded, none failed to translate, and
+       the writes of every one have responded
+   * - ``LATENCY_RANGE low high``
+     - read latency drawn from the range for every burst, ended by a high of
+       0 and ignored under ``+latency``
+   * - ``INV_STORM cmd period cycles``
+     - write INV_CMD with ``cmd`` every ``period`` cycles for the given
+       cycles, and clear invalidate_done whenever ``irq`` is high
+   * - ``STALE addr bytes``
+     - with only invalidate_done enabled, any read touching the region is an
+       error once ``irq`` has risen twice after this command
+   * - ``STALE_REPORT``
+     - print how many ``STALE`` regions have been closed
+   * - ``PROGRESS addr bytes window least addr bytes``
+     - from the first read beat in the first region, every whole window of
+       the given cycles must carry at least ``least`` beats in it, until a
+       write address in the second region or ``PROGRESS_END``
+   * - ``PROGRESS_END``
+     - stop the progress count, error when no whole window was judged
+   * - ``WAIT_KEYS beats cycles``
+     - wait for key beats in the ``KV_REGION`` pools, error after the limit
    * - ``WAIT_AR addr bytes cycles``, ``WAIT_AW addr bytes cycles``
      - wait for a read or write address touching the region
    * - ``TRACK addr bytes``, ``UNTRACK``

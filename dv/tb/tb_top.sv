@@ -942,7 +942,7 @@ module tb_top #(
         dump_bytes(addr, dec_word(text));
       end
 
-      default: known = 0;
+      default: run_race_command(op, text, known);
     endcase
   endtask
 
@@ -1284,6 +1284,418 @@ module tb_top #(
     end
     check_counter(12'h110, "KEY_DATA_BEATS", bus_key_beats);
     check_counter(12'h114, "VALUE_BEATS", bus_value_beats);
+  endtask
+
+  // ==========================================================================
+  // Append guard, latency range, invalidate storm and read progress
+  // ==========================================================================
+
+  localparam int unsigned GUARD_PLANES    = 24;
+  localparam logic [3:0]  APPEND_WRITE_ID = 4'hF;
+  localparam logic [11:0] REG_IRQ_CAUSE   = 12'h010;
+  localparam logic [11:0] REG_INV_CMD     = 12'h06C;
+  localparam int unsigned IRQ_INVALIDATE  = 12;
+
+  typedef struct {
+    longint unsigned         header;
+    longint unsigned         token;
+    longint unsigned         key_base;
+    longint unsigned         key_step;
+    longint unsigned         value_base;
+    logic [GUARD_PLANES-1:0] written;
+  } guard_packet_t;
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+    longint unsigned from;
+    int              seen;
+  } stale_page_t;
+
+  bit              guard_on;
+  bit              guard_inside;
+  bit              guard_ar_busy[PORTS];
+  guard_packet_t   guard_packets[$];
+  xfer_t           guard_writes[$];
+  longint unsigned guard_headers;
+  longint unsigned guard_skipped;
+  longint unsigned guard_retired;
+  longint unsigned guard_reads;
+
+  int unsigned     latency_low;
+  int unsigned     latency_high;
+  longint unsigned latency_rng;
+
+  bit              irq_before;
+  longint unsigned inv_done_seen;
+  stale_page_t     stale_pages[$];
+  longint unsigned stale_forbidden;
+
+  longint unsigned race_addr[PORTS][1 << RD_ID_W][$];
+  longint unsigned race_key_beats;
+
+  bit              progress_on;
+  bit              progress_started;
+  window_t         progress_region;
+  window_t         progress_stop;
+  longint unsigned progress_window;
+  longint unsigned progress_least;
+  longint unsigned progress_first;
+  longint unsigned progress_beats;
+  longint unsigned progress_windows;
+  longint unsigned progress_fewest;
+
+  initial begin
+    guard_on         = 0;
+    guard_inside     = 0;
+    guard_headers    = 0;
+    guard_skipped    = 0;
+    guard_retired    = 0;
+    guard_reads      = 0;
+    latency_high     = 0;
+    irq_before       = 0;
+    inv_done_seen    = 0;
+    stale_forbidden  = 0;
+    race_key_beats   = 0;
+    progress_on      = 0;
+    progress_started = 0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Append guard
+  // --------------------------------------------------------------------------
+
+  // Planes 0 to 11 are the key sectors of the packet's token, 12 to 23 its
+  // value sectors
+  function automatic longint unsigned guard_plane(input guard_packet_t packet, input int plane);
+    if (plane < 12) return packet.key_base + longint'(plane) * packet.key_step;
+    return packet.value_base + longint'(plane - 12) * LINE_BYTES;
+  endfunction
+
+  function automatic bit guard_touches(input guard_packet_t packet, input longint unsigned addr,
+                                       input longint unsigned bytes);
+    for (int plane = 0; plane < GUARD_PLANES; plane++) begin
+      if (tb_pkg::range_touches(addr, bytes, guard_plane(packet, plane), LINE_BYTES)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The sectors come from the block table in testbench memory. A header that
+  // cannot translate there is counted as skipped.
+  function automatic void guard_arm(input tb_pkg::line_t beat);
+    guard_packet_t   packet;
+    longint unsigned bt_base;
+    longint unsigned kv_base;
+    longint unsigned bt_length;
+    longint unsigned head_dim;
+    longint unsigned lpage;
+    longint unsigned entry_addr;
+    longint unsigned page;
+    longint unsigned sector;
+    logic [31:0]     entry;
+    bt_base      = beat[63:0];
+    kv_base      = beat[127:64];
+    packet.token = beat[159:128];
+    bt_length    = beat[191:160];
+    head_dim     = beat[231:224];
+    lpage        = packet.token / 64;
+    entry_addr   = bt_base + 4 * lpage;
+    entry        = tb_pkg::mem_read(entry_addr)[8*(entry_addr % LINE_BYTES) +: 32];
+    guard_headers++;
+    if (!(head_dim == 64 || head_dim == 128) || kv_base[11:0] != 0 || bt_base[5:0] != 0 ||
+        packet.token >= 131072 || lpage >= bt_length || !entry[31]) begin
+      guard_skipped++;
+      return;
+    end
+    page              = kv_base + longint'(entry[22:0]) * 192 * head_dim;
+    sector            = (packet.token % 64) / (512 / head_dim);
+    packet.header     = cycle;
+    packet.key_base   = page + sector * LINE_BYTES;
+    packet.key_step   = 8 * head_dim;
+    packet.value_base = page + 96 * head_dim + sector * 768;
+    packet.written    = '0;
+    guard_packets.push_back(packet);
+  endfunction
+
+  // Append writes respond in issue order, so a response belongs to the
+  // oldest packet that still waits for a plane of its burst
+  function automatic void guard_response(input xfer_t xfer);
+    foreach (guard_packets[n]) begin
+      logic [GUARD_PLANES-1:0] planes;
+      planes = '0;
+      for (int plane = 0; plane < GUARD_PLANES; plane++) begin
+        if (!guard_packets[n].written[plane] &&
+            tb_pkg::range_touches(xfer.addr, xfer.bytes, guard_plane(guard_packets[n], plane),
+                                  LINE_BYTES))
+          planes[plane] = 1'b1;
+      end
+      if (planes != 0) begin
+        guard_packets[n].written |= planes;
+        if (&guard_packets[n].written) begin
+          guard_packets.delete(n);
+          guard_retired++;
+        end
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void guard_read(input int port, input longint unsigned addr,
+                                     input longint unsigned bytes);
+    guard_reads++;
+    foreach (guard_packets[n]) begin
+      if (guard_touches(guard_packets[n], addr, bytes)) begin
+        fail($sformatf("read port %0d: burst %h raised ARVALID at cycle %0d, after the append header of token %0d accepted at cycle %0d, with %0d of its 24 sector planes still without a write response",
+                       port, addr, cycle, guard_packets[n].token, guard_packets[n].header,
+                       GUARD_PLANES - $countones(guard_packets[n].written)));
+        return;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Invalidate completions and old pages
+  // --------------------------------------------------------------------------
+
+  // A rise of irq while only invalidate_done is enabled is one completion.
+  // The second completion after a rewrite belongs to an invalidate that
+  // started after it, so reads of the old page are refused from then on.
+  function automatic void stale_step();
+    for (int n = stale_pages.size() - 1; n >= 0; n--) begin
+      if (cycle >= stale_pages[n].from + 2) stale_pages[n].seen++;
+      if (stale_pages[n].seen >= 2) begin
+        tb_pkg::region_t region;
+        region.base = stale_pages[n].base;
+        region.size = stale_pages[n].size;
+        region.resp = 2'b00;
+        tb_pkg::rd_forbid.push_back(region);
+        stale_forbidden++;
+        $display("STALE page %h refused from cycle %0d", region.base, cycle);
+        stale_pages.delete(n);
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Read progress
+  // --------------------------------------------------------------------------
+
+  function automatic void progress_report();
+    $display("PROGRESS %0d windows of %0d cycles, fewest %0d beats, least allowed %0d",
+             progress_windows, progress_window, progress_fewest, progress_least);
+  endfunction
+
+  // Windows follow each other from the first beat in the region, and each
+  // must carry the least number of beats
+  function automatic void progress_step(input longint unsigned beats);
+    if (!progress_on) return;
+    if (!progress_started && beats != 0) begin
+      progress_started = 1;
+      progress_first   = cycle;
+      progress_beats   = 0;
+    end
+    if (!progress_started) return;
+    progress_beats += beats;
+    if (cycle + 1 - progress_first >= progress_window) begin
+      progress_windows++;
+      if (progress_beats < progress_fewest) progress_fewest = progress_beats;
+      if (progress_beats < progress_least)
+        fail($sformatf("progress: %0d read beats in the window of cycles %0d to %0d, at least %0d expected",
+                       progress_beats, progress_first, cycle, progress_least));
+      progress_first = cycle + 1;
+      progress_beats = 0;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Monitor
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      guard_packets.delete();
+      guard_writes.delete();
+      foreach (guard_ar_busy[port]) guard_ar_busy[port] = 0;
+      foreach (race_addr[port, id]) race_addr[port][id].delete();
+      guard_inside = 0;
+      irq_before   = 0;
+    end else begin
+      longint unsigned region_beats;
+
+      // A header is registered before the reads of its cycle are judged
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (guard_on && !guard_inside) guard_arm(s_axis_tdata);
+        guard_inside = !s_axis_tlast;
+      end
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == APPEND_WRITE_ID) begin
+        xfer_t xfer;
+        xfer.addr  = m_axi_awaddr & ~64'(LINE_BYTES - 1);
+        xfer.bytes = (longint'(m_axi_awlen) + 1) * LINE_BYTES;
+        guard_writes.push_back(xfer);
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == APPEND_WRITE_ID &&
+          guard_writes.size() != 0)
+        guard_response(guard_writes.pop_front());
+
+      region_beats = 0;
+      for (int port = 0; port < PORTS; port++) begin
+        if (guard_on && m_axi_arvalid[port] && !guard_ar_busy[port])
+          guard_read(port, m_axi_araddr[port], (longint'(m_axi_arlen[port]) + 1) * LINE_BYTES);
+        guard_ar_busy[port] = m_axi_arvalid[port] && !m_axi_arready[port];
+
+        if (m_axi_arvalid[port] && m_axi_arready[port]) begin
+          for (int beat = 0; beat <= int'(m_axi_arlen[port]); beat++)
+            race_addr[port][m_axi_arid[port]].push_back(m_axi_araddr[port] +
+                                                        longint'(beat) * LINE_BYTES);
+        end
+        if (m_axi_rvalid[port] && m_axi_rready[port] &&
+            race_addr[port][m_axi_rid[port]].size() != 0) begin
+          longint unsigned addr;
+          beat_t           beat;
+          addr = race_addr[port][m_axi_rid[port]].pop_front();
+          beat = classify(port, addr);
+          if (beat.region >= 0 && beat.key) race_key_beats++;
+          if (in_window(progress_region, addr)) region_beats++;
+        end
+      end
+
+      progress_step(region_beats);
+      if (progress_on && m_axi_awvalid && m_axi_awready &&
+          in_window(progress_stop, m_axi_awaddr)) begin
+        progress_on = 0;
+        progress_report();
+      end
+
+      if (irq && !irq_before) begin
+        inv_done_seen++;
+        stale_step();
+      end
+      irq_before = irq;
+
+      if (latency_high != 0) begin
+        longint unsigned draw;
+        draw = tb_pkg::rng_next(latency_rng) % (latency_high - latency_low + 1);
+        tb_pkg::cfg_latency = latency_low + int'(draw);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Commands
+  // --------------------------------------------------------------------------
+
+  // Starts of the given INV_CMD value every period cycles. In between, an
+  // interrupt is answered by clearing invalidate_done, so each completion
+  // raises irq again.
+  task automatic inv_storm(input logic [31:0] command, input longint unsigned period,
+                           input longint unsigned cycles);
+    longint unsigned first;
+    longint unsigned next;
+    longint unsigned writes;
+    longint unsigned seen;
+    first  = cycle;
+    next   = cycle;
+    writes = 0;
+    seen   = inv_done_seen;
+    while (cycle - first < cycles) begin
+      if (cycle >= next) begin
+        reg_write(REG_INV_CMD, command, 4'hF, 2'b00);
+        writes++;
+        next += period;
+      end else if (irq) begin
+        reg_write(REG_IRQ_CAUSE, 32'(1) << IRQ_INVALIDATE, 4'hF, 2'b00);
+      end else begin
+        @(posedge clk);
+      end
+    end
+    $display("INV_STORM %0d starts written in %0d cycles, %0d completions seen", writes,
+             cycles, inv_done_seen - seen);
+  endtask
+
+  task automatic run_race_command(input string op, inout string text, output bit known);
+    known = 1;
+    case (op)
+      "APPEND_GUARD": guard_on = dec_word(text) != 0;
+
+      "APPEND_GUARD_DONE": begin
+        longint unsigned packets;
+        packets = dec_word(text);
+        checks++;
+        $display("APPEND_GUARD %0d headers, %0d skipped, %0d written back, %0d reads judged",
+                 guard_headers, guard_skipped, guard_retired, guard_reads);
+        if (guard_headers != packets || guard_skipped != 0 || guard_packets.size() != 0)
+          fail($sformatf("append guard: %0d headers (expected %0d), %0d skipped, %0d still waiting for write responses",
+                         guard_headers, packets, guard_skipped, guard_packets.size()));
+      end
+
+      "LATENCY_RANGE": begin
+        int override_value;
+        latency_low  = int'(dec_word(text));
+        latency_high = int'(dec_word(text));
+        latency_rng  = tb_pkg::rng_seed(64'd600);
+        if ($value$plusargs("latency=%d", override_value)) latency_high = 0;
+      end
+
+      "INV_STORM": begin
+        longint unsigned command;
+        longint unsigned period;
+        command = hex_word(text);
+        period  = dec_word(text);
+        inv_storm(command[31:0], period, dec_word(text));
+      end
+
+      "STALE": begin
+        stale_page_t page;
+        page.base = hex_word(text);
+        page.size = dec_word(text);
+        page.from = cycle;
+        page.seen = 0;
+        stale_pages.push_back(page);
+      end
+
+      "STALE_REPORT": begin
+        $display("STALE %0d pages refused after two completions, %0d waiting", stale_forbidden,
+                 stale_pages.size());
+      end
+
+      "PROGRESS": begin
+        progress_region.base = hex_word(text);
+        progress_region.size = dec_word(text);
+        progress_window      = dec_word(text);
+        progress_least       = dec_word(text);
+        progress_stop.base   = hex_word(text);
+        progress_stop.size   = dec_word(text);
+        progress_windows     = 0;
+        progress_fewest      = '1;
+        progress_started     = 0;
+        progress_on          = 1;
+      end
+
+      "PROGRESS_END": begin
+        checks++;
+        if (progress_on) progress_report();
+        progress_on = 0;
+        if (progress_windows == 0) fail("progress: no whole window was judged");
+      end
+
+      "WAIT_KEYS": begin
+        longint unsigned beats;
+        longint unsigned limit;
+        longint unsigned first;
+        longint unsigned start;
+        beats = dec_word(text);
+        limit = dec_word(text);
+        first = race_key_beats;
+        start = cycle;
+        while (race_key_beats - first < beats && cycle - start <= limit) @(posedge clk);
+        checks++;
+        if (race_key_beats - first < beats)
+          fail($sformatf("WAIT_KEYS: %0d of %0d key beats within %0d cycles",
+                         race_key_beats - first, beats, limit));
+      end
+
+      default: known = 0;
+    endcase
   endtask
 
   // ==========================================================================
