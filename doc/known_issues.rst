@@ -278,9 +278,17 @@ failing the suite. Such tests are listed in section 3.
 3. Failing Tests
 ----------------
 
-No test is known to fail. ``make perf`` passes on this release, with every
-run of the grouped and scattered profiles at 90% or more, so its cases have
-left this list.
+The following tests fail on this release.
+
+- ``top-top_append_guard`` and ``top-top_append_guard_large``: a key burst
+  over an appended sector raises ARVALID in the cycle its header is accepted.
+- ``top-top_inv_storm``: the job reads nothing while INV_CMD = 2 is written
+  every 150 cycles.
+- ``top-top_quiesce_rounds``: ``a_lookahead_grade`` fails after quiesce and
+  abort rounds in 11 of 16 seeds.
+
+``make perf`` passes on this release, with every run of the grouped and
+scattered profiles at 90% or more, so its cases have left this list.
 
 4. Weaknesses
 -------------

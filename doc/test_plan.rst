@@ -854,6 +854,54 @@ top_queue_strobes        A register write changes only strobed bytes,  A quiesce
                                                                        unstrobed clears nothing.
 =======================  ============================================  =====================================
 
+Races at the ports
+------------------
+
+The cases in the following table come from ``dv/model/cases_race.py``. Each
+holds a rule of the datasheet against a race that the cases above do not
+reach: an append header accepted while a job's run of the same sector is
+about to issue, invalidates of every entry started faster than a fill
+returns, and quiesce or abort requests that reach a job while its lookahead
+runs are being loaded.
+
+The storm case takes its progress threshold from the datasheet alone. A key
+run of one H = 64 page plane is eight beats, and a window of 1,000 cycles,
+the invalidate's completion bound, holds a 250-cycle fill and the read it
+translates twice over. A job that keeps making progress under the storm
+therefore returns at least eight beats in every window.
+
+==========================  =========================================================
+Case                        Sequence and check
+==========================  =========================================================
+top_append_guard            Six 256-token jobs at H = 128 with the offset at its
+                            maximum, lookahead and the tenant check on, read latency
+                            of 1 to 4 cycles and ARREADY high about half the time.
+                            While each job reads, 40 packets that write tokens of its
+                            pages with their own rows again are queued back to back
+                            and offered with tvalid high 30% of the time.
+                            ``APPEND_GUARD`` judges every read burst, and the jobs
+                            and memory match the model. Also run on the large build.
+top_inv_storm               A 2,560-token decode job at H = 64 with a fixed
+                            250-cycle memory, six packets past its context through
+                            the same table, and INV_CMD = 2 written every 150 cycles
+                            for 6,000 cycles. Before each 1,000 cycles the host moves
+                            one of the job's pages to an equal copy, and the old copy
+                            is closed to reads after two invalidate completions, and
+                            in any case once the invalidates have drained. Every
+                            1,000-cycle window must carry at least eight read beats
+                            of the job, the last invalidate must complete within the
+                            drain target, and the job and packets end as the model
+                            says.
+top_quiesce_rounds          Twelve rounds of quiesce (QCTRL = 3) or abort
+                            (QCTRL = 5) after 1 to 150 key beats of a 400-token job
+                            with a small offset, then resume. Read latency is drawn
+                            from 1 to 300 cycles for every burst, with 20%
+                            backpressure and any return order. Every done bit
+                            follows the drain target, SQ_HEAD and CQ_TAIL follow
+                            each round, and the records and outputs match the model.
+                            Sixteen seeds.
+==========================  =========================================================
+
 Stress crosses
 --------------
 
