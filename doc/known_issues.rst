@@ -285,7 +285,7 @@ The following tests fail on this release.
 - ``top-top_inv_storm``: the job reads nothing while INV_CMD = 2 is written
   every 150 cycles.
 - ``top-top_quiesce_rounds``: ``a_lookahead_grade`` fails after quiesce and
-  abort rounds in 11 of 16 seeds.
+  abort rounds in 12 of 16 seeds.
 
 ``make perf`` passes on this release, with every run of the grouped and
 scattered profiles at 90% or more, so its cases have left this list.

@@ -873,14 +873,16 @@ therefore returns at least eight beats in every window.
 ==========================  =========================================================
 Case                        Sequence and check
 ==========================  =========================================================
-top_append_guard            Six 256-token jobs at H = 128 with the offset at its
+top_append_guard            Ten 256-token jobs at H = 128 with the offset at its
                             maximum, lookahead and the tenant check on, read latency
                             of 1 to 4 cycles and ARREADY high about half the time.
                             While each job reads, 40 packets that write tokens of its
                             pages with their own rows again are queued back to back
                             and offered with tvalid high 30% of the time.
                             ``APPEND_GUARD`` judges every read burst, and the jobs
-                            and memory match the model. Also run on the large build.
+                            and memory match the model. Also run on the large build,
+                            with six rounds of two jobs on two queues, so that both
+                            read ports carry runs.
 top_inv_storm               A 2,560-token decode job at H = 64 with a fixed
                             250-cycle memory, six packets past its context through
                             the same table, and INV_CMD = 2 written every 150 cycles
@@ -898,8 +900,9 @@ top_quiesce_rounds          Twelve rounds of quiesce (QCTRL = 3) or abort
                             from 1 to 300 cycles for every burst, with 20%
                             backpressure and any return order. Every done bit
                             follows the drain target, SQ_HEAD and CQ_TAIL follow
-                            each round, and the records and outputs match the model.
-                            Sixteen seeds.
+                            each round, an aborted job leaves its output rows as
+                            they were, and the records and outputs match the model.
+                            Sixteen seeds, and four on the large build.
 ==========================  =========================================================
 
 Stress crosses

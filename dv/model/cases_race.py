@@ -67,31 +67,41 @@ GUARD_PACKETS = 40
 def case_append_guard(case):
     """Packets for tokens of the sectors a running job reads, queued back to
     back and offered with tvalid high 30% of the time, while the read ports
-    accept about half of their addresses and answer in 1 to 4 cycles.
-    Lookahead and the tenant check are on, and nothing is pruned. No burst
-    over a packet's sectors may raise ARVALID from the cycle its header is
-    accepted until every write of the packet has responded."""
+    accept about half of their addresses and answer in 1 to 4 cycles, and
+    write responses follow their data by one cycle. Lookahead and the tenant check are on, and nothing is pruned. In the
+    large build two queues run a job each, so both read ports carry runs. No
+    burst over a packet's sectors may raise ARVALID from the cycle its header
+    is accepted until every write of the packet has responded."""
     gc.start(case, latency=4, bp=70)
-    for port in range(2 if case.large else 1):
+    case.fault_ring(8)
+    ports = 2 if case.large else 1
+    for port in range(ports):
         case.cmd(f"CFG bp_p{port} 50")
     case.cmd("LATENCY_RANGE 1 4")
+    case.cmd("CFG wlatency 1")
     case.read(REG_ACT_FLAGS, 0x3)
-    queue = case.add_queue(0, sq_size=16, cq_size=16)
-    case.program_queue(queue)
+    queues = [case.add_queue(q, sq_size=16, cq_size=16) for q in range(ports)]
+    for queue in queues:
+        case.program_queue(queue)
     case.cmd("APPEND_GUARD 1")
     sequences = []
     rounds = GUARD_ROUNDS[case.large]
     for _ in range(rounds):
-        sequence = cr.Sequence(case, 128, 4)
-        sequences.append(sequence)
-        job = sequence.job(case, 256)
-        sequence.place(case, queue, job)
-        case.doorbell(queue)
-        case.cmd(f"WAIT_AR {sequence.kv_base:x} {pool_bytes(sequence)} 40000")
-        for token in case.rng.choice(256, size=GUARD_PACKETS, replace=False):
-            cr.stream(case, rewrite(case, sequence, int(token)))
+        tokens = []
+        for queue in queues:
+            sequence = cr.Sequence(case, 128, 4)
+            sequences.append(sequence)
+            sequence.place(case, queue, sequence.job(case, 256))
+            case.doorbell(queue)
+            picks = case.rng.choice(256, size=GUARD_PACKETS // ports, replace=False)
+            tokens += [(sequence, int(token)) for token in picks]
+        case.cmd(f"WAIT_AR {sequences[-1].kv_base:x} {pool_bytes(sequences[-1])} 40000")
+        for n in case.rng.permutation(len(tokens)):
+            sequence, token = tokens[n]
+            cr.stream(case, rewrite(case, sequence, token))
         case.cmd("STREAM_IDLE 100000")
-        case.wait_records(queue)
+        for queue in queues:
+            case.wait_records(queue)
     case.cmd(f"APPEND_GUARD_DONE {rounds * GUARD_PACKETS}")
     case.read(REG_APPEND_COUNT, rounds * GUARD_PACKETS)
     case.read(gc.REG_FAULT_TAIL, 0)
@@ -123,6 +133,7 @@ def case_inv_storm(case):
     once an invalidate that started after the move has completed, and the
     job and the packets must end as the model says."""
     gc.start(case, latency=250)
+    case.fault_ring(8)
     case.write(gc.REG_IRQ_ENABLE, IRQ_INVALIDATE)
     queue = case.add_queue(0)
     case.program_queue(queue)
@@ -137,7 +148,7 @@ def case_inv_storm(case):
     # copies of the moved pages at unused ppns
     moves = []
     taken = set(sequence.ppns)
-    for lp in (3, 9, 15, 21, 28, 34):
+    for lp in [3 + 6 * n for n in range(STORM_SEGMENTS)]:
         ppn = int(case.rng.integers(0, POOL))
         while ppn in taken:
             ppn = int(case.rng.integers(0, POOL))
@@ -212,8 +223,8 @@ def case_quiesce_rounds(case):
     tenant check are on. Every quiesce leaves the job in its ring, every
     abort retires it ABORTED, and every job that ends ends as the model
     says."""
-    gc.setup_faults(case, 8)
     gc.start(case, latency=150, bp=20)
+    case.fault_ring(8)
     case.cmd("LATENCY_RANGE 1 300")
     case.read(REG_ACT_FLAGS, 0x3)
     queue = case.add_queue(4, sq_size=16, cq_size=16)
@@ -231,6 +242,9 @@ def case_quiesce_rounds(case):
     for job, status in jobs:
         if status == bm.ST_ABORTED:
             case.place(queue, job, status=status, partial=True)
+            # a job stopped before writeback writes no output row
+            rows = bytes([gc.SENTINEL]) * (case.group * 2 * 128)
+            case.expect_bytes(job.desc["out_base"], rows)
         else:
             case.place(queue, job, restart=True)
         case.cmd(f"KV_REGION {job.desc['kv_base']:x} {192 * 128} {POOL}")
