@@ -282,16 +282,6 @@ The following tests fail on the present RTL. ``make perf`` passes on this
 release, with every run of the grouped and scattered profiles at 90% or
 more, so its cases have left this list.
 
-- ``top-top_stop_writeback_abort``: an abort accepted 28 cycles after the last
-  value beat hangs the queue without a record.
-- ``top-top_stop_writeback_abort_large``: the same on the large build, at 28
-  cycles.
-- ``top-top_stop_writeback_quiesce``: a quiesce accepted 29 cycles after the
-  last value beat hangs the queue without a record.
-- ``top-top_stop_writeback_quiesce_large``: the same on the large build, at 28
-  cycles.
-- ``top-top_stop_writeback_fence_large``: a fence set 28 cycles after the last
-  value beat never sets FENCE_STATUS and holds the next commit.
 - ``top-top_stop_key_error_abort``: a KEY_READ error 0 to 3 cycles before the
   abort is accepted has no fault record.
 - ``top-top_stop_key_error_abort_large``: the same on both read ports of the
@@ -316,6 +306,12 @@ more, so its cases have left this list.
   returned first has no fault record.
 - ``top-top_stop_key_error_pair_large``: the same on both read ports of the
   large build.
+- ``top-top_append_guard`` and ``top-top_append_guard_large``: a key burst
+  over an appended sector raises ARVALID in the cycle its header is accepted.
+- ``top-top_inv_storm``: the job reads nothing while INV_CMD = 2 is written
+  every 150 cycles.
+- ``top-top_quiesce_rounds``: ``a_lookahead_grade`` fails after quiesce and
+  abort rounds in 12 of 16 seeds.
 
 4. Weaknesses
 -------------
