@@ -36,6 +36,7 @@ module bsk_bt_xlate_chk
     input logic                      inv_flip,
     input logic                      inv_busy,
     input logic                      inv_drained,
+    input logic                      inv_replay_wait,
     input logic                      inv_done,
     input logic [  RD_PORTS:0]       release_valid,
     input logic [  RD_PORTS:0]       release_epoch,
@@ -212,10 +213,13 @@ module bsk_bt_xlate_chk
       release_valid[p] |-> held[release_epoch[p]] != '0);
   end
 
-  // Drain bound: a running drain ends at most one cycle after the first
+  // Drain bound: a running drain ends at most two cycles after the first
   // cycle in which it waits neither on memory for a fill of the old epoch,
-  // nor on a client for a translation of it, nor on the fault sink. A flip
-  // that ends one drain starts the next, so the count restarts there.
+  // nor on a client for a translation of it, nor on the fault sink. While a
+  // lookup that the flip replayed is unanswered, the drain also waits on
+  // memory for any fill and on a client for any response. The second cycle
+  // is the one in which a replayed lookup asks for its fill. A flip that
+  // ends one drain starts the next, so the count restarts there.
   logic       drain_waits;
   logic [1:0] drain_idle;
 
@@ -226,6 +230,12 @@ module bsk_bt_xlate_chk
     end
     for (int p = 0; p < PORTS; p++) begin
       drain_waits = drain_waits || (rsp_valid[p] && !rsp_ready[p] && (rsp_epoch[p] == old_epoch));
+    end
+    if (inv_replay_wait) begin
+      drain_waits = drain_waits || fill_req_valid || (fill_valid != '0);
+      for (int p = 0; p < PORTS; p++) begin
+        drain_waits = drain_waits || (rsp_valid[p] && !rsp_ready[p]);
+      end
     end
   end
 
@@ -238,8 +248,12 @@ module bsk_bt_xlate_chk
   end
 
   a_drain_bound :
-  assert property (@(posedge clk) disable iff (!checking) running |-> drain_idle < 2'd2)
-  else $error("invalidate drain still running two cycles after its last wait");
+  assert property (@(posedge clk) disable iff (!checking) running |-> drain_idle < 2'd3)
+  else $error("invalidate drain still running three cycles after its last wait");
+
+  // A flip never makes the fill of a lookup that the last flip replayed stale
+  a_flip_after_replays :
+  assert property (@(posedge clk) disable iff (!checking) inv_flip |-> !inv_replay_wait);
 
   a_drained_running :
   assert property (@(posedge clk) disable iff (!checking) inv_drained |-> running);
@@ -413,6 +427,7 @@ bind bsk_bt_xlate bsk_bt_xlate_chk #(
     .inv_flip      (inv_flip),
     .inv_busy      (inv_busy),
     .inv_drained   (u_inv.run_drained),
+    .inv_replay_wait(inv_replay_wait),
     .inv_done      (inv_done),
     .release_valid (release_valid),
     .release_epoch (release_epoch),

@@ -25,6 +25,7 @@ module bsk_xlate_lookup_chk
     input logic                 s2_resolve,
     input logic                 s2_advance,
     input logic                 s2_gone,
+    input logic                 s2_kept,
     input logic [CLUSTER_W-1:0] s2_cluster,
     input logic                 demand_want,
     input logic                 report_valid,
@@ -70,12 +71,13 @@ module bsk_xlate_lookup_chk
   // ==========================================================================
 
   // A removed lookup neither fills nor reports, and leaves in the first
-  // cycle with a free second response register
+  // cycle with a free second response register. One that kept its fault
+  // from before the stop still reports it.
   a_gone_no_fill :
   assert property (@(posedge clk) disable iff (!checking) s2_gone |-> !demand_want);
 
   a_gone_no_report :
-  assert property (@(posedge clk) disable iff (!checking) s2_gone |-> !report_valid);
+  assert property (@(posedge clk) disable iff (!checking) s2_gone && !s2_kept |-> !report_valid);
 
   a_gone_leaves :
   assert property (@(posedge clk) disable iff (!checking)
@@ -91,6 +93,9 @@ module bsk_xlate_lookup_chk
     a_append_not_busy :
     assert property (@(posedge clk) disable iff (!checking) busy == '0);
   end else begin : g_job_chk
+    a_kept_reports :
+    assert property (@(posedge clk) disable iff (!checking) s2_kept && s2_advance |-> report_valid);
+
     for (genvar c = 0; c < CLUSTERS; c++) begin : g_stop_chk
       a_stop_removes :
       assert property (@(posedge clk) disable iff (!checking)
@@ -121,6 +126,7 @@ bind bsk_xlate_lookup bsk_xlate_lookup_chk #(
     .s2_resolve  (s2_resolve),
     .s2_advance  (s2_advance),
     .s2_gone     (s2_gone),
+    .s2_kept     (s2_kept),
     .s2_cluster  (s2_cluster),
     .demand_want (demand_want),
     .report_valid(report_valid),

@@ -94,6 +94,7 @@ module bsk_bt_xlate
   // ==========================================================================
 
   logic                   inv_flip;
+  logic                   inv_replay_wait;
   logic                   inv_drop_all;
   logic                   inv_drop_none;
   logic [LINE_ADDR_W-1:0] inv_drop_first;
@@ -110,6 +111,7 @@ module bsk_bt_xlate
       .cmd_count  (inv_count),
       .epoch_count(epoch_count),
       .epoch      (epoch),
+      .replay_wait(inv_replay_wait),
       .flip       (inv_flip),
       .drop_all   (inv_drop_all),
       .drop_none  (inv_drop_none),
@@ -239,6 +241,8 @@ module bsk_bt_xlate
   logic         [PORTS-1:0][     ADDR_W-1:0] report_addr;
   logic         [PORTS-1:0][    LPAGE_W-1:0] report_lpage;
   logic         [PORTS-1:0][           31:0] report_entry;
+  logic         [PORTS-1:0]                  report_kept;
+  logic         [PORTS-1:0]                  replayed;
   logic         [PORTS-1:0][   CLUSTERS-1:0] port_busy;
   logic         [PORTS-1:0][      SLOTS-1:0] hit_slot;
   logic         [PORTS-1:0]                  served;
@@ -290,7 +294,9 @@ module bsk_bt_xlate
           .report_addr   (report_addr[p]),
           .report_lpage  (report_lpage[p]),
           .report_entry  (report_entry[p]),
+          .report_kept   (report_kept[p]),
           .busy          (port_busy[p]),
+          .replayed      (replayed[p]),
           .hit_slot      (hit_slot[p]),
           .served        (served[p]),
           .served_by_fill(served_by_fill[p])
@@ -343,7 +349,9 @@ module bsk_bt_xlate
           .report_addr   (report_addr[p]),
           .report_lpage  (report_lpage[p]),
           .report_entry  (report_entry[p]),
+          .report_kept   (report_kept[p]),
           .busy          (port_busy[p]),
+          .replayed      (replayed[p]),
           .hit_slot      (hit_slot[p]),
           .served        (served[p]),
           .served_by_fill(served_by_fill[p])
@@ -353,6 +361,8 @@ module bsk_bt_xlate
       assign release_epoch[p] = append_xlate.release_epoch;
     end
   end
+
+  assign inv_replay_wait = |replayed;
 
   // ==========================================================================
   // Head of each job and its fill ahead
@@ -824,6 +834,7 @@ module bsk_bt_xlate
   // ==========================================================================
 
   logic       [CLUSTERS-1:0] quiet;
+  logic       [CLUSTERS-1:0] reported;
   logic       [CLUSTERS-1:0] err_pending;
   logic       [CLUSTERS-1:0] fault_pending;
   fault_rec_t [CLUSTERS-1:0] fault_record;
@@ -858,6 +869,7 @@ module bsk_bt_xlate
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quiet         <= '0;
+      reported      <= '0;
       err_pending   <= '0;
       fault_pending <= '0;
       fault_record  <= '0;
@@ -875,10 +887,14 @@ module bsk_bt_xlate
         fault.rec <= fault_record[cluster_index(CLUSTER_W'(fault_pick))];
         fault_pending[cluster_index(CLUSTER_W'(fault_pick))] <= 1'b0;
       end
+      // A stop quiets the cluster, but a fault kept before the stop still
+      // reports once
       for (int c = 0; c < CLUSTERS; c++) begin
         for (int p = 0; p < RD_PORTS; p++) begin
-          if (report_valid[p] && (report_cluster[p] == CLUSTER_W'(c)) && !quiet[c]) begin
+          if (report_valid[p] && (report_cluster[p] == CLUSTER_W'(c))
+              && (!quiet[c] || (report_kept[p] && !reported[c]))) begin
             quiet[c]                <= 1'b1;
+            reported[c]             <= 1'b1;
             err_pending[c]          <= 1'b1;
             fault_pending[c]        <= 1'b1;
             fault_record[c]         <= '0;
@@ -893,12 +909,11 @@ module bsk_bt_xlate
           end
         end
         if (job_start[c]) begin
-          quiet[c] <= 1'b0;
+          quiet[c]    <= 1'b0;
+          reported[c] <= 1'b0;
         end
         if (job_stop[c]) begin
-          quiet[c]         <= 1'b1;
-          err_pending[c]   <= 1'b0;
-          fault_pending[c] <= 1'b0;
+          quiet[c] <= 1'b1;
         end
       end
     end
@@ -908,9 +923,11 @@ module bsk_bt_xlate
   // Idle per cluster
   // ==========================================================================
 
+  // A cluster with a record or job error still to send is not idle, so its
+  // next job cannot start under the old job's record
   always_comb begin
     for (int c = 0; c < CLUSTERS; c++) begin
-      idle[c] = 1'b1;
+      idle[c] = !fault_pending[c] && !err_pending[c];
       for (int p = 0; p < RD_PORTS; p++) begin
         if (port_busy[p][c]) begin
           idle[c] = 1'b0;

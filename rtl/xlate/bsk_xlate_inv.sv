@@ -18,6 +18,7 @@ module bsk_xlate_inv
 
     input logic [1:0][15:0] epoch_count,
     input logic             epoch,
+    input logic             replay_wait,
 
     // Start: flip the epoch and drop the covered lines
     output logic                   flip,
@@ -52,7 +53,9 @@ module bsk_xlate_inv
 
   // The old epoch is drained once its count is zero. The count is complete
   // only from the cycle after the flip, and run_valid rises at that edge.
-  assign run_drained = run_valid && (epoch_count[!epoch] == '0);
+  // The lookups that the flip replayed must also have been answered, or a
+  // pending invalidate would make their new fills stale in turn.
+  assign run_drained = run_valid && (epoch_count[!epoch] == '0) && !replay_wait;
   assign flip = pend_valid && (!run_valid || run_drained);
   assign drop_all = pend_all;
   assign drop_none = pend_none;

@@ -65,8 +65,10 @@ module bsk_xlate_lookup
     output logic         [   ADDR_W-1:0] report_addr,
     output logic         [  LPAGE_W-1:0] report_lpage,
     output logic         [         31:0] report_entry,
+    output logic                         report_kept,
 
     output logic [CLUSTERS-1:0] busy,
+    output logic                replayed,
     output logic [   SLOTS-1:0] hit_slot,
     output logic                served,
     output logic                served_by_fill
@@ -132,6 +134,10 @@ module bsk_xlate_lookup
   logic         [  port.TAG_W-1:0] s2_tag;
   logic                            s2_bound;
   logic                            s2_removed;
+  logic                            s2_kept;
+  logic                            s2_kept_err;
+  logic         [            31:0] s2_kept_entry;
+  logic                            s2_replayed;
 
   logic         [ LINE_ADDR_W-1:0] s2_line;
   logic         [     ENTRY_W-1:0] s2_index;
@@ -143,6 +149,8 @@ module bsk_xlate_lookup
   logic         [            31:0] s2_entry;
   logic                            s2_fill_err;
   logic                            s2_gone;
+  logic                            s2_drop;
+  logic                            s2_keep;
   logic                            s2_resolve;
   logic                            s2_advance;
   logic                            s1_advance;
@@ -172,9 +180,11 @@ module bsk_xlate_lookup
   assign s2_quarter = s2_index[ENTRY_W-1-:QUARTER_W];
   assign s2_slot_entry = s2_index[SLOT_ENTRY_W-1:0];
   assign s2_gone = s2_removed || stopped(s2_cluster, job_stop);
+  assign s2_drop = s2_gone && !s2_kept;
 
   // Cached valid entry in any share, or the fill returning in this cycle. A
-  // quarter can sit in two shares, so the lowest slot wins.
+  // quarter can sit in two shares, so the lowest slot wins. A fault kept from
+  // an earlier return answers before both.
   always_comb begin
     s2_hit       = 1'b0;
     s2_from_fill = 1'b0;
@@ -192,7 +202,13 @@ module bsk_xlate_lookup
     end
     // A lookup that hits the cache waits on no fill, so a failed fill
     // returning in the same cycle does not fault it
-    if (!s2_hit) begin
+    if (s2_kept) begin
+      s2_hit       = !s2_kept_err;
+      s2_from_fill = 1'b1;
+      s2_entry     = s2_kept_entry;
+      s2_fill_err  = s2_kept_err;
+      s2_hit_slot  = '0;
+    end else if (!s2_hit) begin
       if (ret_valid && ret_current && (ret_line == s2_line) && (s2_epoch == epoch)) begin
         if (ret_err) begin
           s2_fill_err = 1'b1;
@@ -220,7 +236,7 @@ module bsk_xlate_lookup
     end else if ((PPN_W + 1)'(s2_fields.ppn) >= settings.pool_limit) begin
       s2_cause = FC_POOL_BOUND;
     end
-    s2_fault = s2_gone || (s2_cause != FC_NONE);
+    s2_fault = s2_drop || (s2_cause != FC_NONE);
   end
 
   // A lookup answers only in the epoch it is counted in
@@ -229,12 +245,21 @@ module bsk_xlate_lookup
   assign s2_advance = s2_resolve && rsp_free;
   assign s1_advance = s1_valid && (!s2_valid || s2_advance);
 
+  // A fault that a fill returned while both response registers were busy is
+  // kept, so that a stop arriving before the answer leaves cannot remove it
+  assign s2_keep = s2_valid && !s2_advance && !s2_kept && !s2_gone && !s2_bound
+                && (s2_epoch == epoch) && (s2_from_fill || s2_fill_err) && (s2_cause != FC_NONE);
+
   assign port.req_ready = rst_n && (!s1_valid || s1_advance);
 
   // A lookup counts in the epoch of its cache read. One left from an older
   // epoch moves its count to the current one and reads again.
   assign count_enter = s1_advance;
   assign count_move = s2_valid && (s2_epoch != epoch);
+
+  // The lookup replayed by the running invalidate holds its completion until
+  // it is answered, so that the next invalidate cannot make its fill stale
+  assign replayed = s2_replayed || count_move;
 
   // ==========================================================================
   // Fill for a miss, and the line entered by a served job lookup
@@ -285,6 +310,10 @@ module bsk_xlate_lookup
       s2_tag         <= '0;
       s2_bound       <= 1'b0;
       s2_removed     <= 1'b0;
+      s2_kept        <= 1'b0;
+      s2_kept_err    <= 1'b0;
+      s2_kept_entry  <= '0;
+      s2_replayed    <= 1'b0;
       r_valid        <= 1'b0;
       port.rsp_ppn   <= '0;
       port.rsp_fault <= 1'b0;
@@ -317,13 +346,21 @@ module bsk_xlate_lookup
       end
 
       if (count_move) begin
-        s2_epoch <= epoch;
+        s2_epoch    <= epoch;
+        s2_replayed <= 1'b1;
       end
       if (stopped(s2_cluster, job_stop)) begin
         s2_removed <= 1'b1;
       end
+      if (s2_keep) begin
+        s2_kept       <= 1'b1;
+        s2_kept_err   <= s2_fill_err;
+        s2_kept_entry <= s2_entry;
+      end
       if (s2_advance) begin
-        s2_valid <= 1'b0;
+        s2_valid    <= 1'b0;
+        s2_kept     <= 1'b0;
+        s2_replayed <= 1'b0;
       end
       if (s1_advance) begin
         s2_valid      <= 1'b1;
@@ -336,6 +373,8 @@ module bsk_xlate_lookup
         s2_tag        <= s1_tag;
         s2_bound      <= s1_bound;
         s2_removed    <= s1_removed || stopped(s1_cluster, job_stop);
+        s2_kept       <= 1'b0;
+        s2_replayed   <= 1'b0;
       end
 
       // Responses in order: the second register refills the first
@@ -356,7 +395,7 @@ module bsk_xlate_lookup
         r_valid        <= 1'b1;
         port.rsp_ppn   <= s2_fields.ppn;
         port.rsp_fault <= s2_fault;
-        port.rsp_cause <= s2_gone ? FC_NONE : s2_cause;
+        port.rsp_cause <= s2_drop ? FC_NONE : s2_cause;
         port.rsp_entry <= s2_bound ? '0 : s2_entry;
         port.rsp_epoch <= s2_epoch;
         port.rsp_tag   <= s2_tag;
@@ -364,7 +403,7 @@ module bsk_xlate_lookup
         second_valid <= 1'b1;
         second_ppn   <= s2_fields.ppn;
         second_fault <= s2_fault;
-        second_cause <= s2_gone ? FC_NONE : s2_cause;
+        second_cause <= s2_drop ? FC_NONE : s2_cause;
         second_entry <= s2_bound ? '0 : s2_entry;
         second_epoch <= s2_epoch;
         second_tag   <= s2_tag;
@@ -378,12 +417,13 @@ module bsk_xlate_lookup
   // Reports, occupancy and lookup events
   // ==========================================================================
 
-  assign report_valid   = (JOB_PORT != 0) && s2_advance && !s2_gone && (s2_cause != FC_NONE);
+  assign report_valid   = (JOB_PORT != 0) && s2_advance && !s2_drop && (s2_cause != FC_NONE);
   assign report_cluster = s2_cluster;
   assign report_cause   = s2_cause;
   assign report_addr    = s2_entry_addr;
   assign report_lpage   = s2_lpage;
   assign report_entry   = (s2_bound || s2_fill_err) ? '0 : s2_entry;
+  assign report_kept    = s2_kept;
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_busy
     assign busy[c] = (JOB_PORT != 0)
@@ -391,7 +431,7 @@ module bsk_xlate_lookup
                    || (s2_valid && (s2_cluster == CLUSTER_W'(c))));
   end
 
-  assign served         = s2_advance && !s2_gone && !s2_bound && s2_hit;
+  assign served         = s2_advance && !s2_drop && !s2_bound && s2_hit;
   assign hit_slot       = served ? s2_hit_slot : '0;
   assign served_by_fill = served && s2_from_fill;
 

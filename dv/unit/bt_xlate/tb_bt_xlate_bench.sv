@@ -159,6 +159,7 @@ module tb_bt_xlate_bench
     int     tenant;
     longint taken;
     longint first_seen;
+    longint formed;
     longint oldest_fill;
     longint stopped_at;
     logic [7:0] tag;
@@ -196,6 +197,8 @@ module tb_bt_xlate_bench
   logic  [1:0][15:0] ledger;
 
   int unsigned removed_seen;
+  int unsigned stopped_answers;
+  int          fault_ready_pct;
   int unsigned fill_errors_seen;
   int unsigned stale_returns;
   int unsigned pending_starts;
@@ -385,9 +388,18 @@ module tb_bt_xlate_bench
   // Jobs, stops and invalidate commands
   // ==========================================================================
 
+  // As at dispatch, the cluster takes its next job once the translator is
+  // idle for it
   task automatic start_job(int c);
     job_t context_value;
+    int   waited;
+    waited = 0;
     @(negedge clk);
+    while (!idle[c] && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail($sformatf("cluster %0d not idle for its next job", c));
     job_id[c]++;
     job_tag[c]             = $urandom();
     job_stopped[c]         = 1'b0;
@@ -521,12 +533,13 @@ module tb_bt_xlate_bench
       fail("append lookup removed");
       return;
     end
-    if (removed) begin
+    // A lookup answered before the stop, or one whose fault returned before
+    // it, can still leave with its own answer after the stop
+    if (removed && fault_bit && cause == FC_NONE) begin
       removed_seen++;
-      if (!(fault_bit && cause == FC_NONE))
-        fail($sformatf("port %0d: lookup of a stopped job answered with cause %0d", p, cause));
       return;
     end
+    if (removed) stopped_answers++;
     if (fault_bit && cause == FC_NONE) begin
       fail($sformatf("port %0d: lookup removed without a stop", p));
       return;
@@ -548,7 +561,7 @@ module tb_bt_xlate_bench
 
     // Freshness: at or after the latest covering invalidate's start, and an
     // invalid entry from a table read made for this lookup
-    low = fresh_after(addr, info.taken, info.first_seen);
+    low = fresh_after(addr, info.taken, info.formed + 1);
     fields = bt_entry_t'(entry);
     if (!fields.valid && info.oldest_fill > low) low = info.oldest_fill;
     if (!held_between(addr, entry, low, info.first_seen))
@@ -573,6 +586,8 @@ module tb_bt_xlate_bench
   for (genvar p = 0; p < PORTS; p++) begin : g_client
     logic [7:0] next_tag;
     bit         presenting;
+    longint     last_take;
+    longint     last_seen;
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -588,6 +603,8 @@ module tb_bt_xlate_bench
         release_epoch[p] <= 1'b0;
         next_tag   = '0;
         presenting = 1'b0;
+        last_take  = -1;
+        last_seen  = -1;
         release_late[p] = 1'b0;
         issued[p].delete();
         held[p].delete();
@@ -598,6 +615,7 @@ module tb_bt_xlate_bench
           info             = pending[p].pop_front();
           info.taken       = now;
           info.first_seen  = -1;
+          info.formed      = -1;
           info.tag         = next_tag;
           info.stopped_at  = -1;
           info.oldest_fill = oldest_open_fill((info.bt_base + 4 * longint'(info.lpage)) >> 6, now);
@@ -618,10 +636,17 @@ module tb_bt_xlate_bench
           if (issued[p].size() == 0) begin
             fail($sformatf("port %0d: response with no lookup", p));
           end else begin
-            if (issued[p][0].first_seen < 0) issued[p][0].first_seen = now;
+            // An answer that appears as the one before it leaves may have
+            // waited in the second register since that one appeared
+            if (issued[p][0].first_seen < 0) begin
+              issued[p][0].first_seen = now;
+              issued[p][0].formed     = (last_take == now - 1) ? last_seen : now - 1;
+            end
             if (rsp_ready[p]) begin
               lookup_t info;
               info = issued[p].pop_front();
+              last_take = now;
+              last_seen = info.first_seen;
               responses++;
               ledger[rsp_epoch[p]]++;
               if (rsp_tag[p] != info.tag)
@@ -700,14 +725,13 @@ module tb_bt_xlate_bench
         if (c >= CLUSTERS) begin
           fail($sformatf("fault record for cluster %0d", c));
         end else begin
-          if (job_stopped[c]) fail($sformatf("fault record for the stopped job of cluster %0d", c));
           if (fault.rec.tag != job_tag[c]) fail("fault record tag is not the job's");
           if (fault.rec.qid != 4'(c + 1)) fail("fault record queue is not the job's");
           records.push_back(fault.rec);
           record_job.push_back(job_id[c]);
         end
       end
-      fault.ready <= ($urandom_range(99) < 70);
+      fault.ready <= ($urandom_range(99) < fault_ready_pct);
 
       if (job_err.valid) begin
         if (int'(job_err.cluster) >= CLUSTERS || job_err.status != ST_FAULT)
@@ -725,6 +749,15 @@ module tb_bt_xlate_bench
 
   logic   epoch_seen;
   longint old_holders_gone;
+
+  // A lookup taken up to the flip and not yet answered may have been
+  // replayed by it, and the invalidate then waits for its answer too
+  function automatic bit replay_left(longint flip);
+    for (int p = 0; p < PORTS; p++) begin
+      foreach (issued[p][i]) if (issued[p][i].taken <= flip + 1 && issued[p][i].first_seen < 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic bit old_translation_left(logic old);
     for (int p = 0; p < PORTS; p++) begin
@@ -792,7 +825,8 @@ module tb_bt_xlate_bench
       epoch_seen <= epoch;
 
       // Completion follows the last old-epoch holder within a bound
-      if (running_index() >= 0 && !old_translation_left(inv_queue[running_index()].old_epoch)) begin
+      if (running_index() >= 0 && !old_translation_left(inv_queue[running_index()].old_epoch)
+          && !replay_left(inv_queue[running_index()].started)) begin
         if (old_holders_gone < 0) old_holders_gone = now;
         if (now - old_holders_gone == DONE_LIMIT)
           fail($sformatf("invalidate not done %0d cycles after its old epoch drained", DONE_LIMIT));
@@ -895,16 +929,11 @@ module tb_bt_xlate_bench
           if (!match) fail($sformatf("%s: cluster %0d fault record matches no faulting lookup", what, c));
         end
       end
-      // A stop can take a record that was not yet sent
-      if (job_stopped[c]) begin
-        if (recs > 1 || err_pulses[c] > 1 || recs > err_pulses[c])
-          fail($sformatf("%s: %0d records and %0d job errors for one job", what, recs, err_pulses[c]));
-      end else begin
-        if (recs != (faults > 0 ? 1 : 0))
-          fail($sformatf("%s: cluster %0d has %0d records for %0d faulting lookups", what, c, recs, faults));
-        if (err_pulses[c] != recs)
-          fail($sformatf("%s: cluster %0d has %0d job errors and %0d records", what, c, err_pulses[c], recs));
-      end
+      // A stop takes no record of a fault answered before it
+      if (recs != (faults > 0 ? 1 : 0))
+        fail($sformatf("%s: cluster %0d has %0d records for %0d faulting lookups", what, c, recs, faults));
+      if (err_pulses[c] != recs)
+        fail($sformatf("%s: cluster %0d has %0d job errors and %0d records", what, c, err_pulses[c], recs));
     end
   endtask
 
@@ -1264,6 +1293,106 @@ module tb_bt_xlate_bench
     end
   endtask
 
+  // A fault returned while both response registers are full is answered
+  // with its cause after a stop that comes before the client takes it, and
+  // its record and job error go out
+  task automatic test_stop_after_fault();
+    longint addr;
+    int     removed_before;
+    int     records_before;
+    $display("[%s %0d] test_stop_after_fault", NAME, now);
+    for (int round = 0; round < 2; round++) begin
+      set_traffic(100, 0, 3, 20, 20, 0);
+      invalidate(1'b1, 0, 0);
+      wait_drained("stop after fault setup");
+      new_jobs();
+      addr = table_base(1) + 4 * (16 + 5);
+      host_write(table_base(1), make_entry(1, table_tenant(1), 88));
+      host_write(table_base(1) + 4, make_entry(1, table_tenant(1), 89));
+      host_write(addr, make_entry(round == 0 ? 0 : 1, table_tenant(1), 90));
+      fill_err_line = (round == 1) ? (addr >> 6) : -1;
+      lookup(0, 0, 1, 0);
+      lookup(0, 0, 1, 1);
+      wait_drained("stop after fault warm");
+      rsp_ready_pct = 0;
+      repeat (2) @(posedge clk);
+      removed_before = removed_seen;
+      lookup(0, 0, 1, 0);
+      lookup(0, 0, 1, 1);
+      lookup(0, 0, 1, 16 + 5);
+      repeat (60) @(posedge clk);
+      if (fills_open.size() != 0 || fills_done.size() == 0 || fills_done[$].line != (addr >> 6))
+        fail("stop after fault: the fill of the faulting line has not returned");
+      stop_job(0);
+      repeat (5) @(posedge clk);
+      rsp_ready_pct = 100;
+      fill_err_line = -1;
+      wait_drained("stop after fault");
+      if (removed_seen != removed_before)
+        fail($sformatf("stop after fault: %0d lookups removed, the fault returned before the stop",
+                       removed_seen - removed_before));
+      if (records.size() != 1)
+        fail($sformatf("stop after fault: %0d fault records, expected 1", records.size()));
+      else if (records[0].cause != ((round == 0) ? FC_ENTRY_INVALID : FC_FILL_READ))
+        fail($sformatf("stop after fault: record cause %0d", records[0].cause));
+      check_records("stop after fault");
+    end
+
+    // A record that waits for the fault sink is still sent after its stop
+    set_traffic(100, 0, 3, 20, 20, 0);
+    addr = table_base(2) + 4 * 3;
+    host_write(addr, make_entry(0, table_tenant(2), 91));
+    invalidate(1'b1, 0, 0);
+    wait_drained("stop with record waiting setup");
+    new_jobs();
+    fault_ready_pct = 0;
+    repeat (3) @(posedge clk);
+    records_before = records.size();
+    for (int c = 0; c < CLUSTERS; c++) lookup(c % RD_PORTS, c, 2, 3);
+    repeat (80) @(posedge clk);
+    for (int c = 0; c < CLUSTERS; c++) stop_job(c);
+    repeat (5) @(posedge clk);
+    fault_ready_pct = 70;
+    wait_drained("stop with record waiting");
+    if (records.size() - records_before != CLUSTERS)
+      fail($sformatf("stop with record waiting: %0d records for %0d faulting jobs",
+                     records.size() - records_before, CLUSTERS));
+    check_records("stop with record waiting");
+  endtask
+
+  // Invalidates of every entry written faster than a fill returns: each one
+  // still completes, and the job's lookups keep being answered
+  task automatic test_invalidate_stream();
+    int     answered_before;
+    int     finished_before;
+    int     pages;
+    longint begin_time;
+    $display("[%s %0d] test_invalidate_stream", NAME, now);
+    set_traffic(100, 0, 5, 250, 250, 0);
+    for (int e = 0; e < TABLE_ENTRIES; e++)
+      host_write(table_base(0) + 4 * e, make_entry(1, table_tenant(0), 200 + e));
+    invalidate(1'b1, 0, 0);
+    wait_drained("invalidate stream setup");
+    new_jobs();
+    pages = TABLE_ENTRIES;
+    answered_before = served_count;
+    finished_before = inv_finished;
+    begin_time = now;
+    for (int page = 0; page < pages; page++) lookup(0, 0, 0, page);
+    // A start written while one waits is ignored, as at the register
+    while (now - begin_time < 6000) begin
+      if (inv_queue.size() - inv_finished < 2) invalidate(1'b1, 0, 0);
+      repeat (148) @(posedge clk);
+    end
+    $display("[%s %0d] invalidate stream: %0d of %0d lookups answered, %0d invalidates completed",
+             NAME, now, served_count - answered_before, pages, inv_finished - finished_before);
+    if (served_count - answered_before != pages)
+      fail($sformatf("invalidate stream: %0d of %0d lookups answered in 6,000 cycles",
+                     served_count - answered_before, pages));
+    wait_drained("invalidate stream");
+    check_records("invalidate stream");
+  endtask
+
   // Everything together, with rewrites followed by invalidates
   task automatic test_random();
     $display("[%s %0d] test_random", NAME, now);
@@ -1320,6 +1449,7 @@ module tb_bt_xlate_bench
       job_tag[c]     = 0;
     end
     fill_err_line = -1;
+    fault_ready_pct = 70;
     fill_ready_on_flip = 1'b0;
     flip_fills = 0;
     deferred_valid = 1'b0;
@@ -1331,6 +1461,7 @@ module tb_bt_xlate_bench
     miss_pulses    = 0;
     ledger_checks  = 0;
     removed_seen     = 0;
+    stopped_answers  = 0;
     fill_errors_seen = 0;
     stale_returns    = 0;
     pending_starts   = 0;
@@ -1347,6 +1478,8 @@ module tb_bt_xlate_bench
     test_fill_errors();
     test_faults();
     test_abort();
+    test_stop_after_fault();
+    test_invalidate_stream();
     test_random();
     check_events("end");
     if (ledger_checks < 300) fail($sformatf("epoch counts compared in only %0d busy cycles", ledger_checks));
