@@ -37,9 +37,11 @@ type
   xlate_state_t : enum { X_NONE, X_LOOKUP, X_WAIT, X_DONE };
 
   client_rec_t : record
-    state   : xlate_state_t;
-    entry   : entry_t;
-    counted : boolean;
+    state    : xlate_state_t;
+    entry    : entry_t;
+    counted  : boolean;
+    replayed : boolean;
+    replay_epoch : epoch_t;
     epoch   : epoch_t;
     fill    : fill_t;
     value   : value_t;
@@ -145,6 +147,8 @@ procedure clear_client(c : client_t);
 begin
   clients[c].state := X_NONE;
   clients[c].counted := false;
+  clients[c].replayed := false;
+  undefine clients[c].replay_epoch;
   undefine clients[c].entry;
   undefine clients[c].epoch;
   undefine clients[c].fill;
@@ -452,6 +456,8 @@ ruleset c : client_t do
     if cache[entry].valid then
       clients[c].state := X_DONE;
       clients[c].value := cache[entry].value;
+      clients[c].replayed := false;
+      undefine clients[c].replay_epoch;
     elsif joinable_fill(entry) then
       for f : fill_t do
         if fills[f].state != FILL_FREE & fills[f].entry = entry
@@ -507,11 +513,21 @@ ruleset f : fill_t do
           if current then
             clients[c].state := X_DONE;
             clients[c].value := fills[f].value;
+            clients[c].replayed := false;
+            undefine clients[c].replay_epoch;
           else
+            -- A second replay is allowed only under the same flip
+            if clients[c].replayed then
+              if clients[c].replay_epoch != epoch then
+                error "lookup replayed by a second invalidate";
+              endif;
+            endif;
             count_down(clients[c].epoch);
             count_up(epoch);
             clients[c].epoch := epoch;
             clients[c].state := X_LOOKUP;
+            clients[c].replayed := true;
+            clients[c].replay_epoch := epoch;
           endif;
         endif;
       endif;
@@ -522,8 +538,10 @@ ruleset f : fill_t do
   end;
 end;
 
+-- The lookups that the invalidate replayed are answered before it completes
 rule "invalidate completes"
   inv_busy & epoch_count[1 - epoch] = 0
+  & !(exists c : client_t do clients[c].replayed endexists)
 ==>
 begin
   for e : entry_t do

@@ -26,8 +26,10 @@ type
                           C_HOLD };
 
   client_rec_t : record
-    state   : client_state_t;
-    counted : boolean;
+    state    : client_state_t;
+    counted  : boolean;
+    replayed : boolean;
+    replay_epoch : epoch_t;
     epoch   : epoch_t;
     fill    : fill_t;
     value   : value_t;
@@ -88,6 +90,8 @@ procedure clear_client(c : client_t);
 begin
   clients[c].state := C_IDLE;
   clients[c].counted := false;
+  clients[c].replayed := false;
+  undefine clients[c].replay_epoch;
   undefine clients[c].epoch;
   undefine clients[c].fill;
   undefine clients[c].value;
@@ -120,6 +124,11 @@ begin
     endif;
   endfor;
   return n;
+end;
+
+function replay_waiting() : boolean;
+begin
+  return exists c : client_t do clients[c].replayed endexists;
 end;
 
 function quiescent() : boolean;
@@ -217,8 +226,9 @@ ruleset new_request : client_pick_t; serve : fill_pick_t; ret : fill_pick_t;
       elsif !inv_pending then
         inv_pending := true;
       endif;
-    elsif inv_busy & epoch_count[1 - epoch] = 0 then
-      -- the drain check never runs in the flip cycle
+    elsif inv_busy & epoch_count[1 - epoch] = 0 & !replay_waiting() then
+      -- the drain check never runs in the flip cycle, and it waits for the
+      -- lookups that the flip replayed to be answered
       inv_busy := false;
       revoked := revoked | inv_kill;
       inv_kill := false;
@@ -234,6 +244,8 @@ ruleset new_request : client_pick_t; serve : fill_pick_t; ret : fill_pick_t;
       if lookup.hit then
         clients[lookup.client].state := C_HOLD;
         clients[lookup.client].value := lookup.value;
+        clients[lookup.client].replayed := false;
+        undefine clients[lookup.client].replay_epoch;
       else
         joined := FILL_SLOTS;
         free_slot := FILL_SLOTS;
@@ -279,8 +291,19 @@ ruleset new_request : client_pick_t; serve : fill_pick_t; ret : fill_pick_t;
             if current then
               clients[c].state := C_HOLD;
               clients[c].value := fills[ret].value;
+              clients[c].replayed := false;
+              undefine clients[c].replay_epoch;
             else
+              -- A second replay is allowed only under the same flip. A
+              -- return in the flip cycle replays under the new epoch.
+              if clients[c].replayed then
+                if clients[c].replay_epoch != (start_inv ? 1 - epoch : epoch) then
+                  error "lookup replayed by a second invalidate";
+                endif;
+              endif;
               clients[c].state := C_REPLAY;
+              clients[c].replayed := true;
+              clients[c].replay_epoch := start_inv ? 1 - epoch : epoch;
             endif;
           endif;
         endif;
