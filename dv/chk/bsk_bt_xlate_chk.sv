@@ -213,16 +213,15 @@ module bsk_bt_xlate_chk
       release_valid[p] |-> held[release_epoch[p]] != '0);
   end
 
-  // Drain bound: a running drain ends at most three cycles after the first
+  // Drain bound: a running drain ends at most two cycles after the first
   // cycle in which it waits neither on memory for a fill of the old epoch,
   // nor on a client for a translation of it, nor on the fault sink. While a
   // lookup that the flip replayed is unanswered, the drain also waits on
-  // memory for any fill and on a client for any response. The two further
-  // cycles are those in which a replayed lookup asks for its fill, or leaves
-  // the stage behind a response that its client has just taken. A flip that
-  // ends one drain starts the next, so the count restarts there.
+  // memory for any fill and on a client for any response. The second cycle
+  // is the one in which a replayed lookup leaves or asks for its fill. A
+  // flip that ends one drain starts the next, so the count restarts there.
   logic       drain_waits;
-  logic [2:0] drain_idle;
+  logic [1:0] drain_idle;
 
   always_comb begin
     drain_waits = (fault_valid && !fault_ready) || (held[old_epoch] != '0);
@@ -244,13 +243,13 @@ module bsk_bt_xlate_chk
     if (!rst_n || !running || drain_waits || inv_flip) begin
       drain_idle <= '0;
     end else if (drain_idle != '1) begin
-      drain_idle <= drain_idle + 3'd1;
+      drain_idle <= drain_idle + 2'd1;
     end
   end
 
   a_drain_bound :
-  assert property (@(posedge clk) disable iff (!checking) running |-> drain_idle < 3'd4)
-  else $error("invalidate drain still running four cycles after its last wait");
+  assert property (@(posedge clk) disable iff (!checking) running |-> drain_idle < 2'd3)
+  else $error("invalidate drain still running three cycles after its last wait");
 
   // A flip never makes the fill of a lookup that the last flip replayed stale
   a_flip_after_replays :
