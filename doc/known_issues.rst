@@ -316,6 +316,12 @@ more, so its cases have left this list.
   returned first has no fault record.
 - ``top-top_stop_key_error_pair_large``: the same on both read ports of the
   large build.
+- ``top-top_append_guard`` and ``top-top_append_guard_large``: a key burst
+  over an appended sector raises ARVALID in the cycle its header is accepted.
+- ``top-top_inv_storm``: the job reads nothing while INV_CMD = 2 is written
+  every 150 cycles.
+- ``top-top_quiesce_rounds``: ``a_lookahead_grade`` fails after quiesce and
+  abort rounds in 11 of 16 seeds.
 
 4. Weaknesses
 -------------
