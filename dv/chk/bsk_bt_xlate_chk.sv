@@ -37,6 +37,7 @@ module bsk_bt_xlate_chk
     input logic                      inv_busy,
     input logic                      inv_drained,
     input logic                      inv_replay_wait,
+    input logic [               5:0] inv_replay_hold,
     input logic                      inv_done,
     input logic [  RD_PORTS:0]       release_valid,
     input logic [  RD_PORTS:0]       release_epoch,
@@ -216,8 +217,9 @@ module bsk_bt_xlate_chk
   // Drain bound: a running drain ends at most two cycles after the first
   // cycle in which it waits neither on memory for a fill of the old epoch,
   // nor on a client for a translation of it, nor on the fault sink. While a
-  // lookup that the flip replayed is unanswered, the drain also waits on
-  // memory for any fill and on a client for any response. The second cycle
+  // lookup that the flip replayed or its answer is still in the translator,
+  // the drain also waits on memory for any fill and on a client for any
+  // response, and the hold that follows counts as a wait. The second cycle
   // is the one in which a replayed lookup leaves or asks for its fill. A
   // flip that ends one drain starts the next, so the count restarts there.
   logic       drain_waits;
@@ -234,10 +236,20 @@ module bsk_bt_xlate_chk
     if (inv_replay_wait) begin
       drain_waits = drain_waits || fill_req_valid || (fill_valid != '0);
       for (int p = 0; p < PORTS; p++) begin
-        drain_waits = drain_waits || (rsp_valid[p] && !rsp_ready[p]);
+        drain_waits = drain_waits || rsp_valid[p];
       end
+    end else if (inv_replay_hold != '0) begin
+      drain_waits = 1'b1;
     end
   end
+
+  // The hold after the replayed lookups counts down from 32 without stopping
+  a_replay_hold_max :
+  assert property (@(posedge clk) disable iff (!checking) inv_replay_hold <= 6'd32);
+
+  a_replay_hold_step :
+  assert property (@(posedge clk) disable iff (!checking)
+    !inv_replay_wait && (inv_replay_hold != '0) |=> inv_replay_hold == $past(inv_replay_hold) - 6'd1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !running || drain_waits || inv_flip) begin
@@ -428,6 +440,7 @@ bind bsk_bt_xlate bsk_bt_xlate_chk #(
     .inv_busy      (inv_busy),
     .inv_drained   (u_inv.run_drained),
     .inv_replay_wait(inv_replay_wait),
+    .inv_replay_hold(u_inv.replay_hold),
     .inv_done      (inv_done),
     .release_valid (release_valid),
     .release_epoch (release_epoch),

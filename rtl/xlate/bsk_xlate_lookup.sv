@@ -144,6 +144,8 @@ module bsk_xlate_lookup
   logic         [   QUARTER_W-1:0] s2_quarter;
   logic         [SLOT_ENTRY_W-1:0] s2_slot_entry;
   logic         [       SLOTS-1:0] s2_hit_slot;
+  logic                            s2_cache_hit;
+  logic                            s2_ret_match;
   logic                            s2_hit;
   logic                            s2_from_fill;
   logic         [            31:0] s2_entry;
@@ -159,11 +161,13 @@ module bsk_xlate_lookup
   bt_entry_t                       s2_fields;
 
   logic                            r_valid;
+  logic                            r_replayed;
   logic                            rsp_free;
   logic                            rsp_take;
 
   // Second response register, so that rsp_ready never reaches the stages
   logic                            second_valid;
+  logic                            second_replayed;
   logic         [       PPN_W-1:0] second_ppn;
   logic                            second_fault;
   fault_cause_e                    second_cause;
@@ -186,40 +190,32 @@ module bsk_xlate_lookup
   // quarter can sit in two shares, so the lowest slot wins. A fault kept from
   // an earlier return answers before both.
   always_comb begin
-    s2_hit       = 1'b0;
-    s2_from_fill = 1'b0;
+    s2_cache_hit = 1'b0;
     s2_entry     = '0;
-    s2_fill_err  = 1'b0;
     s2_hit_slot  = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
       if (slot_valid[s] && (slot_line[s] == s2_line) && (slot_quarter[s] == s2_quarter)
           && slot_entry_ok[s][s2_slot_entry]) begin
-        s2_hit         = 1'b1;
+        s2_cache_hit   = 1'b1;
         s2_entry       = slot_data[s][s2_slot_entry];
         s2_hit_slot    = '0;
         s2_hit_slot[s] = 1'b1;
       end
     end
-    // A lookup that hits the cache waits on no fill, so a failed fill
-    // returning in the same cycle does not fault it
     if (s2_kept) begin
-      s2_hit       = !s2_kept_err;
-      s2_from_fill = 1'b1;
-      s2_entry     = s2_kept_entry;
-      s2_fill_err  = s2_kept_err;
-      s2_hit_slot  = '0;
-    end else if (!s2_hit) begin
-      if (ret_valid && ret_current && (ret_line == s2_line) && (s2_epoch == epoch)) begin
-        if (ret_err) begin
-          s2_fill_err = 1'b1;
-        end else begin
-          s2_hit       = 1'b1;
-          s2_from_fill = 1'b1;
-          s2_entry     = ret_data[s2_index];
-        end
-      end
+      s2_entry = s2_kept_entry;
+    end else if (!s2_cache_hit) begin
+      s2_entry = ret_data[s2_index];
     end
   end
+
+  // A lookup that hits the cache waits on no fill, so a failed fill
+  // returning in the same cycle does not fault it
+  assign s2_ret_match = !s2_cache_hit && ret_valid && ret_current && (ret_line == s2_line)
+                     && (s2_epoch == epoch);
+  assign s2_hit = s2_kept ? !s2_kept_err : (s2_cache_hit || (s2_ret_match && !ret_err));
+  assign s2_from_fill = s2_kept ? !s2_kept_err : (s2_ret_match && !ret_err);
+  assign s2_fill_err = s2_kept ? s2_kept_err : (s2_ret_match && ret_err);
 
   assign s2_fields = bt_entry_t'(s2_entry);
 
@@ -241,7 +237,7 @@ module bsk_xlate_lookup
 
   // A lookup answers only in the epoch it is counted in
   assign s2_resolve = s2_valid && (s2_epoch == epoch)
-                   && (s2_gone || s2_bound || s2_hit || s2_fill_err);
+                   && (s2_gone || s2_bound || s2_kept || s2_cache_hit || s2_ret_match);
   assign s2_advance = s2_resolve && rsp_free;
   assign s1_advance = s1_valid && (!s2_valid || s2_advance);
 
@@ -257,9 +253,11 @@ module bsk_xlate_lookup
   assign count_enter = s1_advance;
   assign count_move = s2_valid && (s2_epoch != epoch);
 
-  // The lookup replayed by the running invalidate holds its completion until
-  // it is answered, so that the next invalidate cannot make its fill stale
-  assign replayed = s2_replayed || count_move;
+  // A lookup replayed by the running invalidate holds its completion until
+  // its client has taken the answer, so that the next invalidate cannot
+  // make its fill stale
+  assign replayed = s2_replayed || count_move || (r_valid && r_replayed)
+                 || (second_valid && second_replayed);
 
   // ==========================================================================
   // Fill for a miss, and the line entered by a served job lookup
@@ -291,43 +289,45 @@ module bsk_xlate_lookup
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid       <= 1'b0;
-      s1_cluster     <= '0;
-      s1_entry_addr  <= '0;
-      s1_lpage       <= '0;
-      s1_bt_length   <= '0;
-      s1_tenant      <= '0;
-      s1_tag         <= '0;
-      s1_bound       <= 1'b0;
-      s1_removed     <= 1'b0;
-      s2_valid       <= 1'b0;
-      s2_epoch       <= 1'b0;
-      s2_cluster     <= '0;
-      s2_entry_addr  <= '0;
-      s2_lpage       <= '0;
-      s2_bt_length   <= '0;
-      s2_tenant      <= '0;
-      s2_tag         <= '0;
-      s2_bound       <= 1'b0;
-      s2_removed     <= 1'b0;
-      s2_kept        <= 1'b0;
-      s2_kept_err    <= 1'b0;
-      s2_kept_entry  <= '0;
-      s2_replayed    <= 1'b0;
-      r_valid        <= 1'b0;
-      port.rsp_ppn   <= '0;
-      port.rsp_fault <= 1'b0;
-      port.rsp_cause <= FC_NONE;
-      port.rsp_entry <= '0;
-      port.rsp_epoch <= 1'b0;
-      port.rsp_tag   <= '0;
-      second_valid   <= 1'b0;
-      second_ppn     <= '0;
-      second_fault   <= 1'b0;
-      second_cause   <= FC_NONE;
-      second_entry   <= '0;
-      second_epoch   <= 1'b0;
-      second_tag     <= '0;
+      s1_valid        <= 1'b0;
+      s1_cluster      <= '0;
+      s1_entry_addr   <= '0;
+      s1_lpage        <= '0;
+      s1_bt_length    <= '0;
+      s1_tenant       <= '0;
+      s1_tag          <= '0;
+      s1_bound        <= 1'b0;
+      s1_removed      <= 1'b0;
+      s2_valid        <= 1'b0;
+      s2_epoch        <= 1'b0;
+      s2_cluster      <= '0;
+      s2_entry_addr   <= '0;
+      s2_lpage        <= '0;
+      s2_bt_length    <= '0;
+      s2_tenant       <= '0;
+      s2_tag          <= '0;
+      s2_bound        <= 1'b0;
+      s2_removed      <= 1'b0;
+      s2_kept         <= 1'b0;
+      s2_kept_err     <= 1'b0;
+      s2_kept_entry   <= '0;
+      s2_replayed     <= 1'b0;
+      r_valid         <= 1'b0;
+      r_replayed      <= 1'b0;
+      port.rsp_ppn    <= '0;
+      port.rsp_fault  <= 1'b0;
+      port.rsp_cause  <= FC_NONE;
+      port.rsp_entry  <= '0;
+      port.rsp_epoch  <= 1'b0;
+      port.rsp_tag    <= '0;
+      second_valid    <= 1'b0;
+      second_replayed <= 1'b0;
+      second_ppn      <= '0;
+      second_fault    <= 1'b0;
+      second_cause    <= FC_NONE;
+      second_entry    <= '0;
+      second_epoch    <= 1'b0;
+      second_tag      <= '0;
     end else begin
       if (req_take) begin
         s1_valid      <= 1'b1;
@@ -382,6 +382,7 @@ module bsk_xlate_lookup
         r_valid <= second_valid;
         if (second_valid) begin
           second_valid   <= 1'b0;
+          r_replayed     <= second_replayed;
           port.rsp_ppn   <= second_ppn;
           port.rsp_fault <= second_fault;
           port.rsp_cause <= second_cause;
@@ -393,20 +394,22 @@ module bsk_xlate_lookup
 
       if (s2_advance && (!r_valid || rsp_take)) begin
         r_valid        <= 1'b1;
+        r_replayed     <= s2_replayed;
         port.rsp_ppn   <= s2_fields.ppn;
         port.rsp_fault <= s2_fault;
         port.rsp_cause <= s2_drop ? FC_NONE : s2_cause;
-        port.rsp_entry <= s2_bound ? '0 : s2_entry;
+        port.rsp_entry <= (s2_bound || s2_fill_err) ? '0 : s2_entry;
         port.rsp_epoch <= s2_epoch;
         port.rsp_tag   <= s2_tag;
       end else if (s2_advance) begin
-        second_valid <= 1'b1;
-        second_ppn   <= s2_fields.ppn;
-        second_fault <= s2_fault;
-        second_cause <= s2_drop ? FC_NONE : s2_cause;
-        second_entry <= s2_bound ? '0 : s2_entry;
-        second_epoch <= s2_epoch;
-        second_tag   <= s2_tag;
+        second_valid    <= 1'b1;
+        second_replayed <= s2_replayed;
+        second_ppn      <= s2_fields.ppn;
+        second_fault    <= s2_fault;
+        second_cause    <= s2_drop ? FC_NONE : s2_cause;
+        second_entry    <= (s2_bound || s2_fill_err) ? '0 : s2_entry;
+        second_epoch    <= s2_epoch;
+        second_tag      <= s2_tag;
       end
     end
   end
@@ -432,7 +435,7 @@ module bsk_xlate_lookup
   end
 
   assign served         = s2_advance && !s2_drop && !s2_bound && s2_hit;
-  assign hit_slot       = served ? s2_hit_slot : '0;
+  assign hit_slot       = (served && !s2_kept) ? s2_hit_slot : '0;
   assign served_by_fill = served && s2_from_fill;
 
 endmodule

@@ -750,11 +750,12 @@ module tb_bt_xlate_bench
   logic   epoch_seen;
   longint old_holders_gone;
 
-  // A lookup taken up to the flip and not yet answered may have been
-  // replayed by it, and the invalidate then waits for its answer too
+  // A lookup taken up to the flip and not yet taken back may have been
+  // replayed by it, and the invalidate then waits until its answer is taken
+  // and for the hold of 32 cycles after that
   function automatic bit replay_left(longint flip);
     for (int p = 0; p < PORTS; p++) begin
-      foreach (issued[p][i]) if (issued[p][i].taken <= flip + 1 && issued[p][i].first_seen < 0) return 1'b1;
+      foreach (issued[p][i]) if (issued[p][i].taken <= flip + 1) return 1'b1;
     end
     return 1'b0;
   endfunction
