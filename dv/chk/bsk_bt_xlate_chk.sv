@@ -440,7 +440,7 @@ bind bsk_bt_xlate bsk_bt_xlate_chk #(
     .inv_busy      (inv_busy),
     .inv_drained   (u_inv.run_drained),
     .inv_replay_wait(inv_replay_wait),
-    .inv_replay_hold(u_inv.replay_hold),
+    .inv_replay_hold(6'(u_inv.replay_hold)),
     .inv_done      (inv_done),
     .release_valid (release_valid),
     .release_epoch (release_epoch),

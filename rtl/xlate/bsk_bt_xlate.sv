@@ -5,12 +5,13 @@
 module bsk_bt_xlate
   import bsk_pkg::*;
 #(
-    parameter int unsigned CLUSTERS = 1,
-    parameter int unsigned RD_PORTS = 1,
-    // Capacity in lines of 16 entries and fills in flight, smaller only in
-    // proofs
-    parameter int unsigned LINES    = 4,
-    parameter int unsigned FILLS    = 4
+    parameter int unsigned CLUSTERS    = 1,
+    parameter int unsigned RD_PORTS    = 1,
+    // Capacity in lines of 16 entries, fills in flight and the hold after
+    // replayed lookups, smaller only in proofs
+    parameter int unsigned LINES       = 4,
+    parameter int unsigned FILLS       = 4,
+    parameter int unsigned REPLAY_HOLD = 32
 ) (
     input logic      clk,
     input logic      rst_n,
@@ -101,7 +102,8 @@ module bsk_bt_xlate
   logic [  LINE_ADDR_W:0] inv_drop_last;
 
   bsk_xlate_inv #(
-      .LINE_ADDR_W(LINE_ADDR_W)
+      .LINE_ADDR_W(LINE_ADDR_W),
+      .REPLAY_HOLD(REPLAY_HOLD)
   ) u_inv (
       .clk        (clk),
       .rst_n      (rst_n),
