@@ -85,15 +85,15 @@ case "$fault" in
     source=rtl/xlate/bsk_xlate_inv.sv
     proof=invalidate
     tasks="drain drain_induction"
-    old="assign run_drained = run_valid && (epoch_count[!epoch] == '0);"
-    new="assign run_drained = run_valid && (epoch_count[!epoch] == '0) && (epoch_count[epoch] == '0);"
+    old="(epoch_count[!epoch] == '0) && !replay_wait"
+    new="(epoch_count[!epoch] == '0) && (epoch_count[epoch] == '0) && !replay_wait"
     ;;
   stale_fill)
     # A fill made stale by a flip still serves and installs its line
     source=rtl/xlate/bsk_bt_xlate.sv
     proof=invalidate
     tasks="induction bmc"
-    old="assign ret_current = !fill_stale[fill_rd_ptr] && !inv_flip;"
+    old="assign ret_current = !oldest_stale && !inv_flip;"
     new="assign ret_current = !inv_flip;"
     ;;
   append_live)

@@ -7,8 +7,9 @@ module bsk_invalidate_fv
 #(
     parameter int unsigned LINES     = 2,
     parameter int unsigned FILLS     = 2,
+    parameter int unsigned HOLD      = 2,
     parameter bit          DRAIN     = 1'b0,
-    parameter int unsigned DRAIN_MAX = 2,
+    parameter int unsigned DRAIN_MAX = 3,
     parameter bit          INVARIANTS = 1'b0
 ) (
     input logic clk,
@@ -110,10 +111,11 @@ module bsk_invalidate_fv
   };
 
   bsk_bt_xlate #(
-      .CLUSTERS(1),
-      .RD_PORTS(1),
-      .LINES   (LINES),
-      .FILLS   (FILLS)
+      .CLUSTERS   (1),
+      .RD_PORTS   (1),
+      .LINES      (LINES),
+      .FILLS      (FILLS),
+      .REPLAY_HOLD(HOLD)
   ) u_xlate (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -417,7 +419,10 @@ module bsk_invalidate_fv
 
   // The drain of the old epoch waits on memory for its fills, on the clients
   // for the translations they hold or have not taken, and on the fault sink.
-  // Cycles of a running drain with none of these open are counted.
+  // While a lookup that the flip replayed or its answer is still in the
+  // translator, it also waits on memory for any fill and on the clients for
+  // any response, and the hold that follows counts as a wait. Cycles of a
+  // running drain with none of these open are counted.
   logic                       drain_running;
   logic                       drain_waits;
   logic [$clog2(DRAIN_MAX):0] drain_idle;
@@ -433,6 +438,33 @@ module bsk_invalidate_fv
       drain_waits = drain_waits || (rsp_valid[p] && !rsp_ready[p] && (rsp_epoch[p] != epoch));
       for (int s = 0; s < SLOTS; s++) begin
         drain_waits = drain_waits || (held[p][s] && (held_epoch[p][s] != epoch));
+      end
+    end
+    if (u_xlate.inv_replay_wait) begin
+      drain_waits = drain_waits || fill_rd.req_valid || (fill_count != '0);
+      for (int p = 0; p < PORTS; p++) begin
+        drain_waits = drain_waits || rsp_valid[p];
+      end
+    end else if (u_xlate.u_inv.replay_hold != '0) begin
+      drain_waits = 1'b1;
+    end
+  end
+
+  // The hold counts down from its length without stopping, so it adds a
+  // fixed delay to the bound. The harness shortens it to HOLD cycles.
+  logic [5:0] hold_q;
+  logic       hold_known;
+
+  always_ff @(posedge clk) begin
+    hold_q     <= 6'(u_xlate.u_inv.replay_hold);
+    hold_known <= rst_n && !u_xlate.inv_replay_wait;
+  end
+
+  always @(posedge clk) begin
+    if (DRAIN && rst_n) begin
+      assert (6'(u_xlate.u_inv.replay_hold) <= 6'(HOLD));
+      if (hold_known && (hold_q != '0)) begin
+        assert (6'(u_xlate.u_inv.replay_hold) == hold_q - 6'd1);
       end
     end
   end
@@ -461,6 +493,7 @@ module bsk_invalidate_fv
       assert (!drain_running || (drain_idle < DRAIN_MAX));
       cover (drain_running && (drain_idle == DRAIN_MAX - 1));
       cover (u_xlate.u_inv.run_drained && drain_waited);
+      cover (u_xlate.u_inv.run_drained && $past(u_xlate.u_inv.replay_hold == 1));
     end
   end
 
@@ -475,6 +508,9 @@ module bsk_invalidate_fv
   logic [PORTS-1:0] second_epoch;
   logic [PORTS-1:0] release_pending;
   logic [PORTS-1:0] release_pending_epoch;
+  logic [PORTS-1:0] stage_replayed;
+  logic [PORTS-1:0] stage_kept;
+  logic [PORTS-1:0] stage_kept_fault;
 
   assign stage_valid[0]  = u_xlate.g_port[0].g_sched.u_lookup.s2_valid;
   assign stage_epoch[0]  = u_xlate.g_port[0].g_sched.u_lookup.s2_epoch;
@@ -484,6 +520,12 @@ module bsk_invalidate_fv
   assign stage_epoch[1]  = u_xlate.g_port[1].g_append.u_lookup.s2_epoch;
   assign second_valid[1] = u_xlate.g_port[1].g_append.u_lookup.second_valid;
   assign second_epoch[1] = u_xlate.g_port[1].g_append.u_lookup.second_epoch;
+  assign stage_replayed[0] = u_xlate.g_port[0].g_sched.u_lookup.s2_replayed;
+  assign stage_kept[0]     = u_xlate.g_port[0].g_sched.u_lookup.s2_kept;
+  assign stage_replayed[1] = u_xlate.g_port[1].g_append.u_lookup.s2_replayed;
+  assign stage_kept[1]     = u_xlate.g_port[1].g_append.u_lookup.s2_kept;
+  assign stage_kept_fault[0] = u_xlate.g_port[0].g_sched.u_lookup.s2_cause != FC_NONE;
+  assign stage_kept_fault[1] = u_xlate.g_port[1].g_append.u_lookup.s2_cause != FC_NONE;
   assign release_pending       = u_xlate.release_valid_q;
   assign release_pending_epoch = u_xlate.release_epoch_q;
 
@@ -543,6 +585,35 @@ module bsk_invalidate_fv
       for (int p = 0; p < PORTS; p++) begin
         assert (!second_valid[p] || rsp_valid[p]);
         assert (!(second_valid[p] && (second_epoch[p] != epoch) && (rsp_epoch[p] == epoch)));
+      end
+
+      // A replayed or kept lookup sits in the cache stage, a replayed one
+      // only while the invalidate that replayed it runs, and a kept one
+      // holds a fault. The responses ahead of a replayed lookup were formed
+      // before the flip.
+      for (int p = 0; p < PORTS; p++) begin
+        assert (!stage_replayed[p] || stage_valid[p]);
+        assert (!stage_replayed[p] || u_xlate.u_inv.run_valid);
+        assert (!(stage_replayed[p] || u_xlate.inv_replay_wait || (u_xlate.u_inv.replay_hold != '0))
+                || u_xlate.u_inv.run_valid);
+        assert (!stage_kept[p] || stage_valid[p]);
+        assert (!stage_kept[p] || stage_kept_fault[p]);
+        assert (!(stage_replayed[p] && rsp_valid[p] && (rsp_epoch[p] == epoch)));
+        assert (!(stage_replayed[p] && second_valid[p] && (second_epoch[p] == epoch)));
+      end
+
+      // A lookup of the old epoch sits in the cache stage only in the cycle
+      // after a flip, where the drain has counted nothing yet. A replayed
+      // lookup leaves at most two cycles after the drain's last wait.
+      if (DRAIN) begin
+        for (int p = 0; p < PORTS; p++) begin
+          if (stage_valid[p] && (stage_epoch[p] != epoch)) begin
+            assert (drain_idle == '0);
+          end
+          if (stage_replayed[p]) begin
+            assert (drain_idle <= 2);
+          end
+        end
       end
     end
   end
