@@ -551,16 +551,25 @@ running one completes. The start drops every cached quarter whose line holds
 an entry of the range, marks every fill in flight stale and flips the epoch. A fill
 sent or returning in that cycle counts as old, and the drop wins over its
 install. The running invalidate completes in the first cycle after the flip in
-which the old epoch's count is zero, and ``inv_done`` is a registered pulse
-one cycle later. The command processor counts accepted commands, so it passes
-at most two, and reports the second as pending.
+which the old epoch's count is zero, no lookup that the flip replayed or its
+answer is still in the translator, and a hold of 32 cycles after the last
+such answer was taken has run out. ``inv_done`` is a registered pulse one
+cycle later. Without the wait for the replayed lookups, starts written faster
+than a fill returns made each replayed fill stale in turn, and a job's
+lookups were never answered. Without the hold, the pending invalidate flipped
+the epoch just after the answer, and the scheduler, which gives back a
+translation that is of the old epoch when its run reaches AR issue, retried
+the run before it read anything. The command processor counts accepted
+commands, so it passes at most two, and reports the second as pending.
 
 A stale fill installs nothing and answers no lookup, but it stays counted in
 its epoch until it returns. A lookup waiting in the second stage when the
 epoch flips moves its count to the current epoch and reads the cache again in
-the next cycle. Its line was dropped or is cached with the new content, so it
-either hits a line installed after the flip or issues its own fill, because
-only fills that are not stale can be joined. A fill read error faults only the
+the next cycle. It is marked replayed from then until its client takes its
+answer, and ``replayed`` of each pipeline holds the invalidate's completion.
+Its line was dropped or is cached with the new content, so it either hits a
+line installed after the flip or issues its own fill, because only fills
+that are not stale can be joined. A fill read error faults only the
 lookups waiting in the second stage at its return, and not one that hits the
 cache in that cycle.
 
@@ -568,6 +577,14 @@ A ``stop`` of a cluster marks the lookups of that cluster in both stages as
 removed, also when both response registers are busy. A removed lookup is answered
 at once with the fault bit set and cause NONE, issues no fill and reports
 nothing, so a later fill error cannot reach the next job of the cluster.
+A fill that returns a fault for the second stage while both response
+registers are busy would otherwise be lost, because an invalid entry is never
+cached and the lookup would read the table again. The stage keeps that fault
+and its entry instead, and a later stop does not remove the lookup. It leaves
+with its cause and reports it once, although the stop has quieted the
+cluster. A stop leaves a reported record and job error in place, and the
+cluster's ``idle`` stays low until both have been sent, so the next job on
+the cluster cannot start under them.
 
 The append unit has a lookup pipeline of its own after the scheduler's ports.
 It shares the fill table and the epoch counts, installs only in its own
@@ -721,9 +738,10 @@ translator, and takes each lookup, fill, invalidate, packet and read as an
 atomic step. A message that its receiver does not expect stops the run with
 an error. It checks that no client or cache entry holds a translation whose
 invalidate has completed, that the epoch counts equal their holders, that no
-read is issued to a sector with an accepted, unfinished append, that a fenced
-read returns every packet its fence covers, and that every run, packet and
-invalidate can finish without deadlock. The pipeline model follows the
+lookup is replayed by a second invalidate, that no read is issued to a sector
+with an accepted, unfinished append, that a fenced read returns every packet
+its fence covers, and that every run, packet and invalidate can finish
+without deadlock. The pipeline model follows the
 translator's lookup pipeline one clock edge per rule, with the cache entry,
 fill table, waiting lookups and both epoch counters as registers. It checks
 the same translation properties and that waiting lookups wait only on fills
@@ -747,9 +765,14 @@ The results of a run of ``make model`` are given in the following table.
 =================== =============== =========================================
 Model               States          Result
 =================== =============== =========================================
-Message model       3,876,628       No error, within the five-minute limit
-Pipeline model      21,350          No error, within the five-minute limit
+Message model       4,411,180       No error, in 818 s, past the limit
+Pipeline model      27,032          No error, within the five-minute limit
 =================== =============== =========================================
+
+The message model ran on a machine at a load average of 50 to 95 on eight
+cores, where ``make model`` stopped it at its five-minute limit during the
+liveness check. The result above is from the same binary run without the
+limit.
 
 Quiesce, Abort and Fence
 ========================

@@ -915,6 +915,15 @@ both start bits set starts one invalidate of every entry. Every invalidate
 completes once and sets IRQ_CAUSE.invalidate_done, and the guarantees are
 given in section "Invalidate and Lookups".
 
+A start makes the fills in flight stale and replays the lookups that wait on
+them (section "Invalidate and Lookups", rule 5). An invalidate completes only
+after the answer to every lookup that its start replayed has been taken by
+its client, and 32 cycles after the last of them, so the next invalidate can
+neither make the new fill of such a lookup stale nor flip the epoch before
+its read can be issued. A job therefore keeps making progress while
+the host invalidates back to back. The fill of a replayed lookup counts as
+an affected read for the completion bound.
+
 The block drops whole 64-byte lines of 16 entries, so it drops every cached
 translation of a line that holds an entry of the range. A range invalidate
 with INV_COUNT 0 covers no entry. It still flips the epoch and completes by
@@ -1177,8 +1186,12 @@ An invalidate obeys the following rules.
    as old.
 10. The drain check never runs in the flip cycle. From the cycle after, the
     invalidate waits until every lookup, fill, read and append write counted
-    in the old epoch has returned or been dropped, and it then completes.
-11. Aborts, quiesces and fences remove their job's waiting lookups.
+    in the old epoch has returned or been dropped and the answers to the
+    lookups it replayed have been taken (section "Invalidate"), and it then
+    completes.
+11. Aborts, quiesces and fences remove their job's waiting lookups. A lookup
+    whose fill returned a fault before the stop is not removed. It is
+    answered with that fault, which produces its fault record.
 
 The outcome for the host is as follows:
 
