@@ -298,8 +298,9 @@ more, so its cases have left this list.
   the abort is accepted has no fault record.
 - ``top-top_stop_query_error_abort_large``: the same on both read ports of the
   large build.
-- ``top-top_stop_entry_invalid_abort``: an ENTRY_INVALID fill 0 to 3 cycles
-  before the abort is accepted has no fault record.
+- ``top-top_stop_entry_invalid_abort``: an ENTRY_INVALID fill whose beat
+  returns 0 to 3 cycles before the abort is accepted reaches the translator
+  after the stop, so it has no fault record.
 - ``top-top_stop_entry_invalid_abort_large``: the same on both read ports of
   the large build.
 - ``top-top_stop_key_error_pair``: of two key read errors the one that
@@ -308,8 +309,6 @@ more, so its cases have left this list.
   large build.
 - ``top-top_append_guard`` and ``top-top_append_guard_large``: a key burst
   over an appended sector raises ARVALID in the cycle its header is accepted.
-- ``top-top_inv_storm``: the job reads nothing while INV_CMD = 2 is written
-  every 150 cycles.
 - ``top-top_quiesce_rounds``: ``a_lookahead_grade`` fails after quiesce and
   abort rounds in 12 of 16 seeds.
 

@@ -65,8 +65,10 @@ module bsk_xlate_lookup
     output logic         [   ADDR_W-1:0] report_addr,
     output logic         [  LPAGE_W-1:0] report_lpage,
     output logic         [         31:0] report_entry,
+    output logic                         report_kept,
 
     output logic [CLUSTERS-1:0] busy,
+    output logic                replayed,
     output logic [   SLOTS-1:0] hit_slot,
     output logic                served,
     output logic                served_by_fill
@@ -132,17 +134,25 @@ module bsk_xlate_lookup
   logic         [  port.TAG_W-1:0] s2_tag;
   logic                            s2_bound;
   logic                            s2_removed;
+  logic                            s2_kept;
+  logic                            s2_kept_err;
+  logic         [            31:0] s2_kept_entry;
+  logic                            s2_replayed;
 
   logic         [ LINE_ADDR_W-1:0] s2_line;
   logic         [     ENTRY_W-1:0] s2_index;
   logic         [   QUARTER_W-1:0] s2_quarter;
   logic         [SLOT_ENTRY_W-1:0] s2_slot_entry;
   logic         [       SLOTS-1:0] s2_hit_slot;
+  logic                            s2_cache_hit;
+  logic                            s2_ret_match;
   logic                            s2_hit;
   logic                            s2_from_fill;
   logic         [            31:0] s2_entry;
   logic                            s2_fill_err;
   logic                            s2_gone;
+  logic                            s2_drop;
+  logic                            s2_keep;
   logic                            s2_resolve;
   logic                            s2_advance;
   logic                            s1_advance;
@@ -151,11 +161,13 @@ module bsk_xlate_lookup
   bt_entry_t                       s2_fields;
 
   logic                            r_valid;
+  logic                            r_replayed;
   logic                            rsp_free;
   logic                            rsp_take;
 
   // Second response register, so that rsp_ready never reaches the stages
   logic                            second_valid;
+  logic                            second_replayed;
   logic         [       PPN_W-1:0] second_ppn;
   logic                            second_fault;
   fault_cause_e                    second_cause;
@@ -172,38 +184,38 @@ module bsk_xlate_lookup
   assign s2_quarter = s2_index[ENTRY_W-1-:QUARTER_W];
   assign s2_slot_entry = s2_index[SLOT_ENTRY_W-1:0];
   assign s2_gone = s2_removed || stopped(s2_cluster, job_stop);
+  assign s2_drop = s2_gone && !s2_kept;
 
   // Cached valid entry in any share, or the fill returning in this cycle. A
-  // quarter can sit in two shares, so the lowest slot wins.
+  // quarter can sit in two shares, so the lowest slot wins. A fault kept from
+  // an earlier return answers before both.
   always_comb begin
-    s2_hit       = 1'b0;
-    s2_from_fill = 1'b0;
+    s2_cache_hit = 1'b0;
     s2_entry     = '0;
-    s2_fill_err  = 1'b0;
     s2_hit_slot  = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
       if (slot_valid[s] && (slot_line[s] == s2_line) && (slot_quarter[s] == s2_quarter)
           && slot_entry_ok[s][s2_slot_entry]) begin
-        s2_hit         = 1'b1;
+        s2_cache_hit   = 1'b1;
         s2_entry       = slot_data[s][s2_slot_entry];
         s2_hit_slot    = '0;
         s2_hit_slot[s] = 1'b1;
       end
     end
-    // A lookup that hits the cache waits on no fill, so a failed fill
-    // returning in the same cycle does not fault it
-    if (!s2_hit) begin
-      if (ret_valid && ret_current && (ret_line == s2_line) && (s2_epoch == epoch)) begin
-        if (ret_err) begin
-          s2_fill_err = 1'b1;
-        end else begin
-          s2_hit       = 1'b1;
-          s2_from_fill = 1'b1;
-          s2_entry     = ret_data[s2_index];
-        end
-      end
+    if (s2_kept) begin
+      s2_entry = s2_kept_entry;
+    end else if (!s2_cache_hit) begin
+      s2_entry = ret_data[s2_index];
     end
   end
+
+  // A lookup that hits the cache waits on no fill, so a failed fill
+  // returning in the same cycle does not fault it
+  assign s2_ret_match = !s2_cache_hit && ret_valid && ret_current && (ret_line == s2_line)
+                     && (s2_epoch == epoch);
+  assign s2_hit = s2_kept ? !s2_kept_err : (s2_cache_hit || (s2_ret_match && !ret_err));
+  assign s2_from_fill = s2_kept ? !s2_kept_err : (s2_ret_match && !ret_err);
+  assign s2_fill_err = s2_kept ? s2_kept_err : (s2_ret_match && ret_err);
 
   assign s2_fields = bt_entry_t'(s2_entry);
 
@@ -220,14 +232,19 @@ module bsk_xlate_lookup
     end else if ((PPN_W + 1)'(s2_fields.ppn) >= settings.pool_limit) begin
       s2_cause = FC_POOL_BOUND;
     end
-    s2_fault = s2_gone || (s2_cause != FC_NONE);
+    s2_fault = s2_drop || (s2_cause != FC_NONE);
   end
 
   // A lookup answers only in the epoch it is counted in
   assign s2_resolve = s2_valid && (s2_epoch == epoch)
-                   && (s2_gone || s2_bound || s2_hit || s2_fill_err);
+                   && (s2_gone || s2_bound || s2_kept || s2_cache_hit || s2_ret_match);
   assign s2_advance = s2_resolve && rsp_free;
   assign s1_advance = s1_valid && (!s2_valid || s2_advance);
+
+  // A fault that a fill returned while both response registers were busy is
+  // kept, so that a stop arriving before the answer leaves cannot remove it
+  assign s2_keep = s2_valid && !s2_advance && !s2_kept && !s2_gone && !s2_bound
+                && (s2_epoch == epoch) && (s2_from_fill || s2_fill_err) && (s2_cause != FC_NONE);
 
   assign port.req_ready = rst_n && (!s1_valid || s1_advance);
 
@@ -235,6 +252,12 @@ module bsk_xlate_lookup
   // epoch moves its count to the current one and reads again.
   assign count_enter = s1_advance;
   assign count_move = s2_valid && (s2_epoch != epoch);
+
+  // A lookup replayed by the running invalidate holds its completion until
+  // its client has taken the answer, so that the next invalidate cannot
+  // make its fill stale
+  assign replayed = s2_replayed || count_move || (r_valid && r_replayed)
+                 || (second_valid && second_replayed);
 
   // ==========================================================================
   // Fill for a miss, and the line entered by a served job lookup
@@ -266,39 +289,45 @@ module bsk_xlate_lookup
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid       <= 1'b0;
-      s1_cluster     <= '0;
-      s1_entry_addr  <= '0;
-      s1_lpage       <= '0;
-      s1_bt_length   <= '0;
-      s1_tenant      <= '0;
-      s1_tag         <= '0;
-      s1_bound       <= 1'b0;
-      s1_removed     <= 1'b0;
-      s2_valid       <= 1'b0;
-      s2_epoch       <= 1'b0;
-      s2_cluster     <= '0;
-      s2_entry_addr  <= '0;
-      s2_lpage       <= '0;
-      s2_bt_length   <= '0;
-      s2_tenant      <= '0;
-      s2_tag         <= '0;
-      s2_bound       <= 1'b0;
-      s2_removed     <= 1'b0;
-      r_valid        <= 1'b0;
-      port.rsp_ppn   <= '0;
-      port.rsp_fault <= 1'b0;
-      port.rsp_cause <= FC_NONE;
-      port.rsp_entry <= '0;
-      port.rsp_epoch <= 1'b0;
-      port.rsp_tag   <= '0;
-      second_valid   <= 1'b0;
-      second_ppn     <= '0;
-      second_fault   <= 1'b0;
-      second_cause   <= FC_NONE;
-      second_entry   <= '0;
-      second_epoch   <= 1'b0;
-      second_tag     <= '0;
+      s1_valid        <= 1'b0;
+      s1_cluster      <= '0;
+      s1_entry_addr   <= '0;
+      s1_lpage        <= '0;
+      s1_bt_length    <= '0;
+      s1_tenant       <= '0;
+      s1_tag          <= '0;
+      s1_bound        <= 1'b0;
+      s1_removed      <= 1'b0;
+      s2_valid        <= 1'b0;
+      s2_epoch        <= 1'b0;
+      s2_cluster      <= '0;
+      s2_entry_addr   <= '0;
+      s2_lpage        <= '0;
+      s2_bt_length    <= '0;
+      s2_tenant       <= '0;
+      s2_tag          <= '0;
+      s2_bound        <= 1'b0;
+      s2_removed      <= 1'b0;
+      s2_kept         <= 1'b0;
+      s2_kept_err     <= 1'b0;
+      s2_kept_entry   <= '0;
+      s2_replayed     <= 1'b0;
+      r_valid         <= 1'b0;
+      r_replayed      <= 1'b0;
+      port.rsp_ppn    <= '0;
+      port.rsp_fault  <= 1'b0;
+      port.rsp_cause  <= FC_NONE;
+      port.rsp_entry  <= '0;
+      port.rsp_epoch  <= 1'b0;
+      port.rsp_tag    <= '0;
+      second_valid    <= 1'b0;
+      second_replayed <= 1'b0;
+      second_ppn      <= '0;
+      second_fault    <= 1'b0;
+      second_cause    <= FC_NONE;
+      second_entry    <= '0;
+      second_epoch    <= 1'b0;
+      second_tag      <= '0;
     end else begin
       if (req_take) begin
         s1_valid      <= 1'b1;
@@ -317,13 +346,21 @@ module bsk_xlate_lookup
       end
 
       if (count_move) begin
-        s2_epoch <= epoch;
+        s2_epoch    <= epoch;
+        s2_replayed <= 1'b1;
       end
       if (stopped(s2_cluster, job_stop)) begin
         s2_removed <= 1'b1;
       end
+      if (s2_keep) begin
+        s2_kept       <= 1'b1;
+        s2_kept_err   <= s2_fill_err;
+        s2_kept_entry <= s2_entry;
+      end
       if (s2_advance) begin
-        s2_valid <= 1'b0;
+        s2_valid    <= 1'b0;
+        s2_kept     <= 1'b0;
+        s2_replayed <= 1'b0;
       end
       if (s1_advance) begin
         s2_valid      <= 1'b1;
@@ -336,6 +373,8 @@ module bsk_xlate_lookup
         s2_tag        <= s1_tag;
         s2_bound      <= s1_bound;
         s2_removed    <= s1_removed || stopped(s1_cluster, job_stop);
+        s2_kept       <= 1'b0;
+        s2_replayed   <= 1'b0;
       end
 
       // Responses in order: the second register refills the first
@@ -343,6 +382,7 @@ module bsk_xlate_lookup
         r_valid <= second_valid;
         if (second_valid) begin
           second_valid   <= 1'b0;
+          r_replayed     <= second_replayed;
           port.rsp_ppn   <= second_ppn;
           port.rsp_fault <= second_fault;
           port.rsp_cause <= second_cause;
@@ -354,20 +394,22 @@ module bsk_xlate_lookup
 
       if (s2_advance && (!r_valid || rsp_take)) begin
         r_valid        <= 1'b1;
+        r_replayed     <= s2_replayed;
         port.rsp_ppn   <= s2_fields.ppn;
         port.rsp_fault <= s2_fault;
-        port.rsp_cause <= s2_gone ? FC_NONE : s2_cause;
-        port.rsp_entry <= s2_bound ? '0 : s2_entry;
+        port.rsp_cause <= s2_drop ? FC_NONE : s2_cause;
+        port.rsp_entry <= (s2_bound || s2_fill_err) ? '0 : s2_entry;
         port.rsp_epoch <= s2_epoch;
         port.rsp_tag   <= s2_tag;
       end else if (s2_advance) begin
-        second_valid <= 1'b1;
-        second_ppn   <= s2_fields.ppn;
-        second_fault <= s2_fault;
-        second_cause <= s2_gone ? FC_NONE : s2_cause;
-        second_entry <= s2_bound ? '0 : s2_entry;
-        second_epoch <= s2_epoch;
-        second_tag   <= s2_tag;
+        second_valid    <= 1'b1;
+        second_replayed <= s2_replayed;
+        second_ppn      <= s2_fields.ppn;
+        second_fault    <= s2_fault;
+        second_cause    <= s2_drop ? FC_NONE : s2_cause;
+        second_entry    <= (s2_bound || s2_fill_err) ? '0 : s2_entry;
+        second_epoch    <= s2_epoch;
+        second_tag      <= s2_tag;
       end
     end
   end
@@ -378,12 +420,13 @@ module bsk_xlate_lookup
   // Reports, occupancy and lookup events
   // ==========================================================================
 
-  assign report_valid   = (JOB_PORT != 0) && s2_advance && !s2_gone && (s2_cause != FC_NONE);
+  assign report_valid   = (JOB_PORT != 0) && s2_advance && !s2_drop && (s2_cause != FC_NONE);
   assign report_cluster = s2_cluster;
   assign report_cause   = s2_cause;
   assign report_addr    = s2_entry_addr;
   assign report_lpage   = s2_lpage;
   assign report_entry   = (s2_bound || s2_fill_err) ? '0 : s2_entry;
+  assign report_kept    = s2_kept;
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_busy
     assign busy[c] = (JOB_PORT != 0)
@@ -391,8 +434,8 @@ module bsk_xlate_lookup
                    || (s2_valid && (s2_cluster == CLUSTER_W'(c))));
   end
 
-  assign served         = s2_advance && !s2_gone && !s2_bound && s2_hit;
-  assign hit_slot       = served ? s2_hit_slot : '0;
+  assign served         = s2_advance && !s2_drop && !s2_bound && s2_hit;
+  assign hit_slot       = (served && !s2_kept) ? s2_hit_slot : '0;
   assign served_by_fill = served && s2_from_fill;
 
 endmodule
