@@ -1,6 +1,7 @@
 // ============================================================================
 // chk.f : bound checkers of every unit
 // ============================================================================
+dv/chk/bsk_append_order_chk.sv
 dv/chk/bsk_bt_xlate_chk.sv
 dv/chk/bsk_xlate_lookup_chk.sv
 dv/chk/bsk_cmd_proc_chk.sv
