@@ -15,7 +15,9 @@ module bsk_kv_append_chk
     input logic                      s_axis_tvalid,
     input logic                      s_axis_tready,
     input logic                      s_axis_tlast,
-    input logic                      header_offered,
+    input logic                      hold,
+    input logic                      read_waiting,
+    input logic                      last_due,
     input logic                      header_take,
     input logic                      alloc,
     input append_hdr_t               alloc_header,
@@ -109,15 +111,18 @@ module bsk_kv_append_chk
   alloc_is_header :
   assert property (alloc |-> header_take);
 
-  // Runs are held in every cycle a header is taken
+  // Runs are held in the cycle a header is taken and in the cycle before,
+  // when no translated read waited in an AR skid entry. A run compared in
+  // the cycle before raises ARVALID in the header's cycle at the earliest.
   header_held :
-  assert property (header_take |-> header_offered);
+  assert property (header_take |-> hold && $past(hold) && !$past(read_waiting));
 
   // An idle stream holds no run, so the hold follows only an offered header,
-  // the last beat of a packet or reset. The sampled reset in the antecedent
-  // skips the edge that ends reset, where the hold still has its reset value.
+  // the last beat of a packet, a last beat that is due, or reset. The sampled
+  // reset in the antecedent skips the edge that ends reset, where the hold
+  // still has its reset value.
   idle_not_held :
-  assert property (rst_n && !s_axis_tvalid |=> !header_offered);
+  assert property (rst_n && !s_axis_tvalid |=> !hold || last_due);
 
   // Packet buffer data is taken only for the read of the cycle before
   logic read_before;
@@ -282,7 +287,9 @@ bind bsk_kv_append bsk_kv_append_chk #(
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .s_axis_tlast (s_axis_tlast),
-    .header_offered(header_offered),
+    .hold         (run_hold),
+    .read_waiting (|read_waiting),
+    .last_due     (u_intake.active && (u_intake.beat == u_intake.last_beat)),
     .header_take  (header_take),
     .alloc        (alloc),
     .alloc_header (alloc_header),

@@ -24,7 +24,8 @@ module bsk_kv_append_fv
     input logic              rsp_fault_in,
     input logic [ PPN_W-1:0] rsp_ppn_in,
     input logic              rsp_epoch_in,
-    input logic              fault_ready_in
+    input logic              fault_ready_in,
+    input logic              read_waiting_in
 );
 
   // ==========================================================================
@@ -94,6 +95,7 @@ module bsk_kv_append_fv
       .m_axi_bresp  (bresp_in),
       .xlate        (xlate),
       .table_out    (table_out),
+      .read_waiting (read_waiting_in),
       .fault        (fault),
       .append_count (append_count)
   );
@@ -196,6 +198,21 @@ module bsk_kv_append_fv
     end
   end
 
+  // Run hold and AR skid entry of the cycle before, with reset taken as a
+  // held cycle
+  logic hold_before;
+  logic waiting_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_before    <= 1'b1;
+      waiting_before <= 1'b0;
+    end else begin
+      hold_before    <= table_out.offered;
+      waiting_before <= read_waiting_in;
+    end
+  end
+
   logic last_answered;
 
   always_ff @(posedge clk) begin
@@ -219,6 +236,12 @@ module bsk_kv_append_fv
           end
         end
         assert (found);
+      end
+
+      // A header is taken only with runs held in its cycle and the one
+      // before, and no translated read waiting for the AR channel before it
+      if (tvalid_in && tready && !in_packet) begin
+        assert (table_out.offered && hold_before && !waiting_before);
       end
 
       // No append write is unanswered without a translated entry
@@ -520,6 +543,7 @@ module bsk_kv_append_fv
 
       // Intake
       assert (in_packet == (u_dut.u_intake.active || u_dut.u_intake.discard));
+      assert (u_dut.u_intake.armed == (hold_before && !waiting_before));
       assert (!(u_dut.u_intake.active && u_dut.u_intake.discard));
       if (u_dut.u_intake.active || u_dut.loaded_set) begin
         assert (u_dut.u_intake.current_slot == ENTRY_W'(tail - ENTRY_W'(1)));

@@ -21,8 +21,11 @@ module bsk_append_intake
     input logic               slot_free,
     input logic [ENTRY_W-1:0] slot,
 
-    // Header accepted, and registered when well formed
-    output logic        header_offered,
+    // Translated read waiting in an AR skid entry
+    input logic read_waiting,
+
+    // Run hold, header accepted, and registered when well formed
+    output logic        hold,
     output logic        header_take,
     output logic        alloc,
     output append_hdr_t alloc_header,
@@ -62,6 +65,9 @@ module bsk_append_intake
   logic                      raise_fault;
   logic        [       31:0] raise_tag;
   logic        [       31:0] raise_lpage;
+  logic                      header_wait;
+  logic                      last_next;
+  logic                      armed;
 
   // ==========================================================================
   // Header checks
@@ -80,19 +86,28 @@ module bsk_append_intake
 
   // A beat that can end in a fault waits for room in the fault register, so
   // every beat is taken only when room exists.
-  assign s_axis_tready = rst_n && !fault_valid && (active || discard || (slot_free && header_offered));
+  assign s_axis_tready = rst_n && !fault_valid && (active || discard || (slot_free && hold && armed));
   assign take = s_axis_tvalid && s_axis_tready;
 
-  // Runs are held from the cycle a header can be taken, so that a run compared
-  // in that cycle already sees the packet without a path from the stream to
-  // the read address. A header is therefore taken a cycle after it is first
-  // offered, except straight after reset or the last beat of a packet.
+  // ==========================================================================
+  // Run hold
+  // ==========================================================================
+
+  // A run compared in one cycle raises ARVALID in the next at the earliest,
+  // so runs are held from the cycle before a header can be taken. A header
+  // waits for a cycle after one with the hold set and no translated read left
+  // in an AR skid entry. The hold is also set while the last beat of a packet
+  // is due, so that a header straight after it is taken at once.
+  assign header_wait = s_axis_tvalid && !take && !active && !discard && slot_free && !fault_valid;
+  assign last_next = active && !packet_end && ((beat + BEAT_W'(beat_write)) == last_beat);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      header_offered <= 1'b1;
+      hold  <= 1'b1;
+      armed <= 1'b1;
     end else begin
-      header_offered <= (s_axis_tvalid && !take && !active && !discard && slot_free && !fault_valid)
-                     || (take && s_axis_tlast);
+      hold  <= header_wait || (take && s_axis_tlast) || last_next;
+      armed <= hold && !read_waiting;
     end
   end
 

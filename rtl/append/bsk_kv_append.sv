@@ -5,8 +5,9 @@
 module bsk_kv_append
   import bsk_pkg::*;
 #(
-    parameter int unsigned               ENTRIES  = 8,
-    parameter logic        [WR_ID_W-1:0] WRITE_ID = WR_ID_W'(WR_IDS - 1)
+    parameter int unsigned               ENTRIES    = 8,
+    parameter logic        [WR_ID_W-1:0] WRITE_ID   = WR_ID_W'(WR_IDS - 1),
+    parameter int unsigned               READ_PORTS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,6 +43,7 @@ module bsk_kv_append
 
            bsk_xlate_if.sched                xlate,
            bsk_append_table_if.append        table_out,
+    input  logic                      [READ_PORTS-1:0] read_waiting,
            bsk_fault_if.src                  fault,
     output logic                      [31:0] append_count
 );
@@ -99,7 +101,7 @@ module bsk_kv_append
   // Intake and packet buffer
   // ==========================================================================
 
-  logic                                    header_offered;
+  logic                                    run_hold;
   logic                                    header_take;
   logic                                    alloc;
   // Reserved header bytes are not read
@@ -131,7 +133,8 @@ module bsk_kv_append
       .s_axis_tlast (s_axis_tlast),
       .slot_free    (!busy[tail]),
       .slot         (tail),
-      .header_offered(header_offered),
+      .read_waiting (|read_waiting),
+      .hold         (run_hold),
       .header_take   (header_take),
       .alloc        (alloc),
       .alloc_header (alloc_header),
@@ -535,7 +538,7 @@ module bsk_kv_append
     end
   end
 
-  assign table_out.offered    = header_offered;
+  assign table_out.offered    = run_hold;
   assign table_out.valid      = live;
   assign table_out.translated = translated;
   assign table_out.kv_base    = slot_kv_base;

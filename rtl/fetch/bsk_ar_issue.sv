@@ -89,6 +89,9 @@ module bsk_ar_issue
     output logic ids_full,
     output logic rob_wait,
 
+    // Translated burst waiting in the skid entry
+    output logic skid_xlated,
+
     output logic [READ_IDS-1:0] ids_busy
 );
 
@@ -398,22 +401,28 @@ module bsk_ar_issue
   assign ar_free = !skid_valid;
   assign ar_load = !ar_pending || m_axi_arready;
 
+  // A translated burst in the skid entry was compared with the append table
+  // when it was taken, but raises ARVALID only after the channel register is
+  // accepted. The append intake takes no header while it waits.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_pending <= 1'b0;
-      skid_valid <= 1'b0;
-      ar_out     <= '0;
+      ar_pending  <= 1'b0;
+      skid_valid  <= 1'b0;
+      skid_xlated <= 1'b0;
+      ar_out      <= '0;
     end else begin
       if (ar_load) begin
-        ar_pending <= skid_valid || take;
-        skid_valid <= 1'b0;
+        ar_pending  <= skid_valid || take;
+        skid_valid  <= 1'b0;
+        skid_xlated <= 1'b0;
         if (skid_valid) begin
           ar_out <= ar_skid;
         end else if (take) begin
           ar_out <= ar_next;
         end
       end else if (take) begin
-        skid_valid <= 1'b1;
+        skid_valid  <= 1'b1;
+        skid_xlated <= take_xlated;
       end
     end
   end

@@ -63,6 +63,7 @@ module bsk_fetch_sched
     // Shared units
     bsk_xlate_if.sched        xlate       [RD_PORTS],
     bsk_append_table_if.sched append_table,
+    output logic [RD_PORTS-1:0] ar_skid_xlated,
     bsk_job_err_if.src        job_err,
     bsk_fault_if.src          fault,
 
@@ -382,6 +383,7 @@ module bsk_fetch_sched
         .kept_clear        (kept_clear),
         .xlate             (xlate[p]),
         .append_table      (append_table),
+        .ar_skid_xlated    (ar_skid_xlated[p]),
         .m_axi_arvalid     (m_axi_arvalid[p]),
         .m_axi_arready     (m_axi_arready[p]),
         .m_axi_arid        (m_axi_arid[p]),

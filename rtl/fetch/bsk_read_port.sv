@@ -44,6 +44,7 @@ module bsk_read_port
 
     bsk_xlate_if.sched        xlate,
     bsk_append_table_if.sched append_table,
+    output logic              ar_skid_xlated,
 
     // AXI4 read master
     output logic               m_axi_arvalid,
@@ -370,6 +371,7 @@ module bsk_read_port
       .rob_free          (rob_free),
       .ids_full          (ids_full),
       .rob_wait          (rob_wait),
+      .skid_xlated       (ar_skid_xlated),
       .ids_busy          (ids_busy)
   );
 

@@ -121,6 +121,7 @@ module bsk_attn_top
   bsk_rd_if           desc_rd ();
   bsk_rd_if           fill_rd ();
   bsk_append_table_if #(.ENTRIES(APPEND_ENTRIES)) append_table ();
+  logic               [RD_PORTS-1:0]             ar_skid_xlated;
   bsk_rec_if          rec ();
   bsk_wb_done_if      wb_done ();
 
@@ -328,6 +329,7 @@ module bsk_attn_top
     .vrun           (vrun),
     .xlate          (xlate),
     .append_table   (append_table),
+    .ar_skid_xlated (ar_skid_xlated),
     .job_err        (job_err_source[0]),
     .fault          (fault_source[0]),
     .idle           (fetch_idle),
@@ -408,8 +410,9 @@ module bsk_attn_top
   // ==========================================================================
 
   bsk_kv_append #(
-    .ENTRIES (APPEND_ENTRIES),
-    .WRITE_ID(APPEND_WR_ID)
+    .ENTRIES   (APPEND_ENTRIES),
+    .WRITE_ID  (APPEND_WR_ID),
+    .READ_PORTS(RD_PORTS)
   ) u_kv_append (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -436,6 +439,7 @@ module bsk_attn_top
     .m_axi_bresp  (m_axi_bresp),
     .xlate        (append_xlate),
     .table_out    (append_table),
+    .read_waiting (ar_skid_xlated),
     .fault        (fault_source[3]),
     .append_count (append_count)
   );

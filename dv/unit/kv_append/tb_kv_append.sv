@@ -77,6 +77,8 @@ module tb_kv_append;
   logic [        1:0] bresp;
   logic [       31:0] append_count;
 
+  logic               read_waiting;
+
   bsk_xlate_if xlate ();
   bsk_append_table_if #(.ENTRIES(ENTRIES)) table_if ();
   bsk_fault_if fault ();
@@ -110,6 +112,7 @@ module tb_kv_append;
       .m_axi_bresp  (bresp),
       .xlate        (xlate),
       .table_out    (table_if),
+      .read_waiting (read_waiting),
       .fault        (fault),
       .append_count (append_count)
   );
@@ -717,6 +720,172 @@ module tb_kv_append;
     end
   end
 
+
+  // ==========================================================================
+  // Read issue model
+  // ==========================================================================
+
+  // Reads of sectors of the packets in the stream are compared with the table
+  // when taken and go to the bus through a channel register and a skid entry,
+  // as at AR issue. A read taken before a header is accepted must not first
+  // raise ARVALID in or after that cycle while the packet has writes to come
+  // or unanswered. Packets are followed in header order while every packet
+  // of the phase is well formed.
+  typedef struct {
+    sector_t         sector;
+    longint unsigned taken;
+  } read_t;
+
+  typedef struct {
+    sector_t         sector;
+    longint unsigned accepted;
+    int unsigned     beats;
+    int unsigned     bursts;
+    int unsigned     answered;
+  } open_packet_t;
+
+  int unsigned  read_rate;
+  int unsigned  read_ready;
+  bit           read_check;
+  int unsigned  reads_issued;
+  int unsigned  reads_raced;
+  int unsigned  header_waits;
+  sector_t      recent        [$];
+  open_packet_t open_packets  [$];
+  read_t        rd_out;
+  read_t        rd_skid;
+  bit           rd_out_valid;
+  bit           rd_out_new;
+  bit           rd_skid_valid;
+  logic         rd_arready;
+
+  function automatic sector_t header_sector_of(input logic [DATA_W-1:0] data);
+    append_hdr_t header;
+    sector_t     sector;
+    header         = append_hdr_t'(data[$bits(append_hdr_t)-1:0]);
+    sector.kv_base = header.kv_base;
+    sector.ppn     = page_ppn(header.bt_base, header.token / 64);
+    sector.sector  = (header.token % 64) / (512 / header.head_dim);
+    return sector;
+  endfunction
+
+  function automatic bit read_held(input sector_t sector);
+    if (table_if.offered) return 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (table_if.valid[e] && !table_if.translated[e]) return 1'b1;
+    end
+    return table_holds(sector, 1'b1);
+  endfunction
+
+  function automatic bit same_sector(input sector_t a, input sector_t b);
+    return a.kv_base == b.kv_base && a.ppn == b.ppn && a.sector == b.sector;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_packets.delete();
+      rd_out_valid  = 0;
+      rd_out_new    = 0;
+      rd_skid_valid = 0;
+      read_waiting <= 1'b0;
+      rd_arready   <= 1'b0;
+    end else begin
+      bit    load;
+      bit    take;
+      read_t next;
+
+      // Headers in acceptance order, and their writes
+      if (read_check && s_axis_tvalid && s_axis_tready && s_axis_first && !s_axis_tlast) begin
+        open_packet_t packet;
+        packet.sector   = header_sector_of(s_axis_tdata);
+        packet.accepted = cycle;
+        packet.beats    = 0;
+        packet.bursts   = 0;
+        packet.answered = 0;
+        open_packets.push_back(packet);
+      end
+      if (read_check && ap_awvalid && ap_awready) begin
+        int n;
+        n = 0;
+        while (n < open_packets.size() && open_packets[n].beats == 24) n++;
+        if (n == open_packets.size()) begin
+          fail($sformatf("append write at %h with no packet open", ap_awaddr));
+        end else begin
+          open_packets[n].beats += int'(ap_awlen) + 1;
+          open_packets[n].bursts++;
+        end
+      end
+      if (read_check && ap_bvalid && ap_bready) begin
+        if (open_packets.size() == 0) begin
+          fail("append response with no packet open");
+        end else begin
+          open_packets[0].answered++;
+          if (open_packets[0].beats == 24 && open_packets[0].answered == open_packets[0].bursts)
+            void'(open_packets.pop_front());
+        end
+      end
+
+      // First cycle of ARVALID
+      if (rd_out_valid && rd_out_new) begin
+        reads_issued++;
+        foreach (open_packets[n]) begin
+          if (same_sector(open_packets[n].sector, rd_out.sector)) begin
+            if (rd_out.taken < open_packets[n].accepted) begin
+              fail($sformatf(
+                   "read of sector %0d page %0d taken in cycle %0d first raised ARVALID in cycle %0d, header accepted in cycle %0d",
+                   rd_out.sector.sector,
+                   rd_out.sector.ppn,
+                   rd_out.taken,
+                   cycle,
+                   open_packets[n].accepted
+                   ));
+            end
+          end
+        end
+      end
+      if (s_axis_tvalid && s_axis_first && read_waiting) header_waits++;
+
+      // A read of the sector of the header in the stream when one is offered,
+      // else of a recent packet's sector
+      take = 0;
+      if (chance(read_rate) && !rd_skid_valid) begin
+        if (s_axis_tvalid && s_axis_first && header_valid(s_axis_tdata) && chance(80)) begin
+          next.sector = header_sector_of(s_axis_tdata);
+          take        = 1;
+        end else if (recent.size() != 0) begin
+          next.sector = recent[$urandom_range(recent.size()-1)];
+          take        = 1;
+        end
+        next.taken = cycle;
+        if (take && read_held(next.sector)) take = 0;
+        if (take && read_check && s_axis_tvalid && s_axis_first && same_sector(
+                next.sector, header_sector_of(s_axis_tdata)
+            ))
+          reads_raced++;
+      end
+
+      // Channel register and skid entry
+      load       = !rd_out_valid || rd_arready;
+      rd_out_new = 0;
+      if (load) begin
+        if (rd_skid_valid) begin
+          rd_out     = rd_skid;
+          rd_out_new = 1;
+        end else if (take) begin
+          rd_out     = next;
+          rd_out_new = 1;
+        end
+        rd_out_valid  = rd_skid_valid || take;
+        rd_skid_valid = 0;
+      end else if (take) begin
+        rd_skid       = next;
+        rd_skid_valid = 1;
+      end
+      read_waiting <= rd_skid_valid;
+      rd_arready   <= chance(read_ready);
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= rst_n ? cycle + 1 : 0;
   end
@@ -818,6 +987,8 @@ module tb_kv_append;
     ppn      = page_ppn(p.bt_base, p.token / 64);
     page     = p.kv_base + longint'(ppn) * 192 * h_dim;
     key      = '{kv_base: p.kv_base, ppn: ppn, sector: sector};
+    recent.push_back(key);
+    if (recent.size() > 16) void'(recent.pop_front());
     for (int k = 0; k < 12; k++) begin
       longint unsigned key_line;
       longint unsigned value_line;
@@ -1008,6 +1179,12 @@ module tb_kv_append;
     wb_bursts     = 0;
     xlate_stall   = 0;
     headers_taken = 0;
+    read_rate     = 30;
+    read_ready    = 50;
+    read_check    = 0;
+    reads_issued  = 0;
+    reads_raced   = 0;
+    header_waits  = 0;
     rst_n         = 1'b0;
     s_axis_tvalid = 1'b0;
     s_axis_tdata  = '0;
@@ -1161,8 +1338,34 @@ module tb_kv_append;
     send_good(60, 50, 10);
     drain("backpressure");
 
+    // Reads race headers offered after a gap and straight after a last beat
+    mem_bp        = 20;
+    xlate_bp      = 20;
+    fault_bp      = 30;
+    mem_latency   = 40;
+    xlate_latency = 8;
+    read_rate     = 70;
+    read_check    = 1;
+    for (int n = 0; n < 8; n++) begin
+      stream_gap = (n % 2 == 0) ? 70 : 0;
+      read_ready = (n < 4) ? 50 : 20;
+      send_good(20, 50, 0);
+      drain("reads and headers");
+    end
+    read_check = 0;
+    $display(
+        "tb_kv_append: %0d reads issued, %0d beside their header, %0d header cycles behind a read",
+        reads_issued, reads_raced, header_waits);
+    if (reads_raced < 20 || header_waits < 20)
+      fail($sformatf(
+           "reads and headers: %0d reads beside their header, %0d header cycles behind a read",
+           reads_raced,
+           header_waits
+           ));
+
     // No backpressure and no translation misses: the unit's own write data
     // channel must carry a beat in nearly every cycle while packets wait
+    read_rate   = 0;
     mem_bp      = 0;
     xlate_bp    = 0;
     xlate_miss  = 0;
