@@ -687,13 +687,24 @@ whose source does not hold the grant waits one cycle.
 The fetch scheduler compares every translated key and value run with the
 table in the cycle that AR issue takes it, so a packet registered while the
 run waits for a read credit still holds it. A run taken by AR issue raises
-ARVALID in the next cycle, so the table alone would let a run compared in a
-header's own cycle reach the bus after the header. The intake therefore
-registers a flag in the cycle before it can take a header, and the flag
-holds every run. A header waits one cycle for the flag, except straight
-after reset or the last beat of a packet, where the flag is already set. A run is held while any registered
-packet is untranslated, or while its physical sector (kv_base, ppn, sector)
-matches a translated packet. Comparing physical sectors catches a run that
+ARVALID in the next cycle when the channel register is free or accepted in
+that cycle. Otherwise it waits in the skid entry until the channel register
+is accepted, which can take any number of cycles. The table alone would
+therefore let a run compared before a header reach the bus after it.
+
+Two registered flags close that gap. The intake's hold flag holds every run.
+It is set in the cycle after a header is first offered while a slot is
+free, while the last beat of a well-formed packet is due, and in the cycle
+after the last beat of any packet. AR issue flags a translated run in its
+skid entry, and the flags of all read ports reach the intake. A header is
+taken only in a cycle with the hold set, after a cycle with the hold set
+and no flagged skid entry. A header after an idle stream therefore waits
+two cycles, and one straight after reset or the last beat of a well-formed
+packet waits none. No path runs from the stream to ARVALID, nor from the
+AR channel to the stream ready.
+
+A run is held while any registered packet is untranslated, or while its
+physical sector (kv_base, ppn, sector) matches a translated packet. Comparing physical sectors catches a run that
 reaches the same page through another block table, as after a fork or a table
 copy. No new lookup starts while a packet is untranslated. A held run releases
 its translation and count and waits in a replay queue of eight runs. Only the head of the queue is looked up again, at most
