@@ -251,6 +251,7 @@ module tb_kv_append;
   int unsigned     xlate_bp;
   int unsigned     xlate_latency;
   int unsigned     xlate_miss;
+  int unsigned     xlate_epoch;
   int unsigned     fault_bp;
   bit              xlate_stall;
 
@@ -312,7 +313,7 @@ module tb_kv_append;
         lookup.bt_base   = xlate.req_bt_base;
         lookup.lpage     = int'(xlate.req_lpage);
         lookup.bt_length = xlate.req_bt_length;
-        lookup.epoch     = $urandom_range(1);
+        lookup.epoch     = (xlate_epoch < 2) ? xlate_epoch[0] : $urandom_range(1);
         lookup.due       = cycle + 1 + (chance(xlate_miss) ? 150 : $urandom_range(xlate_latency));
         if ((lookup.bt_base & SLOW_TABLE) != 0) lookup.due = cycle + 400;
         epoch_count[lookup.epoch]++;
@@ -1173,6 +1174,7 @@ module tb_kv_append;
     xlate_latency = 8;
     fault_bp      = 30;
     xlate_miss    = 10;
+    xlate_epoch   = 2;
     w_measure     = 0;
     w_beats       = 0;
     wb_rate       = 10;
@@ -1210,7 +1212,14 @@ module tb_kv_append;
     send_good(150, 50, 0);
     drain("random packets");
 
-    // Malformed packets
+    // Malformed packets. Lookups answer at once, so that most packets that
+    // end late are dropped after their translation. Every lookup takes epoch
+    // 1, so that a count given back to the wrong epoch cannot be hidden by
+    // one given back wrongly to the other.
+    xlate_epoch   = 1;
+    xlate_latency = 0;
+    xlate_miss    = 0;
+    xlate_bp      = 0;
     begin
       random_packet(p, 1'b1);
       p.head_dim = 96;
@@ -1263,6 +1272,10 @@ module tb_kv_append;
       send_good(3, 50, 0);
     end
     drain("malformed packets");
+    xlate_epoch   = 2;
+    xlate_latency = 8;
+    xlate_miss    = 10;
+    xlate_bp      = 20;
 
     // Translation faults, mixed with good packets
     for (int n = 0; n < 24; n++) begin
