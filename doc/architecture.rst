@@ -693,15 +693,15 @@ is accepted, which can take any number of cycles. The table alone would
 therefore let a run compared before a header reach the bus after it.
 
 Two registered flags close that gap. The intake's hold flag holds every run.
-It is set in the cycle after a header is first offered while a slot is
-free, while the last beat of a well-formed packet is due, and in the cycle
-after the last beat of any packet. AR issue flags a translated run in its
-skid entry, and the flags of all read ports reach the intake. A header is
-taken only in a cycle with the hold set, after a cycle with the hold set
-and no flagged skid entry. A header after an idle stream therefore waits
-two cycles, and one straight after reset or the last beat of a well-formed
-packet waits none. No path runs from the stream to ARVALID, nor from the
-AR channel to the stream ready.
+It is set in the cycle after a header is first offered while a slot is free,
+while the last beat that a packet's head dimension calls for is due, and in
+the cycle after the last beat of any packet. AR issue flags a translated run
+in its skid entry, and the flags of all read ports reach the intake. A
+header is taken only in a cycle with the hold set, after a cycle with the
+hold set and no flagged skid entry. A header after an idle stream therefore
+waits two cycles, and one straight after reset or the last beat of a
+well-formed packet waits none. No path runs from the stream to ARVALID, nor
+from the AR channel to the stream ready.
 
 A run is held while any registered packet is untranslated, or while its
 physical sector (kv_base, ppn, sector) matches a translated packet. Comparing physical sectors catches a run that

@@ -1103,14 +1103,14 @@ accepted, and the following rules apply from that cycle.
    translated packet lies in the run. Runs are compared by physical sector, so
    a run that reaches the page through another block table, as after a fork
    or a table copy, is held as well.
-2. A read is issued in the first cycle its ARVALID is high, because it
-   cannot be withdrawn after that. A run is compared with the in-flight
-   table when AR issue takes it, and a run taken before a header is accepted
-   is issued before the cycle of acceptance. A header is therefore accepted
-   only in a cycle in which every run is held, after a cycle in which every
-   run was held and no taken run waited for the AR channel of any read port.
-   Runs are held from the cycle after a header is first offered for as long
-   as it waits with a free slot, while the last beat of a well-formed packet
+2. A read is issued in the first cycle its ARVALID is high, because it cannot
+   be withdrawn after that. A run is compared with the in-flight table when AR
+   issue takes it, and a run taken before a header is accepted is issued
+   before the cycle of acceptance. A header is therefore accepted only in a
+   cycle in which every run is held, after a cycle in which every run was held
+   and no taken run waited for the AR channel of any read port. Runs are held
+   from the cycle after a header is first offered for as long as it waits with
+   a free slot, while the last beat that a packet's head dimension calls for
    is due, and in the cycle after the last beat of any packet. A header after
    an idle stream is accepted no earlier than the second cycle after it is
    first offered. A header that directly follows the last beat of a
