@@ -83,7 +83,7 @@ failing the suite. Such tests are listed in section 3.
   invariants at two table slots passed on the append unit before the
   unit's timing change (registered row capture and single-select intake
   registers) and fails its induction step on the final RTL with its base
-  case passing (``make formal``, assertion at line 601 of the harness), so
+  case passing (``make formal``, assertion at line 625 of the harness), so
   an invariant no longer holds for the changed registers. The task runs in
   the long set until its invariants follow the RTL, and
   ``append:induction`` is expected to fail there. The simulation checker of
@@ -307,8 +307,6 @@ more, so its cases have left this list.
   returned first has no fault record.
 - ``top-top_stop_key_error_pair_large``: the same on both read ports of the
   large build.
-- ``top-top_append_guard`` and ``top-top_append_guard_large``: a key burst
-  over an appended sector raises ARVALID in the cycle its header is accepted.
 - ``top-top_quiesce_rounds``: ``a_lookahead_grade`` fails after quiesce and
   abort rounds in 12 of 16 seeds.
 
