@@ -674,10 +674,10 @@ module tb_top #(
       fail($sformatf("read port %0d: read of %h (%0d bytes) inside a forbidden region at %h",
                      port, addr, bytes, tb_pkg::rd_forbid[index].base));
     // A read is issued in the first cycle its ARVALID is high, because it
-    // cannot be withdrawn after that. One issued in the header's cycle was
-    // compared before the packet was registered.
+    // cannot be withdrawn after that. Runs are held from the cycle in which a
+    // header can be accepted, so one raised in the header's own cycle fails.
     foreach (hazard_armed[n]) begin
-      if (raised > hazard_header[n] && tb_pkg::range_touches(addr, bytes, hazard_armed[n], 64))
+      if (raised >= hazard_header[n] && tb_pkg::range_touches(addr, bytes, hazard_armed[n], 64))
         fail($sformatf("read port %0d: read of %h issued at cycle %0d, after the append header of cycle %0d and before the write response of sector %h",
                        port, addr, raised, hazard_header[n], hazard_armed[n]));
     end
