@@ -255,6 +255,7 @@ gls-case: $(CASE_DIR)/$(GLS_CASE)/summary.txt
 PNR_BUILD   ?= small
 PNR_DIR     := $(BUILD_DIR)/pnr$(if $(filter large,$(PNR_BUILD)),_large)
 PNR_SDC     := syn/bsk_unit.sdc
+PNR_SDC_DIR := syn/units
 PNR_CONFIG  := pnr/config.mk
 PNR_THREADS ?= 3
 PNR_UNITS   ?= bsk_bt_xlate bsk_softmax bsk_cmd_proc bsk_scoreboard bsk_threshold \
@@ -309,8 +310,11 @@ pnr_units   = $(if $(filter large,$(PNR_BUILD)),$(PNR_LARGE_UNITS),$(PNR_UNITS))
 pnr_top     = $(or $(PNR_TOP_$(1)),$(1))
 pnr_netlist = $(PNR_DIR)/$(1)/synth/$(if $(PNR_BOXES_$(1)),glue.v,netlist.v)
 pnr_routed  = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v
+pnr_sdc     = $(PNR_DIR)/$(1)/unit.sdc
+pnr_sdc_unit = $(PNR_SDC_DIR)/$(1).sdc
 
 .PHONY: pnr pnr-results pnr-large pnr-large-results $(addprefix pnr-,$(PNR_UNITS)) \
+        $(addprefix pnr-synth-,$(PNR_UNITS)) \
         $(addprefix equiv-,$(PNR_UNITS)) $(addprefix pnr-large-,$(PNR_LARGE_UNITS)) \
         $(addprefix equiv-large-,$(PNR_LARGE_UNITS))
 
@@ -343,16 +347,23 @@ $(PNR_LARGE_LIST): rtl/bsk_rtl.f $(PNR_GROUP_IFS)
 	@test $$(grep -c '^$(@D)/if/' $@) -eq $(words $(PNR_GROUP_IFS)) \
 	  || { echo "pnr: interfaces missing from rtl/bsk_rtl.f"; rm -f $@; exit 1; }
 
-# The unit's macros are those that its netlist places
-$(addprefix pnr-,$(pnr_units)): pnr-%: $(pnr_list)
+# The synthesis stage alone, as pnr-synth-<unit>. A unit's constraints are
+# the shared port budget followed by the unit's own feed-through budget.
+$(addprefix pnr-synth-,$(pnr_units)): pnr-synth-%: $(pnr_list) $(PNR_SDC) $(PNR_SDC_DIR)/%.sdc
 	@echo "pnr $* synthesis ($(PNR_BUILD) build)"
 	@rm -rf $(PNR_DIR)/$*
-	@$(call unit_synth_run,$(call pnr_top,$*),$(pnr_list),$(PNR_SDC),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(call pnr_params,$*),$(PNR_BOXES_$*))
+	@mkdir -p $(PNR_DIR)/$* && cat $(PNR_SDC) $(call pnr_sdc_unit,$*) > $(call pnr_sdc,$*)
+	@{ echo "commit $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo -modified)"; \
+	   echo "threads $(PNR_CORES)"; } > $(PNR_DIR)/$*/source.txt
+	@$(call unit_synth_run,$(call pnr_top,$*),$(pnr_list),$(call pnr_sdc,$*),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(call pnr_params,$*),$(PNR_BOXES_$*))
 	@$(if $(PNR_BOXES_$*),python3 pnr/glue_netlist.py split $(PNR_DIR)/$*/synth/netlist.v \
 	  $(PNR_DIR)/$*/synth/ref.v.boxes $* $(call pnr_netlist,$*) $(PNR_DIR)/$*/synth/glue.map $(PNR_LEFS),true)
+
+# The unit's macros are those that its netlist places
+$(addprefix pnr-,$(pnr_units)): pnr-%: pnr-synth-%
 	@echo "pnr $* layout"
 	@macros="$$(grep -o 'fakeregfile_[0-9x]*' $(call pnr_netlist,$*) | sort -u | tr '\n' ' ')"; \
-	$(call pnr_run,$*,$(call pnr_netlist,$*),$(PNR_SDC),$(PNR_DIR)/$*/flow,$$macros,$(PNR_CONFIG),pnr/signoff.tcl)
+	$(call pnr_run,$*,$(call pnr_netlist,$*),$(call pnr_sdc,$*),$(PNR_DIR)/$*/flow,$$macros,$(PNR_CONFIG),pnr/signoff.tcl)
 
 $(addprefix equiv-,$(pnr_units)): equiv-%:
 	@echo "equivalence check $* ($(PNR_BUILD) build)"

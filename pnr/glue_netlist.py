@@ -210,15 +210,35 @@ def lef_outputs(lef_files):
     return outputs
 
 
-def box_outputs(boxes_file):
-    outputs = {}
+def box_ports(boxes_file):
+    """Direction and range of every port of every box."""
+    ports = {}
     text = Path(boxes_file).read_text()
     for module in re.finditer(r"\bmodule\b.*?\bendmodule\b", text, re.S):
         body = statements(module.group(0))
         name = plain(body[0][1])
         declared = read_declarations(body)
-        outputs[name] = {plain(net) for net, (kind, _) in declared.items() if kind == "output"}
-    return outputs
+        ports[name] = {plain(net): (kind, span) for net, (kind, span) in declared.items()
+                       if kind in ("input", "output", "inout")}
+    return ports
+
+
+def box_outputs(boxes_file):
+    return {box: {pin for pin, (kind, _) in pins.items() if kind == "output"}
+            for box, pins in box_ports(boxes_file).items()}
+
+
+def box_pin_bits(box, instance, pin, bits, box_pins, box_names):
+    """Name each bit of a box pin as instance__pin, box outputs first."""
+    kind, span = box_pins.get(box, {}).get(pin, ("input", None))
+    if span is None or len(bits) != len(indices(span)):
+        numbers = [None] if len(bits) == 1 else list(range(len(bits) - 1, -1, -1))
+    else:
+        numbers = indices(span)
+    leaf = f"{instance}__{pin}"
+    for bit, number in zip(bits, numbers):
+        rank = 0 if kind == "output" else 1
+        box_names.setdefault(bit, set()).add((rank, (leaf, number)))
 
 
 # ----------------------------------------------------------------------------
@@ -246,10 +266,12 @@ def split(netlist, boxes_file, lef_files, glue_name, glue_file, map_file):
     top = body[0][1]
     nets = read_declarations(body[1:])
     boxes = box_outputs(boxes_file)
+    box_pins = box_ports(boxes_file)
     cells = lef_outputs(lef_files)
 
     glue, outside = [], []
     drivers, glue_loads, outside_refs = {}, set(), set()
+    box_names = {}
     for words in body[1:]:
         if not words or words[0] in DECLARATIONS:
             continue
@@ -261,8 +283,9 @@ def split(netlist, boxes_file, lef_files, glue_name, glue_file, map_file):
             continue
         cell, name, pins = read_instance(words, nets)
         if plain(cell) in boxes:
-            for bits in pins.values():
+            for pin, bits in pins.items():
                 outside_refs.update(bits)
+                box_pin_bits(plain(cell), plain(name), plain(pin), bits, box_pins, box_names)
             outside.append(words)
             continue
         if cell not in cells:
@@ -287,9 +310,15 @@ def split(netlist, boxes_file, lef_files, glue_name, glue_file, map_file):
     )
     taken = {plain(net) for net in nets}
     ports = {}
+    # A port that meets a box takes the name of the box pin, so that the
+    # unit's constraints can find it, and the top's own ports keep theirs
     for bit in port_bits:
         name = plain(bit[0]) if bit[1] is None and re.fullmatch(r"[A-Za-z_]\w*", plain(bit[0])) else None
-        if name is not None:
+        if bit in top_ports and name is not None:
+            ports[bit] = name
+        elif bit not in top_ports and bit in box_names:
+            ports[bit] = port_name(min(box_names[bit])[1], taken)
+        elif name is not None:
             ports[bit] = name
         else:
             ports[bit] = port_name(bit, taken)

@@ -11,6 +11,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 COLUMNS = (
     ("unit", "Unit", "<"),
+    ("commit", "RTL commit", "<"),
     ("cells", "Cells", ">"),
     ("macros", "Macros", ">"),
     ("routed_cells", "Routed cells", ">"),
@@ -21,6 +22,7 @@ COLUMNS = (
     ("setup_BC", "WNS BC", ">"),
     ("hold_BC", "WHS BC", ">"),
     ("equivalence", "Equivalence", "<"),
+    ("threads", "Threads", ">"),
     ("minutes", "Minutes", ">"),
     ("peak_gib", "Peak GiB", ">"),
 )
@@ -61,10 +63,23 @@ def read_time(path):
     return minutes, peak_gib
 
 
+def read_source(path):
+    """Commit of the RTL and thread count that the synthesis stage recorded."""
+    source = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2:
+                source[words[0]] = words[1]
+    threads = source.get("threads")
+    return source.get("commit"), int(threads) if threads else None
+
+
 def unit_row(pnr_dir, unit):
     """Figures of one unit and the list of its failures."""
     row = {"unit": unit}
     failures = []
+    row["commit"], row["threads"] = read_source(pnr_dir / unit / "source.txt")
     flow = pnr_dir / unit / "flow"
     logs = flow / "logs" / "asap7" / unit / "base"
     reports = flow / "reports" / "asap7" / unit / "base"

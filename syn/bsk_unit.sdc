@@ -11,40 +11,64 @@ set clock_period 2604
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # A unit port faces a register of a neighbouring unit on the same clock tree,
-# so port delays are given on a virtual clock that the router aligns with
-# the tree. On the real clock every input would need a hold buffer to cover
-# the tree's insertion delay.
+# so paths between a port and a register are timed on a virtual clock that
+# the router aligns with the tree. On the real clock every input would need a
+# hold buffer to cover the tree's insertion delay.
 create_clock -name clk_ports -period $clock_period
 
-set_clock_uncertainty -setup 50 [get_clocks {clk clk_ports}]
+# A path from an input straight to an output runs between registers of two
+# neighbours, whose trees are balanced with this one at the same corner. It
+# is timed on a virtual clock with no latency, because the aligned clock
+# carries one early and one late latency across both corners' trees, which
+# such a path would read as skew.
+create_clock -name clk_through -period $clock_period
+
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_ports clk_through}]
 
 # Hold compares the same edge, where jitter cancels, and after the tree the
 # propagated clock carries each corner's insertion delay and skew. The 10 ps
 # cover variation on the unshared branches of the tree, for which the
 # platform's libraries carry no derate. Hold is repaired only after the tree.
-set_clock_uncertainty -hold 10 [get_clocks {clk clk_ports}]
+set_clock_uncertainty -hold 10 [get_clocks {clk clk_ports clk_through}]
 
 # ----------------------------------------------------------------------------
 # Port budget
 # ----------------------------------------------------------------------------
 
-# Each side of a unit border gets 40% of the period, which leaves 20% for a
-# ready that is decoded from the valid and payload in the same cycle
-set unit_input_max  [expr {0.40 * $clock_period}]
-set unit_input_min  50
-set unit_output_max [expr {0.40 * $clock_period}]
-set unit_output_min 50
+# A register-side port gets 40% of the period inside the unit and 60%
+# outside, so a path across a border between two registers uses at most
+# 80%. A feed-through takes its share from the 60% outside, and its ports
+# get the budgets of the unit's fragment.
+set register_side_outside [expr {0.60 * $clock_period}]
+set through_side_outside  [expr {0.40 * $clock_period}]
 
-set_input_delay  -max $unit_input_max  -clock clk_ports [all_inputs -no_clocks]
-set_input_delay  -min $unit_input_min  -clock clk_ports [all_inputs -no_clocks]
-set_output_delay -max $unit_output_max -clock clk_ports [all_outputs]
-set_output_delay -min $unit_output_min -clock clk_ports [all_outputs]
+# The minimum delays hand hold across a border at 0 ps, so an output may
+# change no earlier than the hold uncertainty after the edge and an input is
+# taken to change at the edge itself.
+set port_min 0
 
-# The reset comes from the system's reset synchronizer beside the block, as
-# in the block's own constraints, so it keeps their quarter period. The rest
-# covers the reset tree across a large unit and the reset term that keeps
-# every valid and ready output low.
-set_input_delay -max [expr {0.25 * $clock_period}] -clock clk_ports [get_ports rst_n]
+set unit_inputs  [all_inputs -no_clocks]
+set unit_outputs [all_outputs]
+
+set_input_delay  -max $register_side_outside -clock clk_ports $unit_inputs
+set_input_delay  -min $port_min              -clock clk_ports $unit_inputs
+set_output_delay -max $register_side_outside -clock clk_ports $unit_outputs
+set_output_delay -min $port_min              -clock clk_ports $unit_outputs
+
+set_input_delay  -max $register_side_outside -clock clk_through -add_delay $unit_inputs
+set_input_delay  -min $port_min              -clock clk_through -add_delay $unit_inputs
+set_output_delay -max $register_side_outside -clock clk_through -add_delay $unit_outputs
+set_output_delay -min $port_min              -clock clk_through -add_delay $unit_outputs
+
+# Reset comes from the system's reset synchronizer beside the block, which
+# the block's own constraints give a quarter of the period. The top level
+# distributes it to every unit in another 15%, and the rest of the period
+# covers the unit's own reset tree to the data pin of every register.
+set reset_outside [expr {0.40 * $clock_period}]
+
+set_input_delay -max $reset_outside -clock clk_ports [get_ports rst_n]
+set_input_delay -max $reset_outside -clock clk_through -add_delay [get_ports rst_n]
+set_input_delay -min $port_min      -clock clk_through -add_delay [get_ports rst_n]
 
 set_load 2.0 [all_outputs]
 
@@ -52,9 +76,18 @@ set_load 2.0 [all_outputs]
 # Exceptions
 # ----------------------------------------------------------------------------
 
-# A path from an input straight to an output (the reset term on every valid
-# and ready) runs between registers of two neighbours. The virtual clock has
-# one latency that spans the trees of both corners, so alone the unit reads
-# the hold of such a path as a miss of up to that spread. Its hold is left to
-# the block, and its setup stays timed.
-set_false_path -hold -from [all_inputs -no_clocks] -to [all_outputs]
+# Paths between a port and a register stay on the aligned clock, and paths
+# from an input straight to an output on the clock without latency
+set_false_path -from [get_clocks clk_ports]   -to [get_clocks {clk_ports clk_through}]
+set_false_path -from [get_clocks clk_through] -to [get_clocks {clk clk_ports}]
+set_false_path -from [get_clocks clk]         -to [get_clocks clk_through]
+
+# The reset term that keeps a valid or ready output low changes the output
+# only while the whole block enters reset. At the edge that ends reset the
+# registers behind the term still hold their reset values, so the output
+# does not change, and a neighbour that takes a falling output early is
+# itself reset at the next edge. An output that hands the reset on to other
+# units (in the glue) stays timed.
+set reset_term_outputs [get_ports -filter {direction == output && name !~ *rst_n} *]
+
+set_false_path -from [get_ports rst_n] -to $reset_term_outputs
