@@ -418,9 +418,10 @@ jobs can be queued for the write port. Output rows go out in bursts of at most
 
 Writeback arbitrates output rows and completion and fault records by burst
 in round robin, and ``bsk_wr_arb`` alternates its bursts with those of the
-append unit. The arbiter keeps an address it has presented until it is
-taken, and a four-entry queue of granted sources passes the data of each
-burst whole and in address order. Write data leaves writeback through a
+append unit. The arbiter takes the granted address into a two-entry register
+slice, so the ``m_axi_aw*`` outputs and both sources' address ready come
+from registers. A four-entry queue of the sources of the addresses issued
+passes the data of each burst whole and in address order. Write data leaves writeback through a
 two-entry register slice, so ``m_axi_wready`` reaches only the slice's
 pointer and count flops, and a burst can be granted while the last beats of
 the previous one still wait in the slice.

@@ -79,51 +79,122 @@ module bsk_wr_arb
   // Address channel
   // ==========================================================================
 
-  // The writeback is source 0 and the append unit source 1. A source that
-  // has presented an address keeps the channel until it is taken.
-  logic aw_held;
-  logic aw_owner;
-  logic last_owner;
-  logic pick;
-  logic order_full;
-  logic aw_take;
+  // The writeback is source 0 and the append unit source 1. A taken address
+  // waits in a slice of the channel register and a skid entry, so that the
+  // m_axi_aw* outputs and both sources' ready come from registers and
+  // m_axi_awready loads only the enables of the slice.
+  typedef struct packed {
+    logic               owner;
+    logic [WR_ID_W-1:0] id;
+    logic [ADDR_W-1:0]  addr;
+    logic [LEN_W-1:0]   len;
+    logic [2:0]         size;
+    logic [1:0]         burst;
+    logic [3:0]         cache;
+    logic [2:0]         prot;
+  } aw_entry_t;
+
+  aw_entry_t aw_next;
+  aw_entry_t aw_out;
+  aw_entry_t aw_skid;
+  logic      aw_pending;
+  logic      skid_valid;
+  logic      aw_free;
+  logic      aw_load;
+  logic      last_owner;
+  logic      pick;
+  logic      take;
+  logic      order_full;
+  logic      aw_take;
 
   always_comb begin
-    if (aw_held) begin
-      pick = aw_owner;
-    end else if (wb_awvalid && ap_awvalid) begin
+    if (wb_awvalid && ap_awvalid) begin
       pick = !last_owner;
     end else begin
       pick = ap_awvalid;
     end
   end
 
-  assign m_axi_awvalid = rst_n && !order_full && (pick ? ap_awvalid : wb_awvalid);
-  assign wb_awready    = rst_n && !order_full && !pick && m_axi_awready;
-  assign ap_awready    = rst_n && !order_full && pick && m_axi_awready;
-  assign aw_take       = m_axi_awvalid && m_axi_awready;
+  assign aw_free    = !skid_valid;
+  assign wb_awready = rst_n && aw_free && !pick;
+  assign ap_awready = rst_n && aw_free && pick;
+  assign take       = rst_n && aw_free && (pick ? ap_awvalid : wb_awvalid);
 
-  assign m_axi_awid    = pick ? ap_awid : wb_awid;
-  assign m_axi_awaddr  = pick ? ap_awaddr : wb_awaddr;
-  assign m_axi_awlen   = pick ? ap_awlen : wb_awlen;
-  assign m_axi_awsize  = pick ? ap_awsize : wb_awsize;
-  assign m_axi_awburst = pick ? ap_awburst : wb_awburst;
-  assign m_axi_awcache = pick ? ap_awcache : wb_awcache;
-  assign m_axi_awprot  = pick ? ap_awprot : wb_awprot;
+  always_comb begin
+    if (pick) begin
+      aw_next = '{
+          owner: 1'b1,
+          id: ap_awid,
+          addr: ap_awaddr,
+          len: ap_awlen,
+          size: ap_awsize,
+          burst: ap_awburst,
+          cache: ap_awcache,
+          prot: ap_awprot
+      };
+    end else begin
+      aw_next = '{
+          owner: 1'b0,
+          id: wb_awid,
+          addr: wb_awaddr,
+          len: wb_awlen,
+          size: wb_awsize,
+          burst: wb_awburst,
+          cache: wb_awcache,
+          prot: wb_awprot
+      };
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_held    <= 1'b0;
-      aw_owner   <= 1'b0;
       last_owner <= 1'b1;
+    end else if (take) begin
+      last_owner <= pick;
+    end
+  end
+
+  // The order table is written when the address leaves on m_axi_aw*, so the
+  // slice's valid is held back while the table is full. The table fills only
+  // at such a handshake, so a valid once shown stays up until it is taken.
+  assign m_axi_awvalid = rst_n && aw_pending && !order_full;
+  assign aw_take       = m_axi_awvalid && m_axi_awready;
+  assign aw_load       = !aw_pending || aw_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_pending <= 1'b0;
+      skid_valid <= 1'b0;
+      aw_out     <= '0;
     end else begin
-      aw_held  <= m_axi_awvalid && !m_axi_awready;
-      aw_owner <= pick;
-      if (aw_take) begin
-        last_owner <= pick;
+      if (aw_load) begin
+        aw_pending <= skid_valid || take;
+        skid_valid <= 1'b0;
+        if (skid_valid) begin
+          aw_out <= aw_skid;
+        end else if (take) begin
+          aw_out <= aw_next;
+        end
+      end else if (take) begin
+        skid_valid <= 1'b1;
       end
     end
   end
+
+  // A taken address always finds the skid entry empty
+  always_ff @(posedge clk) begin
+    if (take) begin
+      aw_skid <= aw_next;
+    end
+  end
+
+  assign m_axi_awid    = aw_out.id;
+  assign m_axi_awaddr  = aw_out.addr;
+  assign m_axi_awlen   = aw_out.len;
+  assign m_axi_awsize  = aw_out.size;
+  assign m_axi_awburst = aw_out.burst;
+  assign m_axi_awcache = aw_out.cache;
+  assign m_axi_awprot  = aw_out.prot;
 
   // ==========================================================================
   // Data channel
@@ -168,7 +239,7 @@ module bsk_wr_arb
 
   always_ff @(posedge clk) begin
     if (aw_take) begin
-      order[order_wr] <= pick;
+      order[order_wr] <= aw_out.owner;
     end
   end
 

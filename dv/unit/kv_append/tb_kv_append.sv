@@ -530,7 +530,8 @@ module tb_kv_append;
   else fail("data changed before it was taken");
 
   // Two addresses in a row go to one source only when the other has not
-  // waited through both
+  // waited through both. The arbiter decides at a source's own handshake,
+  // ahead of its address register.
   bit last_grant_valid;
   bit last_grant;
   bit last_other_waiting;
@@ -538,10 +539,10 @@ module tb_kv_append;
   always @(posedge clk) begin
     if (!rst_n) begin
       last_grant_valid = 0;
-    end else if (awvalid && awready) begin
+    end else if ((wb_awvalid && wb_awready) || (ap_awvalid && ap_awready)) begin
       bit grant;
       bit other_waiting;
-      grant         = awid == WRITE_ID;
+      grant         = ap_awvalid && ap_awready;
       other_waiting = grant ? wb_awvalid : ap_awvalid;
       if (last_grant_valid && grant == last_grant && other_waiting && last_other_waiting)
         fail($sformatf("two bursts in a row to source %0d while the other waits", grant));
