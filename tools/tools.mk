@@ -64,6 +64,13 @@ unit_synth_run = mkdir -p $(4) && \
                  "$(ASAP7_SLOW_LIBS)" "$(ASAP7_MACRO_LIB)" $(5) "$(6)" "$(7)" > $(4)/synth.log 2>&1 \
                  || { tail -40 $(4)/synth.log; exit 1; }
 
+# through_run(netlist, top, output file): the input ports that reach each
+# output port through logic alone
+through_run = THROUGH_NETLIST=$(1) THROUGH_TOP=$(2) THROUGH_OUT=$(3) \
+              THROUGH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIB)" \
+              $(PNR_EXE) -exit -no_splash pnr/through.tcl > $(3).log 2>&1 \
+              || { tail -20 $(3).log; exit 1; }
+
 # pnr_run(unit, netlist, constraints, work folder, macros, config, report hook):
 # the stock flow from the netlist to the final report, with port delays that
 # follow the clock tree from the floorplan on
