@@ -348,7 +348,10 @@ $(PNR_LARGE_LIST): rtl/bsk_rtl.f $(PNR_GROUP_IFS)
 	  || { echo "pnr: interfaces missing from rtl/bsk_rtl.f"; rm -f $@; exit 1; }
 
 # The synthesis stage alone, as pnr-synth-<unit>. A unit's constraints are
-# the shared port budget followed by the unit's own feed-through budget.
+# the shared port budget followed by the unit's own feed-through budget, and
+# synth/through.txt lists the unit's feed-through paths. A feed-through that
+# the fragment does not name keeps 60% outside on both ports and misses the
+# clock by a fifth of the period, so the layout fails on it.
 $(addprefix pnr-synth-,$(pnr_units)): pnr-synth-%: $(pnr_list) $(PNR_SDC) $(PNR_SDC_DIR)/%.sdc
 	@echo "pnr $* synthesis ($(PNR_BUILD) build)"
 	@rm -rf $(PNR_DIR)/$*
@@ -358,6 +361,7 @@ $(addprefix pnr-synth-,$(pnr_units)): pnr-synth-%: $(pnr_list) $(PNR_SDC) $(PNR_
 	@$(call unit_synth_run,$(call pnr_top,$*),$(pnr_list),$(call pnr_sdc,$*),$(PNR_DIR)/$*/synth,$(PNR_THREADS),$(call pnr_params,$*),$(PNR_BOXES_$*))
 	@$(if $(PNR_BOXES_$*),python3 pnr/glue_netlist.py split $(PNR_DIR)/$*/synth/netlist.v \
 	  $(PNR_DIR)/$*/synth/ref.v.boxes $* $(call pnr_netlist,$*) $(PNR_DIR)/$*/synth/glue.map $(PNR_LEFS),true)
+	@$(call through_run,$(call pnr_netlist,$*),$*,$(PNR_DIR)/$*/synth/through.txt)
 
 # The unit's macros are those that its netlist places
 $(addprefix pnr-,$(pnr_units)): pnr-%: pnr-synth-%

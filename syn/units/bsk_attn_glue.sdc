@@ -47,7 +47,7 @@ set_input_delay  -min $block_min     -clock clk_through -add_delay [get_ports rs
 # processor, and the write arbiter's pick decodes the writeback's address
 # valid into its ready. These inputs come from registers and arrive at 40%
 # of the period, and the outputs leave 40% to the registers beyond.
-set through_inputs  [get_ports -quiet {*__idle *__lanes_idle *__loader_idle u_bt_xlate__fault_valid
+set through_inputs  [get_ports -quiet {*__idle* *__lanes_idle* *__loader_idle* u_bt_xlate__fault_valid
                                        u_bt_xlate__fault_rec* u_fetch_sched__fault_valid
                                        u_fetch_sched__fault_rec* u_writeback__fault_valid
                                        u_writeback__fault_rec* u_writeback__m_axi_awvalid}]
@@ -78,14 +78,16 @@ set_input_delay  -min $port_min           -clock clk_through -add_delay $fault_r
 
 # The arbiter selects the writeback's data and response ready onto the
 # block's ports, which leave the system 60% of the period. The writeback
-# hands them over by 30% (see its fragment), and the ready and valid that
-# the system returns at 60% reach the writeback by 70%.
+# hands them over by 30% (see its fragment), and the ready, valid and
+# response that the system returns at 60% reach the writeback by 70%, also
+# where synthesis puts a buffer on the response ID or code.
 set writeback_arrival [expr {0.30 * $clock_period}]
 set writeback_outside [expr {0.30 * $clock_period}]
 set writeback_inputs  [get_ports -quiet {u_writeback__m_axi_wvalid u_writeback__m_axi_wdata*
                                          u_writeback__m_axi_wstrb* u_writeback__m_axi_wlast
                                          u_writeback__m_axi_bready}]
-set writeback_outputs [get_ports -quiet {u_writeback__m_axi_wready u_writeback__m_axi_bvalid}]
+set writeback_outputs [get_ports -quiet {u_writeback__m_axi_wready u_writeback__m_axi_bvalid
+                                         u_writeback__m_axi_bid* u_writeback__m_axi_bresp*}]
 
 set_input_delay  -max $writeback_arrival -clock clk_ports $writeback_inputs
 set_input_delay  -max $writeback_arrival -clock clk_through -add_delay $writeback_inputs

@@ -27,11 +27,11 @@ set_output_delay -min $port_min             -clock clk_through -add_delay $throu
 # The write arbiter in the glue passes the data and response channels to the
 # block's ports through a select, and the block gives the system 60% of the
 # period on each side. These outputs therefore leave the writeback by 30%,
-# and the ready and valid that come back arrive at 70%.
+# and the ready, valid and response that come back arrive at 70%.
 set arbiter_outside [expr {0.70 * $clock_period}]
 set arbiter_inside  [expr {0.70 * $clock_period}]
 set arbiter_outputs [get_ports {m_axi_wvalid m_axi_wdata* m_axi_wstrb* m_axi_wlast m_axi_bready}]
-set arbiter_inputs  [get_ports {m_axi_wready m_axi_bvalid}]
+set arbiter_inputs  [get_ports {m_axi_wready m_axi_bvalid m_axi_bid* m_axi_bresp*}]
 
 set_output_delay -max $arbiter_outside -clock clk_ports $arbiter_outputs
 set_output_delay -max $arbiter_outside -clock clk_through -add_delay $arbiter_outputs
