@@ -31,6 +31,6 @@ foreach output [get_ports -filter "direction == output" *] {
 
 set handle [open $::env(THROUGH_OUT) w]
 foreach output_name [lsort [dict keys $pairs]] {
-  puts $handle "$output_name <- [lsort [dict keys [dict get $pairs $output_name]]]"
+  puts $handle "$output_name <- [join [lsort [dict keys [dict get $pairs $output_name]]] { }]"
 }
 close $handle

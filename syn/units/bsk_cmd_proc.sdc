@@ -8,15 +8,16 @@
 
 # The fault ready follows the record writer's response in the same cycle and
 # then passes through the fault merge of the glue to the fault sources. The
-# response comes from a register of the writeback at 40% of the period. The
-# command processor takes 10% and hands the ready to the glue at 50%, which
-# takes the next 10% (see the glue's fragment).
+# writeback hands the response over from its registers at 30% of the period
+# (see its fragment). The command processor takes 20% and hands the ready to
+# the glue at 50%, which takes the next 10% (see the glue's fragment).
+set response_arrival    [expr {0.30 * $clock_period}]
 set fault_ready_outside [expr {0.50 * $clock_period}]
 set through_inputs      [get_ports {rec.rsp_valid rec.rsp_fault rec.rsp_err}]
 set through_outputs     [get_ports {fault.ready}]
 
-set_input_delay  -max $through_side_outside -clock clk_ports $through_inputs
-set_input_delay  -max $through_side_outside -clock clk_through -add_delay $through_inputs
+set_input_delay  -max $response_arrival     -clock clk_ports $through_inputs
+set_input_delay  -max $response_arrival     -clock clk_through -add_delay $through_inputs
 set_input_delay  -min $port_min             -clock clk_through -add_delay $through_inputs
 set_output_delay -max $fault_ready_outside  -clock clk_ports $through_outputs
 set_output_delay -max $fault_ready_outside  -clock clk_through -add_delay $through_outputs

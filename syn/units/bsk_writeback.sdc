@@ -39,3 +39,17 @@ set_output_delay -min $port_min        -clock clk_through -add_delay $arbiter_ou
 set_input_delay  -max $arbiter_inside  -clock clk_ports $arbiter_inputs
 set_input_delay  -max $arbiter_inside  -clock clk_through -add_delay $arbiter_inputs
 set_input_delay  -min $port_min        -clock clk_through -add_delay $arbiter_inputs
+
+# ----------------------------------------------------------------------------
+# Record response
+# ----------------------------------------------------------------------------
+
+# The command processor decodes its fault ready from the record response in
+# the cycle, and the glue's fault merge passes it on, so the response leaves
+# its registers here by 30% of the period
+set response_outside [expr {0.70 * $clock_period}]
+set response_outputs [get_ports {rec.rsp_valid rec.rsp_fault rec.rsp_err}]
+
+set_output_delay -max $response_outside -clock clk_ports $response_outputs
+set_output_delay -max $response_outside -clock clk_through -add_delay $response_outputs
+set_output_delay -min $port_min         -clock clk_through -add_delay $response_outputs
