@@ -47,13 +47,23 @@ set through_side_outside  [expr {0.40 * $clock_period}]
 # taken to change at the edge itself.
 set port_min 0
 
+# After the tree the aligned clock's late latency follows the WC tree, so at
+# BC a register's output is held against a neighbour clocked later than any
+# register of the BC tree. The minimum output delay of register paths gives
+# back 70 ps of that spread, a little less than the smallest gap between the
+# late latency and the BC tree's last register measured in the layouts
+# (73 ps in the softmax, 122 ps in the threshold unit), so the check stays at
+# least as strict as one within the corner. Inputs take no such credit, and
+# their hold at WC is timed from the BC tree's first arrival.
+set register_output_min 70
+
 set unit_inputs  [all_inputs -no_clocks]
 set unit_outputs [all_outputs]
 
 set_input_delay  -max $register_side_outside -clock clk_ports $unit_inputs
 set_input_delay  -min $port_min              -clock clk_ports $unit_inputs
 set_output_delay -max $register_side_outside -clock clk_ports $unit_outputs
-set_output_delay -min $port_min              -clock clk_ports $unit_outputs
+set_output_delay -min $register_output_min   -clock clk_ports $unit_outputs
 
 set_input_delay  -max $register_side_outside -clock clk_through -add_delay $unit_inputs
 set_input_delay  -min $port_min              -clock clk_through -add_delay $unit_inputs
