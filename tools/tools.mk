@@ -71,6 +71,19 @@ through_run = THROUGH_NETLIST=$(1) THROUGH_TOP=$(2) THROUGH_OUT=$(3) \
               $(PNR_EXE) -exit -no_splash pnr/through.tcl > $(3).log 2>&1 \
               || { tail -20 $(3).log; exit 1; }
 
+# retime_run(routed folder, constraints, output file): the routed unit timed
+# at both corners under the constraints given
+ASAP7_WC_LIBS   = $(foreach group,AO INVBUF OA SIMPLE, \
+                    $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*)) \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_MACRO_LIB)
+ASAP7_BC_LIBS   = $(foreach group,AO INVBUF OA SIMPLE, \
+                    $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_FF_nldm_*.lib*)) \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib $(ASAP7_MACRO_LIB)
+retime_run = RETIME_DB=$(1)/6_final.odb RETIME_SPEF=$(1)/6_final.spef RETIME_SDC=$(2) \
+             RETIME_OUT=$(3) RETIME_WC_LIBS="$(ASAP7_WC_LIBS)" RETIME_BC_LIBS="$(ASAP7_BC_LIBS)" \
+             $(PNR_EXE) -exit -no_splash tools/pnr_retime.tcl > $(3).log 2>&1 \
+             || { tail -20 $(3).log; exit 1; }
+
 # pnr_run(unit, netlist, constraints, work folder, macros, config, report hook):
 # the stock flow from the netlist to the final report, with port delays that
 # follow the clock tree from the floorplan on
