@@ -314,7 +314,7 @@ pnr_sdc     = $(PNR_DIR)/$(1)/unit.sdc
 pnr_sdc_unit = $(PNR_SDC_DIR)/$(1).sdc
 
 .PHONY: pnr pnr-results pnr-large pnr-large-results $(addprefix pnr-,$(PNR_UNITS)) \
-        $(addprefix pnr-synth-,$(PNR_UNITS)) \
+        $(addprefix pnr-synth-,$(PNR_UNITS)) $(addprefix retime-,$(PNR_UNITS)) \
         $(addprefix equiv-,$(PNR_UNITS)) $(addprefix pnr-large-,$(PNR_LARGE_UNITS)) \
         $(addprefix equiv-large-,$(PNR_LARGE_UNITS))
 
@@ -368,6 +368,12 @@ $(addprefix pnr-,$(pnr_units)): pnr-%: pnr-synth-%
 	@echo "pnr $* layout"
 	@macros="$$(grep -o 'fakeregfile_[0-9x]*' $(call pnr_netlist,$*) | sort -u | tr '\n' ' ')"; \
 	$(call pnr_run,$*,$(call pnr_netlist,$*),$(call pnr_sdc,$*),$(PNR_DIR)/$*/flow,$$macros,$(PNR_CONFIG),pnr/signoff.tcl)
+
+# A routed unit timed again under the present constraints, into retime.txt
+$(addprefix retime-,$(pnr_units)): retime-%:
+	@cat $(PNR_SDC) $(call pnr_sdc_unit,$*) > $(PNR_DIR)/$*/retime.sdc
+	@$(call retime_run,$(PNR_DIR)/$*/flow/results/asap7/$*/base,$(PNR_DIR)/$*/retime.sdc,$(PNR_DIR)/$*/retime.txt)
+	@cat $(PNR_DIR)/$*/retime.txt
 
 $(addprefix equiv-,$(pnr_units)): equiv-%:
 	@echo "equivalence check $* ($(PNR_BUILD) build)"
