@@ -222,8 +222,18 @@ once for every two lanes as a one-hot select for each head size, like the
 stall, so that each copy selects the key bits of two lanes through one
 AND-OR level.
 
-After a read error the scheduler withholds every later key beat of the job
-from the lanes, so a lookahead plane never arrives without the plane below it.
+A read error of a query, key or value read is taken when its beat arrives
+at the port. The first error beat of a burst that arrives before the job's
+stop has reached the scheduler is marked, with its beat number, in flip-flops
+by read ID, and the job error goes to the command processor at once. The
+fault record is built when the marked beat leaves the reorder buffer, also
+when the job has been stopped meanwhile, so every error beat that arrived
+before the stop gets one record and a beat that arrived after it gets none. A
+marked beat waits at the head of its stream while its cluster's previous
+fault record has not been sent, and a cluster is idle only once its fault
+records have left. Every key beat that follows an error beat in the release
+order is withheld from the lanes, so a lookahead plane never arrives without
+the plane below it.
 A key window per read port opens at the address handshake of a job's first
 key burst and closes at its last key beat. Its cycles and the beats the port
 accepted in it are added to KEY_CYCLES and KEY_BEATS at each key beat, so the
@@ -765,7 +775,8 @@ once no cluster holds a job of the queue that a stop can reach or that is
 still stopping. A completion record that has left its cluster and waits for
 the write channel keeps only the busy bit set. Exactly one record is
 written per retired job, and when an error and an abort meet, the first to
-reach the command processor decides the status.
+reach the command processor decides the status. The fault record of a read
+error whose beat arrived before the stop is written in either case.
 
 =========
 Credits

@@ -52,6 +52,7 @@ module bsk_fetch_complete_fv
   input  logic [STREAMS-1:0]           key_ready_in,
   input  logic [STREAMS-1:0]           drop_all_in,
   input  logic [STREAMS-1:0]           drop_key_in,
+  input  logic [STREAMS-1:0]           stop_in,
 
   output logic                         watch_done
 );
@@ -234,6 +235,8 @@ module bsk_fetch_complete_fv
   client_e                                       beat_kind;
   logic         [CLUSTER_W-1:0]                  beat_cluster;
   logic         [STREAM_W-1:0]                   beat_stream;
+  logic                                          arrive_fault;
+  logic         [CLUSTER_W-1:0]                  arrive_cluster;
 
   bsk_rob #(
     .GROUP        (8),
@@ -261,6 +264,9 @@ module bsk_fetch_complete_fv
     .beat_kind          (beat_kind),
     .beat_cluster       (beat_cluster),
     .beat_stream        (beat_stream),
+    .stopped            (stop_in),
+    .fault_valid        (arrive_fault),
+    .fault_cluster      (arrive_cluster),
     .id_free_valid      (id_free_valid),
     .id_free_id         (id_free_id),
     .rob_free_valid     (rob_free_valid),
@@ -297,6 +303,7 @@ module bsk_fetch_complete_fv
   logic [STREAMS-1:0][STAGE_W-1:0]     value_stage;
   logic [STREAMS-1:0][PLANE_W-1:0]     value_plane;
   logic [STREAMS-1:0]                  value_err;
+  logic [STREAMS-1:0]                  error_beat;
   logic [STREAMS-1:0]                  error_valid;
   fault_cause_e [STREAMS-1:0]          error_cause;
   logic [STREAMS-1:0][ADDR_W-1:0]      error_addr;
@@ -313,6 +320,7 @@ module bsk_fetch_complete_fv
       .in_slots      (out_slots[s]),
       .drop_all      (drop_all_in[s]),
       .drop_key      (drop_key_in[s]),
+      .error_ready   (1'b1),
       .desc_valid    (desc_valid[s]),
       .fill_valid    (fill_rsp_valid[s]),
       .query_valid   (query_valid[s]),
@@ -334,6 +342,7 @@ module bsk_fetch_complete_fv
       .value_stage   (value_stage[s]),
       .value_plane   (value_plane[s]),
       .value_err     (value_err[s]),
+      .error_beat    (error_beat[s]),
       .error_valid   (error_valid[s]),
       .error_cause   (error_cause[s]),
       .error_addr    (error_addr[s]),
@@ -693,6 +702,39 @@ module bsk_fetch_complete_fv
     end
   end
 
+  // The first error beat of the watched burst that arrives while its stream
+  // is not stopped is the one that owes a fault record. The stop is sampled
+  // in the cycle after the beat's arrival.
+  logic                  arrive_valid_q;
+  logic [READ_ID_W-1:0]  arrive_id_q;
+  logic [BEAT_CNT_W-1:0] arrive_index_q;
+  logic                  arrive_err_q;
+  logic                  watch_marked;
+  logic                  watch_fault;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrive_valid_q <= 1'b0;
+      watch_marked   <= 1'b0;
+      watch_fault    <= 1'b0;
+    end else begin
+      arrive_valid_q <= r_take;
+      arrive_id_q    <= m_axi_rid;
+      arrive_index_q <= r_index;
+      arrive_err_q   <= (m_axi_rresp == AXI_SLVERR) || (m_axi_rresp == AXI_DECERR);
+      if (watch_take) begin
+        watch_marked <= 1'b0;
+        watch_fault  <= 1'b0;
+      end else if (watch_issued && !watch_marked && arrive_valid_q && arrive_id_q == watch_id
+                   && arrive_err_q && !stop_in[watch_stream]
+                   && (watch_req.kind == CL_QUERY || watch_req.kind == CL_KEY
+                       || watch_req.kind == CL_VALUE)) begin
+        watch_marked <= 1'b1;
+        watch_fault  <= arrive_index_q == BEAT_CNT_W'(watch_beat);
+      end
+    end
+  end
+
   // ==========================================================================
   // Release checks
   // ==========================================================================
@@ -782,7 +824,8 @@ module bsk_fetch_complete_fv
         assert (query_valid[s] == (watch_req.kind == CL_QUERY && !expect_drop));
         assert (value_valid[s] == (watch_req.kind == CL_VALUE && !expect_drop));
         assert (key_valid[s] == (watch_req.kind == CL_KEY && !expect_drop && !watch_err));
-        assert (error_valid[s] == (expect_job_kind && !drop_all_in[s] && watch_err));
+        assert (error_beat[s] == (expect_job_kind && !drop_all_in[s] && watch_err));
+        assert (error_valid[s] == watch_fault);
         assert (rsp_data[s] == watch_data && rsp_err[s] == watch_err && rsp_tag[s] == watch_tag);
 
         if (watch_req.kind == CL_KEY) begin
@@ -1295,6 +1338,14 @@ module bsk_fetch_complete_fv
           `BSK_INVARIANT(check_watch, watch_ok, watch_returned == (BEAT_CNT_W'(watch_beat) < id_returned[watch_id]))
           if (BEAT_CNT_W'(watch_beat) < id_written[watch_id]) begin
             `BSK_INVARIANT(check_watch, watch_ok, entry_err[watch_addr] == watch_err && entry_data[watch_addr] == watch_data)
+          end
+          `BSK_INVARIANT(check_watch, watch_ok, u_rob.id_faulted[watch_id] == watch_marked)
+          if (watch_marked) begin
+            `BSK_INVARIANT(check_watch, watch_ok, watch_fault == (BEAT_CNT_W'(u_rob.id_fault_index[watch_id]) == BEAT_CNT_W'(watch_beat)))
+          end
+          `BSK_INVARIANT(check_watch, watch_ok, arrive_valid_q == u_rob.r_valid)
+          if (arrive_valid_q) begin
+            `BSK_INVARIANT(check_watch, watch_ok, arrive_id_q == u_rob.r_id && arrive_index_q == BEAT_CNT_W'(u_rob.r_index) && arrive_err_q == u_rob.r_err)
           end
           if (u_rob.r_valid && u_rob.r_id == watch_id && BEAT_CNT_W'(u_rob.r_index) == BEAT_CNT_W'(watch_beat)) begin
             `BSK_INVARIANT(check_watch, watch_ok, u_rob.r_err == watch_err && u_rob.r_data == watch_data)

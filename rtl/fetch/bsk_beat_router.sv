@@ -21,6 +21,7 @@ module bsk_beat_router
     // Cluster state
     input logic drop_all,
     input logic drop_key,
+    input logic error_ready,
 
     // Read clients: descriptor, fill and query rows
     output logic                   desc_valid,
@@ -49,7 +50,9 @@ module bsk_beat_router
     output logic [PLANE_W-1:0] value_plane,
     output logic               value_err,
 
-    // Read error on job data
+    // Error beat of a job taken, and a read error marked at arrival for its
+    // fault record
+    output logic                       error_beat,
     output logic                       error_valid,
     output fault_cause_e               error_cause,
     output logic         [ ADDR_W-1:0] error_addr,
@@ -58,10 +61,15 @@ module bsk_beat_router
 
   logic dropped;
   logic job_kind;
+  logic held;
 
   assign job_kind = (in_meta.kind == CL_QUERY) || (in_meta.kind == CL_KEY)
                  || (in_meta.kind == CL_VALUE);
   assign dropped = job_kind && (drop_all || (drop_key && (in_meta.kind == CL_KEY)));
+
+  // A marked error beat waits while its cluster's previous fault record is
+  // still held, also after a stop, so that no record is lost
+  assign held = in_meta.fault && !error_ready;
 
   assign rsp_data = in_data;
   assign rsp_last = in_meta.last;
@@ -69,7 +77,7 @@ module bsk_beat_router
   assign rsp_tag = in_meta.tag;
   assign desc_valid = in_valid && (in_meta.kind == CL_DESC);
   assign fill_valid = in_valid && (in_meta.kind == CL_FILL);
-  assign query_valid = in_valid && (in_meta.kind == CL_QUERY) && !dropped;
+  assign query_valid = in_valid && (in_meta.kind == CL_QUERY) && !dropped && !held;
 
   assign key_valid = in_valid && (in_meta.kind == CL_KEY) && !dropped && !in_meta.err;
   assign key_plane = in_meta.plane;
@@ -81,15 +89,24 @@ module bsk_beat_router
   assign key_run_sector = in_meta.run_sector;
   assign key_lookahead = in_meta.lookahead;
 
-  assign value_valid = in_valid && (in_meta.kind == CL_VALUE) && !dropped;
+  assign value_valid = in_valid && (in_meta.kind == CL_VALUE) && !dropped && !held;
   assign value_stage = in_meta.stage;
   assign value_plane = in_meta.plane;
   assign value_err = in_meta.err;
 
   // Key beats wait for the lanes; every other client always accepts
-  assign in_ready = (in_meta.kind == CL_KEY) && !dropped && !in_meta.err ? key_ready : 1'b1;
+  always_comb begin
+    if (held) begin
+      in_ready = 1'b0;
+    end else if ((in_meta.kind == CL_KEY) && !dropped && !in_meta.err) begin
+      in_ready = key_ready;
+    end else begin
+      in_ready = 1'b1;
+    end
+  end
 
-  assign error_valid = in_valid && in_ready && job_kind && !drop_all && in_meta.err;
+  assign error_beat  = in_valid && in_ready && job_kind && !drop_all && in_meta.err;
+  assign error_valid = in_valid && in_meta.fault && error_ready;
   assign error_addr = in_meta.addr;
   assign error_lpage = (in_meta.kind == CL_QUERY) ? '0 : in_meta.lpage;
 

@@ -145,6 +145,7 @@ package bsk_fetch_pkg;
     logic                   last;
     logic                   burst_end;
     logic                   err;
+    logic                   fault;
     logic [ADDR_W-1:0]      addr;
     logic [LPAGE_W-1:0]     lpage;
     logic [PLANE_W-1:0]     plane;

@@ -145,11 +145,13 @@ module bsk_fetch_sched
   logic [CLUSTERS-1:0] halted;
   logic [CLUSTERS-1:0] engine_active;
   logic [CLUSTERS-1:0] drained;
+  logic [CLUSTERS-1:0] fault_room;
+  logic [CLUSTERS-1:0] faults_sent;
 
   assign halted = stopping | errored;
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_drain
-    assign idle[c] = drained[c] && !engine_active[c];
+    assign idle[c] = drained[c] && !engine_active[c] && faults_sent[c];
   end
 
   // ==========================================================================
@@ -279,6 +281,8 @@ module bsk_fetch_sched
   logic         [RD_PORTS-1:0]                              port_key_issued_valid;
   logic         [RD_PORTS-1:0]                              job_beat_valid;
   logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              job_beat_cluster;
+  logic         [RD_PORTS-1:0]                              arrive_fault_valid;
+  logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              arrive_fault_cluster;
   logic         [RD_PORTS-1:0][ CLUSTER_W-1:0]              port_key_issued_cluster;
   logic         [RD_PORTS-1:0][     RUN_W-1:0]              port_key_issued_run;
   logic         [RD_PORTS-1:0][ID_COUNT_W-1:0]              port_ids_free;
@@ -287,6 +291,7 @@ module bsk_fetch_sched
   // Delivered beats per cluster
   logic         [CLUSTERS-1:0]                              key_delivered;
   logic         [CLUSTERS-1:0]                              value_delivered;
+  logic         [CLUSTERS-1:0]                              error_beat;
   logic         [CLUSTERS-1:0]                              error_event;
   fault_cause_e [CLUSTERS-1:0]                              error_event_cause;
   logic         [CLUSTERS-1:0][    ADDR_W-1:0]              error_event_addr;
@@ -377,6 +382,7 @@ module bsk_fetch_sched
         .job_tenant        (job_tenant),
         .job_kv_base       (job_kv_base),
         .halted            (halted),
+        .stopped           (stopping),
         .stream_job_start  (stream_job_start),
         .epoch_now         (xlate_epoch),
         .kept_clear        (kept_clear),
@@ -421,7 +427,9 @@ module bsk_fetch_sched
         .perf_key_beats    (perf_key_beats[p]),
         .perf_key_idle     (perf_key_idle[p]),
         .job_beat_valid    (job_beat_valid[p]),
-        .job_beat_cluster  (job_beat_cluster[p])
+        .job_beat_cluster  (job_beat_cluster[p]),
+        .fault_valid       (arrive_fault_valid[p]),
+        .fault_cluster     (arrive_fault_cluster[p])
     );
 
     // ------------------------------------------------------------------------
@@ -449,13 +457,14 @@ module bsk_fetch_sched
       assign stream_slot_rd_data[s] = slot_rd_data[C];
 
       bsk_beat_router u_router (
-          .in_valid(out_valid[s]),
-          .in_ready(out_ready[s]),
-          .in_meta (out_meta[s]),
-          .in_data (out_data[s]),
-          .in_slots(out_slots[s]),
-          .drop_all(stopping[C] || job_stop[C]),
-          .drop_key(key_drop[C]),
+          .in_valid   (out_valid[s]),
+          .in_ready   (out_ready[s]),
+          .in_meta    (out_meta[s]),
+          .in_data    (out_data[s]),
+          .in_slots   (out_slots[s]),
+          .drop_all   (stopping[C] || job_stop[C]),
+          .drop_key   (key_drop[C]),
+          .error_ready(fault_room[C]),
 
           .desc_valid    (desc_valid),
           .fill_valid    (fill_rsp),
@@ -478,6 +487,7 @@ module bsk_fetch_sched
           .value_stage   (value_stage),
           .value_plane   (vrun[C].beat_plane),
           .value_err     (vrun[C].beat_err),
+          .error_beat    (error_beat[C]),
           .error_valid   (error_event[C]),
           .error_cause   (error_event_cause[C]),
           .error_addr    (error_event_addr[C]),
@@ -583,6 +593,9 @@ module bsk_fetch_sched
       .xl_fault_valid    (xl_fault_valid),
       .xl_fault_cluster  (xl_fault_cluster),
       .burst_done        (burst_done),
+      .arrive_valid      (arrive_fault_valid),
+      .arrive_cluster    (arrive_fault_cluster),
+      .error_beat        (error_beat),
       .error_event       (error_event),
       .error_event_cause (error_event_cause),
       .error_event_addr  (error_event_addr),
@@ -593,6 +606,8 @@ module bsk_fetch_sched
       .errored           (errored),
       .key_drop          (key_drop),
       .drained           (drained),
+      .fault_room        (fault_room),
+      .faults_sent       (faults_sent),
       .job_err           (job_err),
       .fault             (fault),
       .key_beats         (key_beats),

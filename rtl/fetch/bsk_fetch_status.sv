@@ -28,7 +28,13 @@ module bsk_fetch_status
     input logic [RD_PORTS-1:0][CLUSTER_W-1:0] xl_fault_cluster,
     input logic [CLUSTERS-1:0]                burst_done,
 
-    // Read errors and delivered beats per cluster
+    // Read errors of jobs as they arrive at each port
+    input logic [RD_PORTS-1:0]                arrive_valid,
+    input logic [RD_PORTS-1:0][CLUSTER_W-1:0] arrive_cluster,
+
+    // Error beats and marked read errors leaving the reorder buffer, and
+    // delivered beats
+    input logic         [CLUSTERS-1:0]              error_beat,
     input logic         [CLUSTERS-1:0]              error_event,
     input fault_cause_e [CLUSTERS-1:0]              error_event_cause,
     input logic         [CLUSTERS-1:0][ ADDR_W-1:0] error_event_addr,
@@ -40,6 +46,8 @@ module bsk_fetch_status
     output logic [CLUSTERS-1:0] errored,
     output logic [CLUSTERS-1:0] key_drop,
     output logic [CLUSTERS-1:0] drained,
+    output logic [CLUSTERS-1:0] fault_room,
+    output logic [CLUSTERS-1:0] faults_sent,
 
     bsk_job_err_if.src job_err,
     bsk_fault_if.src   fault,
@@ -111,6 +119,11 @@ module bsk_fetch_status
   // Stop drain and read errors
   // ==========================================================================
 
+  // A read error stops the job when it arrives at the port, so the status is
+  // decided by whichever of the error and a stop reaches the command
+  // processor first. The error's fault record is built when its beat leaves
+  // the reorder buffer, and a stop does not drop it.
+  logic       [CLUSTERS-1:0] arrive_error;
   logic       [CLUSTERS-1:0] error_seen;
   logic       [CLUSTERS-1:0] err_pending;
   logic       [CLUSTERS-1:0] fault_pending;
@@ -120,6 +133,15 @@ module bsk_fetch_status
   logic                      fault_any;
   logic       [  CIDX_W-1:0] err_pick;
   logic                      err_any;
+
+  always_comb begin
+    arrive_error = '0;
+    for (int p = 0; p < RD_PORTS; p++) begin
+      if (arrive_valid[p]) begin
+        arrive_error[cluster_index(arrive_cluster[p])] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,15 +167,19 @@ module bsk_fetch_status
             errored[c] <= 1'b1;
           end
         end
-        // Key beats behind a read error are dropped before the lanes see them,
-        // so a lookahead plane never arrives without the plane below it.
-        if (error_event[c]) begin
+        // Key beats behind a read error in the release order are dropped
+        // before the lanes see them, so a lookahead plane never arrives
+        // without the plane below it. A key beat that already waits for the
+        // lanes is never withdrawn.
+        if (error_beat[c]) begin
           key_drop[c] <= 1'b1;
         end
-        if (error_event[c] && !error_seen[c]) begin
-          errored[c]              <= 1'b1;
-          error_seen[c]           <= 1'b1;
-          err_pending[c]          <= 1'b1;
+        if (arrive_error[c] && !error_seen[c]) begin
+          errored[c]     <= 1'b1;
+          error_seen[c]  <= 1'b1;
+          err_pending[c] <= 1'b1;
+        end
+        if (error_event[c]) begin
           fault_pending[c]        <= 1'b1;
           fault_record[c]         <= '0;
           fault_record[c].tag     <= job_ctx[c].desc.tag;
@@ -165,10 +191,9 @@ module bsk_fetch_status
           fault_record[c].lpage   <= 32'(error_event_lpage[c]);
         end
         if (job_stop[c]) begin
-          stopping[c]      <= 1'b1;
-          errored[c]       <= 1'b0;
-          err_pending[c]   <= 1'b0;
-          fault_pending[c] <= 1'b0;
+          stopping[c]    <= 1'b1;
+          errored[c]     <= 1'b0;
+          err_pending[c] <= 1'b0;
         end
       end
       if (job_err.valid) begin
@@ -203,6 +228,12 @@ module bsk_fetch_status
   assign job_err.status = ST_READ_ERROR;
 
   assign fault_take = fault_any && (!fault.valid || fault.ready);
+
+  // A cluster is idle only once its fault records have left
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_fault_room
+    assign fault_room[c]  = !fault_pending[c];
+    assign faults_sent[c] = !fault_pending[c] && !(fault.valid && (fault.rec.cluster == 8'(c)));
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

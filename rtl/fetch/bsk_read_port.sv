@@ -38,6 +38,7 @@ module bsk_read_port
     input logic [CLUSTERS-1:0][       7:0] job_tenant,
     input logic [CLUSTERS-1:0][ADDR_W-1:0] job_kv_base,
     input logic [CLUSTERS-1:0]             halted,
+    input logic [CLUSTERS-1:0]             stopped,
     input logic [ STREAMS-1:0]             stream_job_start,
     input logic                            epoch_now,
     input logic [ STREAMS-1:0]             kept_clear,
@@ -97,7 +98,11 @@ module bsk_read_port
 
     // Read beats of jobs, for the drain time
     output logic                 job_beat_valid,
-    output logic [CLUSTER_W-1:0] job_beat_cluster
+    output logic [CLUSTER_W-1:0] job_beat_cluster,
+
+    // Read errors of jobs as they arrive
+    output logic                 fault_valid,
+    output logic [CLUSTER_W-1:0] fault_cluster
 );
 
   // ==========================================================================
@@ -452,6 +457,11 @@ module bsk_read_port
   client_e                 beat_kind;
   logic    [CLUSTER_W-1:0] beat_cluster;
   logic    [ STREAM_W-1:0] beat_stream;
+  logic    [  STREAMS-1:0] stream_stopped;
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stopped
+    assign stream_stopped[s] = stopped[s*RD_PORTS+PORT];
+  end
 
   bsk_rob #(
       .GROUP   (GROUP),
@@ -477,6 +487,9 @@ module bsk_read_port
       .beat_kind          (beat_kind),
       .beat_cluster       (beat_cluster),
       .beat_stream        (beat_stream),
+      .stopped            (stream_stopped),
+      .fault_valid        (fault_valid),
+      .fault_cluster      (fault_cluster),
       .id_free_valid      (id_free_valid),
       .id_free_id         (id_free_id),
       .rob_free_valid     (rob_free_valid),

@@ -40,6 +40,11 @@ module bsk_rob
     output logic    [CLUSTER_W-1:0] beat_cluster,
     output logic    [ STREAM_W-1:0] beat_stream,
 
+    // Read errors taken as they arrive, unless the stream's job was stopped
+    input  logic [  STREAMS-1:0] stopped,
+    output logic                 fault_valid,
+    output logic [CLUSTER_W-1:0] fault_cluster,
+
     // Credits returned at release
     output logic                 id_free_valid,
     output logic [READ_ID_W-1:0] id_free_id,
@@ -220,6 +225,43 @@ module bsk_rob
       end
     end
 
+  end
+
+  // ==========================================================================
+  // Read errors at arrival
+  // ==========================================================================
+
+  // The first error beat of a job's burst that arrives before its job was
+  // stopped is marked in the burst's flags. The mark stays with the burst, so
+  // the beat gets its fault record when it leaves the buffer, also after the
+  // stop has come.
+  logic [READ_IDS-1:0]      id_faulted;
+  logic [READ_IDS-1:0][3:0] id_fault_index;
+  logic                     r_job;
+
+  assign r_job = (id_kind[r_id] == CL_QUERY) || (id_kind[r_id] == CL_KEY)
+              || (id_kind[r_id] == CL_VALUE);
+  assign fault_valid = r_valid && r_err && r_job && !id_faulted[r_id]
+                    && !stopped[stream_index(id_stream[r_id])];
+  assign fault_cluster = id_cluster[r_id];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_faulted <= '0;
+    end else begin
+      if (issue_valid) begin
+        id_faulted[issue_id] <= 1'b0;
+      end
+      if (fault_valid) begin
+        id_faulted[r_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fault_valid) begin
+      id_fault_index[r_id] <= r_index;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -484,6 +526,7 @@ module bsk_rob
     rec_meta.last = rec.last && rec_final;
     rec_meta.burst_end = rec_final;
     rec_meta.err = rec_err;
+    rec_meta.fault = id_faulted[rec_id] && (id_fault_index[rec_id] == rec_index);
     rec_meta.addr = rec.addr + (ADDR_W'(rec_index) << 6);
     rec_meta.lpage = rec.lpage;
     rec_meta.tile = rec.tile;

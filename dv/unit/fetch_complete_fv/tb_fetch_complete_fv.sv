@@ -68,6 +68,7 @@ module tb_fetch_complete_fv;
     logic [STREAMS-1:0]   key_ready_in;
     logic [STREAMS-1:0]   drop_all_in;
     logic [STREAMS-1:0]   drop_key_in;
+    logic [STREAMS-1:0]   stop_in;
     logic [STREAMS-1:0][1:0] ready_low;
 
     bsk_fetch_complete_fv #(
@@ -93,6 +94,7 @@ module tb_fetch_complete_fv;
       .key_ready_in   (key_ready_in),
       .drop_all_in    (drop_all_in),
       .drop_key_in    (drop_key_in),
+      .stop_in        (stop_in),
       .watch_done     (watch_done[run])
     );
 
@@ -234,6 +236,7 @@ module tb_fetch_complete_fv;
       key_ready_in   = '1;
       drop_all_in    = '0;
       drop_key_in    = '0;
+      stop_in        = '0;
       ready_low      = '0;
     end
 
@@ -257,6 +260,7 @@ module tb_fetch_complete_fv;
       arready_in      <= ($urandom % 4 != 0);
       drop_all_in     <= STREAMS'(($urandom % 32 == 0) ? $urandom : 0) & ~watch_lane;
       drop_key_in     <= STREAMS'(($urandom % 32 == 0) ? $urandom : 0) & ~watch_lane;
+      stop_in         <= STREAMS'(($urandom % 8 == 0) ? $urandom : 0);
 
       // Key clients, at most two cycles without ready. The stalled run keeps
       // ready high from the watched beat's return until it reaches the

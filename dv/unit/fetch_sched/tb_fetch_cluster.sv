@@ -45,6 +45,8 @@ module tb_fetch_cluster
     // Faults planted in memory
     output logic      err_inject_valid,
     output longint    err_inject_addr,
+    output logic      err_hold,
+    input  logic      err_beat_sent,
     output logic      bad_entry_valid,
     output int        bad_entry_table,
     output int        bad_entry_lpage,
@@ -817,6 +819,7 @@ module tb_fetch_cluster
       if (job_mode == MODE_DIE_AHEAD) die_plane[tb] = $urandom_range(10, 6);
     end
     err_inject_valid   = 1'b0;
+    err_hold           = 1'b0;
     bad_entry_valid    = 1'b0;
     bad_entry_table    = table_index;
     bad_entry_kind     = BAD_INVALID;
@@ -830,6 +833,33 @@ module tb_fetch_cluster
         err_expected_addr = key_addr(tb, 0);
         err_expected_lpage = tb / 64;
         err_expected_cause = FC_KEY_READ;
+      end
+      // A query, key or value error whose beat the memory returns ahead of
+      // the older reads, which it holds, so the beat waits in the reorder
+      // buffer when the stop comes
+      MODE_STOP_ERROR: begin
+        int tb;
+        err_hold = ($urandom_range(3, 0) != 0);
+        tb = $urandom_range((cfg_visible - 1) / cfg_tokens_per_sector, 0) * cfg_tokens_per_sector;
+        case ($urandom_range(2, 0))
+          0: begin
+            err_expected_addr  = q_base + 64 * $urandom_range(cfg_h128 ? 31 : 15, 0);
+            err_expected_lpage = 0;
+            err_expected_cause = FC_QUERY_READ;
+          end
+          1: begin
+            for (int t = 0; t < int'(cfg_visible); t += cfg_tokens_per_sector) die_plane[t] = 12;
+            err_expected_lpage = tb / 64;
+            err_expected_addr =
+                value_addr(tb / 64, (tb % 64) / cfg_tokens_per_sector, $urandom_range(11, 0));
+            err_expected_cause = FC_VALUE_READ;
+          end
+          default: begin
+            err_expected_addr  = key_addr(tb, 0);
+            err_expected_lpage = tb / 64;
+            err_expected_cause = FC_KEY_READ;
+          end
+        endcase
       end
       MODE_QUERY_ERROR: begin
         err_expected_addr  = q_base + 64 * $urandom_range(cfg_h128 ? 31 : 15, 0);
@@ -880,7 +910,8 @@ module tb_fetch_cluster
       end
       default: ;
     endcase
-    if (job_mode inside {MODE_KEY_ERROR, MODE_QUERY_ERROR, MODE_VALUE_ERROR, MODE_FILL_ERROR}) begin
+    if (job_mode inside {MODE_KEY_ERROR, MODE_QUERY_ERROR, MODE_VALUE_ERROR, MODE_FILL_ERROR,
+                         MODE_STOP_ERROR}) begin
       err_inject_valid = 1'b1;
       err_inject_addr  = err_expected_addr;
     end
@@ -1026,6 +1057,25 @@ module tb_fetch_cluster
           end
         end
       end
+      // The stop comes 2 to 5 cycles after the error beat was taken at the
+      // port, so the beat returned before the stop and its record is owed.
+      // Whether the job error is reported depends on which came first.
+      MODE_STOP_ERROR: begin
+        while (!err_beat_sent) begin
+          @(posedge clk);
+          if (job_over(start_cycle, resets_at_start, "error beat never sent")) break;
+        end
+        if (resets == resets_at_start) begin
+          repeat ($urandom_range(3, 0)) @(posedge clk);
+          stop_job();
+          wait_idle("stop after read error");
+          repeat (20) @(posedge clk);
+          if (fetch_faults != 1 || fetch_errors > 1) begin
+            $error("cluster %0d: %0d fault records and %0d job errors for a read error ahead of the stop",
+                   CLUSTER, fetch_faults, fetch_errors);
+          end
+        end
+      end
       MODE_STOP: begin
         repeat ($urandom_range(
             3000, 10
@@ -1046,6 +1096,7 @@ module tb_fetch_cluster
     endcase
     job_running      = 1'b0;
     err_inject_valid = 1'b0;
+    err_hold         = 1'b0;
   endtask
 
   initial begin
@@ -1062,6 +1113,7 @@ module tb_fetch_cluster
     round_done       = 1'b0;
     err_inject_valid = 1'b0;
     err_inject_addr  = 0;
+    err_hold         = 1'b0;
     bad_entry_valid  = 1'b0;
     bad_entry_table  = 0;
     bad_entry_lpage  = 0;

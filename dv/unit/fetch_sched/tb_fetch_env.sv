@@ -7,7 +7,7 @@ module tb_fetch_env
   import tb_fetch_pkg::*;
 #(
     parameter int unsigned BUILD  = BUILD_SMALL,
-    parameter int unsigned ROUNDS = 17
+    parameter int unsigned ROUNDS = 18
 ) (
     input  logic   clk,
     input  longint cycle,
@@ -313,6 +313,8 @@ module tb_fetch_env
 
   logic      [CLUSTERS-1:0] err_inject_valid;
   longint                   err_inject_addr  [CLUSTERS];
+  logic      [CLUSTERS-1:0] err_hold;
+  logic      [CLUSTERS-1:0] err_beat_sent;
   logic      [CLUSTERS-1:0] bad_entry_valid;
   int                       bad_entry_table  [CLUSTERS];
   int                       bad_entry_lpage  [CLUSTERS];
@@ -323,6 +325,17 @@ module tb_fetch_env
       if (err_inject_valid[c] && err_inject_addr[c] == addr) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Cluster whose held error lies in a burst, or -1
+  function automatic int held_error_in(longint addr, int beats);
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (err_inject_valid[c] && err_hold[c] && err_inject_addr[c] >= addr
+          && err_inject_addr[c] < addr + 64 * beats) begin
+        return c;
+      end
+    end
+    return -1;
   endfunction
 
   // Block-table lines are built from the same mapping the clusters use
@@ -361,6 +374,17 @@ module tb_fetch_env
   int unsigned latency_min;
   int unsigned latency_max;
 
+  // A burst with a held error is answered as soon as its AXI ID allows, and
+  // the older reads of other IDs wait HOLD_CYCLES, so its beat waits in the
+  // reorder buffer
+  localparam int unsigned HOLD_CYCLES = 150;
+
+  logic [RD_PORTS-1:0][CLUSTERS-1:0] err_sent;
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_err_sent
+    assign err_beat_sent[c] = err_sent[c%RD_PORTS][c];
+  end
+
   // Reads of one ID return in issue order; reads of different IDs may pass
   // each other and interleave
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_memory
@@ -385,7 +409,9 @@ module tb_fetch_env
         m_axi_rdata[p]   <= '0;
         m_axi_rresp[p]   <= '0;
         m_axi_rlast[p]   <= 1'b0;
+        err_sent[p]      <= '0;
       end else begin
+        err_sent[p] <= '0;
         // Address channel
         if (m_axi_arvalid[p] && m_axi_arready[p]) begin
           read_t read;
@@ -394,6 +420,14 @@ module tb_fetch_env
           read.beats = int'(m_axi_arlen[p]) + 1;
           read.sent  = 0;
           read.due   = cycle + $urandom_range(latency_max, latency_min);
+          if (held_error_in(read.addr, read.beats) >= 0) begin
+            read.due = cycle + 2;
+            foreach (reads[i]) begin
+              if (reads[i].id != read.id && reads[i].due < cycle + HOLD_CYCLES) begin
+                reads[i].due = cycle + HOLD_CYCLES;
+              end
+            end
+          end
           if (m_axi_arsize[p] != 3'd6 || m_axi_arburst[p] != 2'b01) begin
             $error("port %0d: AR with size %0d burst %0d", p, m_axi_arsize[p], m_axi_arburst[p]);
           end
@@ -438,6 +472,11 @@ module tb_fetch_env
             m_axi_rid[p]    <= 6'(reads[n].id);
             m_axi_rdata[p]  <= memory_beat(addr);
             m_axi_rresp[p]  <= error_at(addr) ? AXI_SLVERR : AXI_OKAY;
+            for (int c = 0; c < CLUSTERS; c++) begin
+              if (c % RD_PORTS == p && err_inject_valid[c] && err_inject_addr[c] == addr) begin
+                err_sent[p][c] <= 1'b1;
+              end
+            end
             m_axi_rlast[p]  <= (reads[n].sent == reads[n].beats - 1);
             reads[n].sent++;
             current = reads[n].id;
@@ -608,6 +647,8 @@ module tb_fetch_env
         .xlate_fault_rec (xlate_fault.rec),
         .err_inject_valid(err_inject_valid[c]),
         .err_inject_addr (err_inject_addr[c]),
+        .err_hold        (err_hold[c]),
+        .err_beat_sent   (err_beat_sent[c]),
         .bad_entry_valid (bad_entry_valid[c]),
         .bad_entry_table (bad_entry_table[c]),
         .bad_entry_lpage (bad_entry_lpage[c]),
@@ -684,10 +725,11 @@ module tb_fetch_env
   // Rounds: every cluster runs one job, settings change between rounds
   // ==========================================================================
 
-  localparam int unsigned STEPS = 17;
+  localparam int unsigned STEPS = 18;
   localparam mode_e SEQUENCE[STEPS] = '{
       MODE_NORMAL,
       MODE_NORMAL,
+      MODE_STOP_ERROR,
       MODE_KEY_ERROR,
       MODE_NORMAL,
       MODE_STOP,

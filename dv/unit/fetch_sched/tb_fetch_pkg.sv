@@ -39,7 +39,8 @@ package tb_fetch_pkg;
     MODE_PERF,
     MODE_LANE_HOLD,
     MODE_DEEP_SCARCE,
-    MODE_DIE_AHEAD
+    MODE_DIE_AHEAD,
+    MODE_STOP_ERROR
   } mode_e;
 
   // ==========================================================================
