@@ -440,7 +440,9 @@ module bsk_fetch_sched_chk
 
     // A lookahead run keeps its parent's grade. The run and the parent's
     // grade are taken into registers here, because the coverage build
-    // refuses a variable select inside $past.
+    // refuses a variable select inside $past. A run loaded in the cycle of
+    // a stop is cleared by the stop's flush with the rest of the run table,
+    // so that cycle is left out.
     logic load_run_parent_sure;
     logic [$bits(g_engine[c].u_engine.load_run)-1:0] load_run_past;
 
@@ -451,7 +453,7 @@ module bsk_fetch_sched_chk
 
     a_lookahead_grade :
     assert property (@(posedge clk) disable iff (!checking)
-      g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead
+      g_engine[c].u_engine.load && g_engine[c].u_engine.load_lookahead && !job_stop[c]
         |=> g_engine[c].u_engine.run_sure[load_run_past] == load_run_parent_sure);
 
     // A run taken ahead of the ready pool is a dense lookahead with read

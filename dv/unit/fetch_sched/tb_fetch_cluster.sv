@@ -47,6 +47,9 @@ module tb_fetch_cluster
     output longint    err_inject_addr,
     output logic      err_hold,
     input  logic      err_beat_sent,
+
+    // A lookahead run of a sure parent is being loaded
+    input logic lookahead_load,
     output logic      bad_entry_valid,
     output int        bad_entry_table,
     output int        bad_entry_lpage,
@@ -782,6 +785,9 @@ module tb_fetch_cluster
       cfg_visible  = 512;
       cfg_survival = 100;
     end
+    if (job_mode == MODE_EARLY_STOP) begin
+      cfg_visible = 400;
+    end
     if (job_mode == MODE_PERF) begin
       cfg_h128     = 1'b1;
       cfg_visible  = 4096;
@@ -1074,6 +1080,30 @@ module tb_fetch_cluster
             $error("cluster %0d: %0d fault records and %0d job errors for a read error ahead of the stop",
                    CLUSTER, fetch_faults, fetch_errors);
           end
+        end
+      end
+      // A stop after 1 to 150 key beats, one or two cycles after a lookahead
+      // run of a sure parent was loaded, so that it often meets the next load
+      MODE_EARLY_STOP: begin
+        int target;
+        int waited;
+        target = $urandom_range(150, 1);
+        while (lane_beats < target && !job_last_seen) begin
+          @(posedge clk);
+          if (job_over(start_cycle, resets_at_start, "too few key beats")) break;
+        end
+        waited = 0;
+        while (!lookahead_load && waited < 400 && resets == resets_at_start) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (resets == resets_at_start) begin
+          if ($urandom_range(1, 0) != 0) @(posedge clk);
+          job.stop <= 1'b1;
+          @(posedge clk);
+          job.stop <= 1'b0;
+          job_running = 1'b0;
+          wait_idle("early stop drain");
         end
       end
       MODE_STOP: begin

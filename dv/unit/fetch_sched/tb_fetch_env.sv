@@ -7,7 +7,8 @@ module tb_fetch_env
   import tb_fetch_pkg::*;
 #(
     parameter int unsigned BUILD  = BUILD_SMALL,
-    parameter int unsigned ROUNDS = 18
+    parameter int unsigned ROUNDS = 18,
+    parameter int unsigned STOP_ROUNDS = 12
 ) (
     input  logic   clk,
     input  longint cycle,
@@ -599,6 +600,13 @@ module tb_fetch_env
 
   logic  [CLUSTERS-1:0] round_done;
   logic                 round_go;
+  logic  [CLUSTERS-1:0] lookahead_load;
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_lookahead_load
+    assign lookahead_load[c] = u_dut.g_engine[c].u_engine.load
+        && u_dut.g_engine[c].u_engine.load_lookahead
+        && u_dut.g_engine[c].u_engine.run_sure[u_dut.g_engine[c].u_engine.load_parent];
+  end
   mode_e                round_mode [CLUSTERS];
   int                   resets;
 
@@ -649,6 +657,7 @@ module tb_fetch_env
         .err_inject_addr (err_inject_addr[c]),
         .err_hold        (err_hold[c]),
         .err_beat_sent   (err_beat_sent[c]),
+        .lookahead_load  (lookahead_load[c]),
         .bad_entry_valid (bad_entry_valid[c]),
         .bad_entry_table (bad_entry_table[c]),
         .bad_entry_lpage (bad_entry_lpage[c]),
@@ -905,6 +914,7 @@ module tb_fetch_env
   // die under their lookahead runs
   bit          deep_round;
   bit          die_round;
+  bit          stop_round;
   int unsigned deep_loads[CLUSTERS];
   int unsigned die_discards[CLUSTERS];
 
@@ -970,6 +980,7 @@ module tb_fetch_env
     hold_round    = !perf_mode && (round == int'(ROUNDS));
     deep_round    = !perf_mode && (round == int'(ROUNDS) + 1);
     die_round     = !perf_mode && (round == int'(ROUNDS) + 2);
+    stop_round    = !perf_mode && (round > int'(ROUNDS) + 2);
     if (deep_round || die_round) begin
       settings.lookahead   = 1'b1;
       settings.burst_cap   = 5'd16;
@@ -980,6 +991,19 @@ module tb_fetch_env
       inv_enable           = 1'b0;
       for (int c = 0; c < CLUSTERS; c++) begin
         round_mode[c] = deep_round ? MODE_DEEP_SCARCE : MODE_DIE_AHEAD;
+      end
+    end
+    // Stops after a few key beats, while lookahead runs are being loaded
+    if (stop_round) begin
+      settings.lookahead   = 1'b1;
+      settings.burst_cap   = 5'd16;
+      settings.rd_id_limit = 7'd64;
+      latency_min          = 1;
+      latency_max          = 300;
+      append_enable        = 1'b0;
+      inv_enable           = 1'b0;
+      for (int c = 0; c < CLUSTERS; c++) begin
+        round_mode[c] = MODE_EARLY_STOP;
       end
     end
     if (hold_round) begin
@@ -1028,6 +1052,7 @@ module tb_fetch_env
     hold_round    = 1'b0;
     deep_round    = 1'b0;
     die_round     = 1'b0;
+    stop_round    = 1'b0;
     traffic       = 1'b0;
     append_enable = 1'b0;
     inv_enable    = 1'b0;
@@ -1074,6 +1099,7 @@ module tb_fetch_env
     hold_round        = 1'b0;
     deep_round        = 1'b0;
     die_round         = 1'b0;
+    stop_round        = 1'b0;
     append_enable     = 1'b0;
     inv_enable        = 1'b0;
     perf_survival     = 80;
@@ -1099,7 +1125,7 @@ module tb_fetch_env
                  (perf_beat_cycles * 1000 / perf_phase_cycles) % 10, perf_survival);
       end
     end else begin
-      for (int round = 0; round <= int'(ROUNDS) + 2; round++) begin
+      for (int round = 0; round <= int'(ROUNDS) + 2 + int'(STOP_ROUNDS); round++) begin
         run_round(round);
       end
     end

@@ -40,7 +40,8 @@ package tb_fetch_pkg;
     MODE_LANE_HOLD,
     MODE_DEEP_SCARCE,
     MODE_DIE_AHEAD,
-    MODE_STOP_ERROR
+    MODE_STOP_ERROR,
+    MODE_EARLY_STOP
   } mode_e;
 
   // ==========================================================================
