@@ -201,6 +201,33 @@ hexadecimal, counts and responses decimal.
        write response that covers each of them
    * - ``HAZARD_DONE``
      - every such sector must have seen its header and write response
+   * - ``APPEND_GUARD flag``
+     - with flag 1, each accepted header whose block-table entry in memory
+       translates guards the packet's 12 key and 12 value sectors. No read
+       burst over them may raise ARVALID from the header's cycle until every
+       write of the packet has responded
+   * - ``APPEND_GUARD_DONE count``
+     - exactly this many headers were guarded, none failed to translate, and
+       the writes of every one have responded
+   * - ``LATENCY_RANGE low high``
+     - read latency drawn from the range for every burst, ended by a high of
+       0 and ignored under ``+latency``
+   * - ``INV_STORM cmd period cycles``
+     - write INV_CMD with ``cmd`` every ``period`` cycles for the given
+       cycles, and clear invalidate_done whenever ``irq`` is high
+   * - ``STALE addr bytes``
+     - with only invalidate_done enabled, any read touching the region is an
+       error once ``irq`` has risen twice after this command
+   * - ``STALE_REPORT``
+     - print how many ``STALE`` regions have been closed
+   * - ``PROGRESS addr bytes window least addr bytes``
+     - from the first read beat in the first region, every whole window of
+       the given cycles must carry at least ``least`` beats in it, until a
+       write address in the second region or ``PROGRESS_END``
+   * - ``PROGRESS_END``
+     - stop the progress count, error when no whole window was judged
+   * - ``WAIT_KEYS beats cycles``
+     - wait for key beats in the ``KV_REGION`` pools, error after the limit
    * - ``WAIT_AR addr bytes cycles``, ``WAIT_AW addr bytes cycles``
      - wait for a read or write address touching the region
    * - ``TRACK addr bytes``, ``UNTRACK``
@@ -843,6 +870,54 @@ top_queue_strobes        A register write changes only strobed bytes,  A quiesce
                                                                        write of quiesce_done with byte 0
                                                                        unstrobed clears nothing.
 =======================  ============================================  =====================================
+
+Races at the ports
+------------------
+
+The cases in the following table come from ``dv/model/cases_race.py``. Each
+holds a rule of the datasheet against a race that the cases above do not
+reach: an append header accepted while a job's run of the same sector is
+about to issue, invalidates of every entry started faster than a fill
+returns, and quiesce or abort requests that reach a job while its lookahead
+runs are being loaded.
+
+The storm case takes its progress threshold from the datasheet alone. A key
+run of one H = 64 page plane is eight beats, and a window of 1,000 cycles,
+the invalidate's completion bound, holds a 250-cycle fill and the read it
+translates twice over. A job that keeps making progress under the storm
+therefore returns at least eight beats in every window.
+
+==========================  =========================================================
+Case                        Sequence and check
+==========================  =========================================================
+top_append_guard            Six 256-token jobs at H = 128 with the offset at its
+                            maximum, lookahead and the tenant check on, read latency
+                            of 1 to 4 cycles and ARREADY high about half the time.
+                            While each job reads, 40 packets that write tokens of its
+                            pages with their own rows again are queued back to back
+                            and offered with tvalid high 30% of the time.
+                            ``APPEND_GUARD`` judges every read burst, and the jobs
+                            and memory match the model. Also run on the large build.
+top_inv_storm               A 2,560-token decode job at H = 64 with a fixed
+                            250-cycle memory, six packets past its context through
+                            the same table, and INV_CMD = 2 written every 150 cycles
+                            for 6,000 cycles. Before each 1,000 cycles the host moves
+                            one of the job's pages to an equal copy, and the old copy
+                            is closed to reads after two invalidate completions, and
+                            in any case once the invalidates have drained. Every
+                            1,000-cycle window must carry at least eight read beats
+                            of the job, the last invalidate must complete within the
+                            drain target, and the job and packets end as the model
+                            says.
+top_quiesce_rounds          Twelve rounds of quiesce (QCTRL = 3) or abort
+                            (QCTRL = 5) after 1 to 150 key beats of a 400-token job
+                            with a small offset, then resume. Read latency is drawn
+                            from 1 to 300 cycles for every burst, with 20%
+                            backpressure and any return order. Every done bit
+                            follows the drain target, SQ_HEAD and CQ_TAIL follow
+                            each round, and the records and outputs match the model.
+                            Sixteen seeds.
+==========================  =========================================================
 
 Stress crosses
 --------------
