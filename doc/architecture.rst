@@ -995,7 +995,13 @@ Each read port passes its client requests through a skid pair per client
 into the round-robin arbiter, so a client's ready comes from a register. A
 request passes straight through an empty pair and takes no extra cycle. The
 arbiter feeds the burst splitter and, for key and value bursts, the
-translation stage.
+translation stage. Block-table fill requests and translator responses pass
+through skid pairs of their own in the same way, so the fill ready and the
+response ready do not depend on the settings, the append table or AR issue.
+The key, value and discarded beat events of the performance counters leave
+from a register, a cycle after their beats. The read beat events of the
+drain counter are taken in the cycle a beat arrives, from the kind and
+cluster of each AXI ID's oldest read, which are kept in registers.
 
 The translation stage looks each page up in order. Every stream of the port
 keeps the translation of each page of its open tiles, indexed by the page's

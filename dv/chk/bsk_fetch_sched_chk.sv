@@ -264,14 +264,14 @@ module bsk_fetch_sched_chk
 
     a_xlate_rsp_order :
     assert property (@(posedge clk) disable iff (!checking)
-      g_port[p].u_port.u_xlate.xl_rsp_valid |-> (g_port[p].u_port.u_xlate.wait_count != '0));
+      g_port[p].u_port.u_xlate.rsp_valid |-> (g_port[p].u_port.u_xlate.wait_count != '0));
 
     // A kept translation at the head of the queue takes no response
     a_xlate_rsp_head :
     assert property (@(posedge clk) disable iff (!checking)
       g_port[p].u_port.u_xlate.rsp_take
         |-> !g_port[p].u_port.u_xlate.head_kept
-          && (g_port[p].u_port.u_xlate.xl_rsp_tag == XLATE_TAG_W'(g_port[p].u_port.u_xlate.wait_rd_ptr)));
+          && (g_port[p].u_port.u_xlate.rsp.tag == XLATE_TAG_W'(g_port[p].u_port.u_xlate.wait_rd_ptr)));
 
     a_xlate_wait_bound :
     assert property (@(posedge clk) disable iff (!checking) g_port[p].u_port.u_xlate.wait_count <= 4'd8);

@@ -49,10 +49,7 @@ module bsk_burst_xlate
     input  logic                           xl_rsp_fault,
     input  fault_cause_e                   xl_rsp_cause,
     input  logic                           xl_rsp_epoch,
-    // verilator lint_off UNUSEDSIGNAL
-    // The response tag is compared with the queue head in the bound checker.
     input  logic         [XLATE_TAG_W-1:0] xl_rsp_tag,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                           xl_release_valid,
     output logic                           xl_release_epoch,
 
@@ -285,6 +282,60 @@ module bsk_burst_xlate
   logic                                            held_any;
   logic       [     LANE_W-1:0]                    s3_lane;
 
+  // Responses pass through a two-entry skid, so the response ready comes from
+  // its count and not from the lanes and AR issue behind the pipeline. A
+  // response passes straight through while both entries are empty.
+  typedef struct packed {
+    logic [PPN_W-1:0]       ppn;
+    logic                   fault;
+    fault_cause_e           cause;
+    logic                   epoch;
+    logic [XLATE_TAG_W-1:0] tag;
+  } xl_rsp_t;
+
+  xl_rsp_t [1:0] rsp_entry;
+  xl_rsp_t       rsp_in;
+  // verilator lint_off UNUSEDSIGNAL
+  // The response tag is compared with the queue head in the bound checker.
+  xl_rsp_t       rsp;
+  // verilator lint_on UNUSEDSIGNAL
+  logic    [1:0] rsp_count;
+  logic          rsp_head;
+  logic          rsp_valid;
+  logic          rsp_ready;
+  logic          rsp_push;
+  logic          rsp_pop;
+
+  assign rsp_in.ppn   = xl_rsp_ppn;
+  assign rsp_in.fault = xl_rsp_fault;
+  assign rsp_in.cause = xl_rsp_cause;
+  assign rsp_in.epoch = xl_rsp_epoch;
+  assign rsp_in.tag   = xl_rsp_tag;
+
+  assign xl_rsp_ready = rst_n && (rsp_count != 2'd2);
+  assign rsp_valid    = (rsp_count != 2'd0) || xl_rsp_valid;
+  assign rsp          = (rsp_count != 2'd0) ? rsp_entry[rsp_head] : rsp_in;
+  assign rsp_pop      = rsp_take && (rsp_count != 2'd0);
+  assign rsp_push     = xl_rsp_valid && xl_rsp_ready && ((rsp_count != 2'd0) || !rsp_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_count <= '0;
+      rsp_head  <= 1'b0;
+    end else begin
+      if (rsp_pop) begin
+        rsp_head <= !rsp_head;
+      end
+      rsp_count <= rsp_count + 2'(rsp_push) - 2'(rsp_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_push) begin
+      rsp_entry[rsp_head^rsp_count[0]] <= rsp_in;
+    end
+  end
+
   assign head_req    = wait_req[wait_rd_ptr];
   assign head_replay = wait_replay[wait_rd_ptr];
   assign head_kept   = (wait_count != '0) && wait_kept[wait_rd_ptr];
@@ -307,18 +358,18 @@ module bsk_burst_xlate
   assign out_leave     = out_issue | held_pick;
   assign s3_lane       = (ISSUE_LANES > 1) ? lane_of(s3_req) : '0;
   assign advance       = !s3_valid || !out_full[s3_lane] || out_leave[s3_lane];
-  assign xl_rsp_ready  = rst_n && advance && !head_kept;
-  assign rsp_take      = xl_rsp_valid && xl_rsp_ready;
+  assign rsp_ready     = rst_n && advance && !head_kept;
+  assign rsp_take      = rsp_valid && rsp_ready;
   assign kept_pop      = rst_n && advance && head_kept;
   assign wait_pop      = rsp_take || kept_pop;
-  assign rsp_drop      = rsp_take && (xl_rsp_fault || halted[cluster_index(head_req.cluster)]);
+  assign rsp_drop      = rsp_take && (rsp.fault || halted[cluster_index(head_req.cluster)]);
   assign kept_drop     = kept_pop && halted[cluster_index(head_req.cluster)];
-  assign head_epoch    = head_kept ? wait_kept_epoch[wait_rd_ptr] : xl_rsp_epoch;
-  assign head_ppn      = head_kept ? wait_kept_ppn[wait_rd_ptr] : xl_rsp_ppn;
+  assign head_epoch    = head_kept ? wait_kept_epoch[wait_rd_ptr] : rsp.epoch;
+  assign head_ppn      = head_kept ? wait_kept_ppn[wait_rd_ptr] : rsp.ppn;
 
   assign drop_valid    = rsp_drop || kept_drop;
   assign drop_cluster  = head_req.cluster;
-  assign fault_valid   = rsp_take && xl_rsp_fault && (xl_rsp_cause != FC_NONE);
+  assign fault_valid   = rsp_take && rsp.fault && (rsp.cause != FC_NONE);
   assign fault_cluster = head_req.cluster;
 
   always_ff @(posedge clk) begin
@@ -428,12 +479,12 @@ module bsk_burst_xlate
   always_comb begin
     int unsigned stream;
     stream = stream_of(head_req.cluster);
-    install = rsp_take && !rsp_drop && (head_req.kind == CL_KEY) && (xl_rsp_epoch == epoch_now)
+    install = rsp_take && !rsp_drop && (head_req.kind == CL_KEY) && (rsp.epoch == epoch_now)
            && !kept_clear[stream] && !flip;
     install_new = install && !(kept_valid[stream][install_index]
                               && (kept_tag[stream][install_index]
                                   == head_req.lpage[LPAGE_W-1:KEPT_W])
-                              && (kept_epoch[stream][install_index] == xl_rsp_epoch));
+                              && (kept_epoch[stream][install_index] == rsp.epoch));
     replace_valid = install_new && kept_valid[stream][install_index];
     replace_epoch = kept_epoch[stream][install_index];
   end
@@ -493,9 +544,9 @@ module bsk_burst_xlate
       for (int t = 0; t < STREAMS; t++) begin
         if (install_new && (stream_of(head_req.cluster) == t)) begin
           kept_valid[t][install_index] <= 1'b1;
-          kept_count[t][xl_rsp_epoch] <= kept_count[t][xl_rsp_epoch] + KEPT_COUNT_W'(1)
-              - KEPT_COUNT_W'(replace_valid && (replace_epoch == xl_rsp_epoch));
-          if (replace_valid && (replace_epoch != xl_rsp_epoch)) begin
+          kept_count[t][rsp.epoch] <= kept_count[t][rsp.epoch] + KEPT_COUNT_W'(1)
+              - KEPT_COUNT_W'(replace_valid && (replace_epoch == rsp.epoch));
+          if (replace_valid && (replace_epoch != rsp.epoch)) begin
             kept_count[t][replace_epoch] <= kept_count[t][replace_epoch] - KEPT_COUNT_W'(1);
           end
         end
@@ -513,8 +564,8 @@ module bsk_burst_xlate
 
   always_ff @(posedge clk) begin
     if (install_new) begin
-      kept_epoch[stream_of(head_req.cluster)][install_index] <= xl_rsp_epoch;
-      kept_ppn[stream_of(head_req.cluster)][install_index]   <= xl_rsp_ppn;
+      kept_epoch[stream_of(head_req.cluster)][install_index] <= rsp.epoch;
+      kept_ppn[stream_of(head_req.cluster)][install_index]   <= rsp.ppn;
       kept_tag[stream_of(head_req.cluster)][install_index]   <= head_req.lpage[LPAGE_W-1:KEPT_W];
     end
   end
@@ -555,7 +606,7 @@ module bsk_burst_xlate
   // because the install depends on the lanes leaving.
   logic replace_near;
 
-  assign replace_near = xl_rsp_valid && !head_kept && (head_req.kind == CL_KEY);
+  assign replace_near = rsp_valid && !head_kept && (head_req.kind == CL_KEY);
 
   for (genvar j = 0; j < ISSUE_LANES; j++) begin : g_lane
     logic                     stale;
@@ -662,7 +713,7 @@ module bsk_burst_xlate
     end else begin
       for (int e = 0; e < 2; e++) begin
         release_owed[e] <= release_owed[e]
-                         + RELEASE_W'(rsp_drop && (xl_rsp_epoch == e[0]))
+                         + RELEASE_W'(rsp_drop && (rsp.epoch == e[0]))
                          + RELEASE_W'(release_hazard && (out_xlate[held_lane].epoch == e[0]))
                          + RELEASE_W'(beat_release_valid && (beat_release_epoch == e[0]))
                          + (closed_flush ? closed_owed[e] : '0)

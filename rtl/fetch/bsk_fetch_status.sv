@@ -275,24 +275,45 @@ module bsk_fetch_status
   // Performance events
   // ==========================================================================
 
-  // Several clusters can deliver in one cycle in the large build
+  // Several clusters can deliver in one cycle in the large build. The beat
+  // events leave from a register, so no path runs from a port of the unit to
+  // them. The read beats and stopping flags stay unregistered, because the
+  // drain counter counts from the read beat and allows no further lag.
+  logic [ CLUSTER_W:0] key_beat_sum;
+  logic [ CLUSTER_W:0] value_beat_sum;
+  logic [         6:0] discard_sum;
+  logic [CLUSTERS-1:0] read_beat_any;
+
   always_comb begin
-    perf_key_beat      = '0;
-    perf_value_beat    = '0;
-    perf_discard_beats = '0;
-    perf_read_beats    = '0;
+    key_beat_sum   = '0;
+    value_beat_sum = '0;
+    discard_sum    = '0;
+    read_beat_any  = '0;
     for (int c = 0; c < CLUSTERS; c++) begin
-      perf_key_beat      = perf_key_beat + (CLUSTER_W + 1)'(key_delivered[c]);
-      perf_value_beat    = perf_value_beat + (CLUSTER_W + 1)'(value_delivered[c]);
-      perf_discard_beats = perf_discard_beats + (discard_valid[c] ? 7'(discard_count[c]) : 7'd0);
+      key_beat_sum   = key_beat_sum + (CLUSTER_W + 1)'(key_delivered[c]);
+      value_beat_sum = value_beat_sum + (CLUSTER_W + 1)'(value_delivered[c]);
+      discard_sum    = discard_sum + (discard_valid[c] ? 7'(discard_count[c]) : 7'd0);
     end
     for (int p = 0; p < RD_PORTS; p++) begin
       if (job_beat_valid[p]) begin
-        perf_read_beats[cluster_index(job_beat_cluster[p])] = 1'b1;
+        read_beat_any[cluster_index(job_beat_cluster[p])] = 1'b1;
       end
     end
   end
 
-  assign perf_stopping = stopping | job_stop;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      perf_key_beat      <= '0;
+      perf_value_beat    <= '0;
+      perf_discard_beats <= '0;
+    end else begin
+      perf_key_beat      <= key_beat_sum;
+      perf_value_beat    <= value_beat_sum;
+      perf_discard_beats <= discard_sum;
+    end
+  end
+
+  assign perf_read_beats = read_beat_any;
+  assign perf_stopping   = stopping | job_stop;
 
 endmodule

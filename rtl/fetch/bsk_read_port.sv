@@ -293,6 +293,38 @@ module bsk_read_port
   );
 
   // ==========================================================================
+  // Block-table fills
+  // ==========================================================================
+
+  // A fill request meets a skid pair like the clients, so the fill ready
+  // comes from a register and not from the settings and AR issue
+  logic       fill_issue_valid;
+  logic       fill_issue_ready;
+  fetch_req_t fill_in;
+  // verilator lint_off UNUSEDSIGNAL
+  // The pair carries only the fill's address and tag.
+  fetch_req_t fill_req;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    fill_in      = '0;
+    fill_in.kind = CL_FILL;
+    fill_in.addr = fill_addr;
+    fill_in.tag  = fill_tag;
+  end
+
+  bsk_req_skid u_fill_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fill_valid),
+      .in_ready (fill_ready),
+      .in_req   (fill_in),
+      .out_valid(fill_issue_valid),
+      .out_ready(fill_issue_ready),
+      .out_req  (fill_req)
+  );
+
+  // ==========================================================================
   // AR issue
   // ==========================================================================
 
@@ -332,10 +364,10 @@ module bsk_read_port
       .clk               (clk),
       .rst_n             (rst_n),
       .rd_id_limit       (rd_id_limit),
-      .fill_valid        (fill_valid),
-      .fill_ready        (fill_ready),
-      .fill_addr         (fill_addr),
-      .fill_tag          (fill_tag),
+      .fill_valid        (fill_issue_valid),
+      .fill_ready        (fill_issue_ready),
+      .fill_addr         (fill_req.addr),
+      .fill_tag          (fill_req.tag),
       .direct_valid      (burst_valid && !burst_xlate),
       .direct_ready      (direct_ready),
       .direct_req        (burst_req),
@@ -393,6 +425,11 @@ module bsk_read_port
   logic [    ORDERS-1:0][RD_RECORD_W-1:0] order_head;
   logic [    ORDERS-1:0][RD_RECORD_W-1:0] order_tail;
   logic [ ORDERS-1:0][           3:0] order_head_len;
+  logic [RD_RECORDS-1:0]                order_job;
+  logic [RD_RECORDS-1:0][CLUSTER_W-1:0] order_cluster;
+  logic [    ORDERS-1:0]                order_head_job;
+  logic [    ORDERS-1:0][CLUSTER_W-1:0] order_head_cluster;
+  logic                                 issue_job;
   logic [ ORDERS-1:0][           3:0] order_beat;
   logic [ ORDERS-1:0][ID_COUNT_W-1:0] order_count;
   logic [ ORDER_W-1:0]                r_order;
@@ -404,10 +441,14 @@ module bsk_read_port
   assign r_read_id = order_head[r_order];
   assign r_final   = (order_beat[r_order] == order_head_len[r_order]);
   assign issue_len = 4'(issue_req.beats - REQ_BEATS_W'(1));
+  assign issue_job = (issue_req.kind == CL_QUERY) || (issue_req.kind == CL_KEY)
+                  || (issue_req.kind == CL_VALUE);
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      order_len[issue_id] <= issue_len;
+      order_len[issue_id]     <= issue_len;
+      order_job[issue_id]     <= issue_job;
+      order_cluster[issue_id] <= issue_req.cluster;
     end
     for (int a = 0; a < ORDERS; a++) begin
       if (issue_valid && (issue_order == ORDER_W'(a)) && (order_count[a] != '0)) begin
@@ -440,11 +481,15 @@ module bsk_read_port
         order_tail[a] <= issue_id;
       end
       if (push && ((order_count[a] == '0) || (pop && (order_count[a] == ID_COUNT_W'(1))))) begin
-        order_head[a]     <= issue_id;
-        order_head_len[a] <= issue_len;
+        order_head[a]         <= issue_id;
+        order_head_len[a]     <= issue_len;
+        order_head_job[a]     <= issue_job;
+        order_head_cluster[a] <= issue_req.cluster;
       end else if (pop) begin
-        order_head[a]     <= order_link[order_head[a]];
-        order_head_len[a] <= order_len[order_link[order_head[a]]];
+        order_head[a]         <= order_link[order_head[a]];
+        order_head_len[a]     <= order_len[order_link[order_head[a]]];
+        order_head_job[a]     <= order_job[order_link[order_head[a]]];
+        order_head_cluster[a] <= order_cluster[order_link[order_head[a]]];
       end
     end
   end
@@ -455,7 +500,10 @@ module bsk_read_port
 
   logic                    beat_accepted;
   client_e                 beat_kind;
+  // verilator lint_off UNUSEDSIGNAL
+  // A job beat's cluster is taken from its AXI ID's oldest read instead.
   logic    [CLUSTER_W-1:0] beat_cluster;
+  // verilator lint_on UNUSEDSIGNAL
   logic    [ STREAM_W-1:0] beat_stream;
   logic    [  STREAMS-1:0] stream_stopped;
 
@@ -534,7 +582,7 @@ module bsk_read_port
     end
   end
 
-  assign path_busy = (|skid_valid) || arb_valid || burst_valid || xl_occupied || fill_valid;
+  assign path_busy = (|skid_valid) || arb_valid || burst_valid || xl_occupied || fill_issue_valid;
 
   always_comb begin
     held             = '0;
@@ -579,9 +627,11 @@ module bsk_read_port
   assign key_ar = m_axi_arvalid && m_axi_arready && (ar_kind == CL_KEY);
   assign key_beat_bus = beat_accepted && (beat_kind == CL_KEY);
 
-  assign job_beat_valid = beat_accepted && ((beat_kind == CL_QUERY) || (beat_kind == CL_KEY)
-                       || (beat_kind == CL_VALUE));
-  assign job_beat_cluster = beat_cluster;
+  // The drain counter takes read beats of jobs in the cycle they arrive, so
+  // the kind and cluster of each AXI ID's oldest read are kept in registers
+  // and the path from the R channel is one small select
+  assign job_beat_valid   = m_axi_rvalid && m_axi_rready && order_head_job[r_order];
+  assign job_beat_cluster = order_head_cluster[r_order];
 
   bsk_key_window #(
       .STREAMS (STREAMS),
