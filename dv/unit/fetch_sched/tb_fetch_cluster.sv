@@ -46,6 +46,8 @@ module tb_fetch_cluster
     output logic      err_inject_valid,
     output longint    err_inject_addr,
     output logic      err_hold,
+    output logic      err_second,
+    output longint    err_second_addr,
     input  logic      err_beat_sent,
 
     // A lookahead run of a sure parent is being loaded
@@ -91,6 +93,8 @@ module tb_fetch_cluster
   longint       q_base;
   int unsigned  die_plane               [int];
   longint       err_expected_addr;
+  int           errors_before_stop;
+  bit           stop_after_error;
   int           err_expected_lpage;
   int           err_expected_lpage_last;
   fault_cause_e err_expected_cause;
@@ -739,6 +743,7 @@ module tb_fetch_cluster
     longint addr;
     lpage = int'(rec.lpage);
     addr  = (source == FS_XLATE) ? bt_base(CLUSTER, table_index) + 4 * lpage : err_expected_addr;
+    if (source == FS_FETCH && err_second && rec.address == err_second_addr) addr = err_second_addr;
     if (rec.source != source || rec.tag != job_tag || rec.cause != err_expected_cause
         || lpage < err_expected_lpage || lpage > err_expected_lpage_last
         || rec.address != addr || rec.cluster != 8'(CLUSTER)) begin
@@ -756,6 +761,16 @@ module tb_fetch_cluster
       end
     end
   endfunction
+
+  // Error beats sent before the stop. A beat on the bus in the cycle before
+  // the stop's edge is taken ahead of the stop and owes a record, and one
+  // taken with the stop or later owes none.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (job.stop) stop_after_error = 1'b1;
+      if (err_beat_sent && !job.stop && !stop_after_error) errors_before_stop++;
+    end
+  end
 
   // ==========================================================================
   // Jobs
@@ -826,6 +841,8 @@ module tb_fetch_cluster
     end
     err_inject_valid   = 1'b0;
     err_hold           = 1'b0;
+    err_second         = 1'b0;
+    err_second_addr    = 0;
     bad_entry_valid    = 1'b0;
     bad_entry_table    = table_index;
     bad_entry_kind     = BAD_INVALID;
@@ -860,10 +877,18 @@ module tb_fetch_cluster
                 value_addr(tb / 64, (tb % 64) / cfg_tokens_per_sector, $urandom_range(11, 0));
             err_expected_cause = FC_VALUE_READ;
           end
+          // A second key error on the next page, whose beat may come before
+          // or after the stop, and whose record may find the first still
+          // waiting for the fault port
           default: begin
+            if (tb >= 64) tb -= 64;
             err_expected_addr  = key_addr(tb, 0);
             err_expected_lpage = tb / 64;
             err_expected_cause = FC_KEY_READ;
+            if (tb + 64 < int'(cfg_visible)) begin
+              err_second      = 1'b1;
+              err_second_addr = key_addr(tb + 64, 0);
+            end
           end
         endcase
       end
@@ -922,6 +947,7 @@ module tb_fetch_cluster
       err_inject_addr  = err_expected_addr;
     end
     if (err_expected_cause != FC_FILL_READ) err_expected_lpage_last = err_expected_lpage;
+    if (err_second) err_expected_lpage_last = err_expected_lpage + 1;
     if (err_expected_cause == FC_PAGE_BOUND) err_expected_lpage_last = cfg_pages - 1;
   endtask
 
@@ -948,6 +974,8 @@ module tb_fetch_cluster
     fetch_faults            = 0;
     xlate_faults            = 0;
     query_requested         = 1'b0;
+    errors_before_stop      = 0;
+    stop_after_error        = 1'b0;
     @(posedge clk);
     job.job   <= ctx;
     job.start <= 1'b1;
@@ -1065,20 +1093,33 @@ module tb_fetch_cluster
       end
       // The stop comes 2 to 5 cycles after the error beat was taken at the
       // port, so the beat returned before the stop and its record is owed.
-      // Whether the job error is reported depends on which came first.
+      // Whether the job error is reported depends on which came first. Every
+      // error beat taken before the stop owes one record, and none after it.
       MODE_STOP_ERROR: begin
         while (!err_beat_sent) begin
           @(posedge clk);
           if (job_over(start_cycle, resets_at_start, "error beat never sent")) break;
+        end
+        // With a second error the stop waits for its beat, if it comes, so
+        // that two records meet at the fault port
+        if (err_second) begin
+          int waited;
+          waited = 0;
+          while (errors_before_stop < 2 && waited < 2000 && resets == resets_at_start) begin
+            @(posedge clk);
+            waited++;
+          end
         end
         if (resets == resets_at_start) begin
           repeat ($urandom_range(3, 0)) @(posedge clk);
           stop_job();
           wait_idle("stop after read error");
           repeat (20) @(posedge clk);
-          if (fetch_faults != 1 || fetch_errors > 1) begin
-            $error("cluster %0d: %0d fault records and %0d job errors for a read error ahead of the stop",
-                   CLUSTER, fetch_faults, fetch_errors);
+          $display("cluster %0d: %0d read errors ahead of the stop, %0d fault records, %0d job errors",
+                   CLUSTER, errors_before_stop, fetch_faults, fetch_errors);
+          if (fetch_faults != errors_before_stop || errors_before_stop == 0 || fetch_errors > 1) begin
+            $error("cluster %0d: %0d fault records and %0d job errors for %0d read errors ahead of the stop",
+                   CLUSTER, fetch_faults, fetch_errors, errors_before_stop);
           end
         end
       end
@@ -1127,6 +1168,7 @@ module tb_fetch_cluster
     job_running      = 1'b0;
     err_inject_valid = 1'b0;
     err_hold         = 1'b0;
+    err_second       = 1'b0;
   endtask
 
   initial begin
@@ -1144,6 +1186,8 @@ module tb_fetch_cluster
     err_inject_valid = 1'b0;
     err_inject_addr  = 0;
     err_hold         = 1'b0;
+    err_second       = 1'b0;
+    err_second_addr  = 0;
     bad_entry_valid  = 1'b0;
     bad_entry_table  = 0;
     bad_entry_lpage  = 0;

@@ -315,6 +315,8 @@ module tb_fetch_env
   logic      [CLUSTERS-1:0] err_inject_valid;
   longint                   err_inject_addr  [CLUSTERS];
   logic      [CLUSTERS-1:0] err_hold;
+  logic      [CLUSTERS-1:0] err_second;
+  longint                   err_second_addr  [CLUSTERS];
   logic      [CLUSTERS-1:0] err_beat_sent;
   logic      [CLUSTERS-1:0] bad_entry_valid;
   int                       bad_entry_table  [CLUSTERS];
@@ -324,6 +326,7 @@ module tb_fetch_env
   function automatic bit error_at(longint addr);
     for (int c = 0; c < CLUSTERS; c++) begin
       if (err_inject_valid[c] && err_inject_addr[c] == addr) return 1'b1;
+      if (err_inject_valid[c] && err_second[c] && err_second_addr[c] == addr) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -474,7 +477,8 @@ module tb_fetch_env
             m_axi_rdata[p]  <= memory_beat(addr);
             m_axi_rresp[p]  <= error_at(addr) ? AXI_SLVERR : AXI_OKAY;
             for (int c = 0; c < CLUSTERS; c++) begin
-              if (c % RD_PORTS == p && err_inject_valid[c] && err_inject_addr[c] == addr) begin
+              if (c % RD_PORTS == p && err_inject_valid[c] && (err_inject_addr[c] == addr
+                  || (err_second[c] && err_second_addr[c] == addr))) begin
                 err_sent[p][c] <= 1'b1;
               end
             end
@@ -656,6 +660,8 @@ module tb_fetch_env
         .err_inject_valid(err_inject_valid[c]),
         .err_inject_addr (err_inject_addr[c]),
         .err_hold        (err_hold[c]),
+        .err_second      (err_second[c]),
+        .err_second_addr (err_second_addr[c]),
         .err_beat_sent   (err_beat_sent[c]),
         .lookahead_load  (lookahead_load[c]),
         .bad_entry_valid (bad_entry_valid[c]),
