@@ -704,28 +704,40 @@ module bsk_fetch_complete_fv
 
   // The first error beat of the watched burst that arrives while its stream
   // is not stopped is the one that owes a fault record. The stop is sampled
-  // in the cycle after the beat's arrival.
+  // in the cycle after the beat's arrival. The read ID can be issued again
+  // once the burst's last beat has been decoded, before the watched beat
+  // leaves, so arrivals count only up to the burst's last beat.
   logic                  arrive_valid_q;
   logic [READ_ID_W-1:0]  arrive_id_q;
   logic [BEAT_CNT_W-1:0] arrive_index_q;
   logic                  arrive_err_q;
+  logic                  arrive_watched_q;
+  logic                  watch_burst_back;
   logic                  watch_marked;
   logic                  watch_fault;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      arrive_valid_q <= 1'b0;
-      watch_marked   <= 1'b0;
-      watch_fault    <= 1'b0;
+      arrive_valid_q   <= 1'b0;
+      arrive_watched_q <= 1'b0;
+      watch_burst_back <= 1'b0;
+      watch_marked     <= 1'b0;
+      watch_fault      <= 1'b0;
     end else begin
-      arrive_valid_q <= r_take;
-      arrive_id_q    <= m_axi_rid;
-      arrive_index_q <= r_index;
-      arrive_err_q   <= (m_axi_rresp == AXI_SLVERR) || (m_axi_rresp == AXI_DECERR);
+      arrive_valid_q   <= r_take;
+      arrive_id_q      <= m_axi_rid;
+      arrive_index_q   <= r_index;
+      arrive_err_q     <= (m_axi_rresp == AXI_SLVERR) || (m_axi_rresp == AXI_DECERR);
+      arrive_watched_q <= r_take && watch_issued && !watch_burst_back && m_axi_rid == watch_id;
+      if (watch_take) begin
+        watch_burst_back <= 1'b0;
+      end else if (r_take && r_final && watch_issued && m_axi_rid == watch_id) begin
+        watch_burst_back <= 1'b1;
+      end
       if (watch_take) begin
         watch_marked <= 1'b0;
         watch_fault  <= 1'b0;
-      end else if (watch_issued && !watch_marked && arrive_valid_q && arrive_id_q == watch_id
+      end else if (watch_issued && !watch_marked && arrive_valid_q && arrive_watched_q
                    && arrive_err_q && !stop_in[watch_stream]
                    && (watch_req.kind == CL_QUERY || watch_req.kind == CL_KEY
                        || watch_req.kind == CL_VALUE)) begin
