@@ -7,7 +7,8 @@ module tb_fetch_env
   import tb_fetch_pkg::*;
 #(
     parameter int unsigned BUILD  = BUILD_SMALL,
-    parameter int unsigned ROUNDS = 17
+    parameter int unsigned ROUNDS = 18,
+    parameter int unsigned STOP_ROUNDS = 12
 ) (
     input  logic   clk,
     input  longint cycle,
@@ -313,6 +314,10 @@ module tb_fetch_env
 
   logic      [CLUSTERS-1:0] err_inject_valid;
   longint                   err_inject_addr  [CLUSTERS];
+  logic      [CLUSTERS-1:0] err_hold;
+  logic      [CLUSTERS-1:0] err_second;
+  longint                   err_second_addr  [CLUSTERS];
+  logic      [CLUSTERS-1:0] err_beat_sent;
   logic      [CLUSTERS-1:0] bad_entry_valid;
   int                       bad_entry_table  [CLUSTERS];
   int                       bad_entry_lpage  [CLUSTERS];
@@ -321,8 +326,20 @@ module tb_fetch_env
   function automatic bit error_at(longint addr);
     for (int c = 0; c < CLUSTERS; c++) begin
       if (err_inject_valid[c] && err_inject_addr[c] == addr) return 1'b1;
+      if (err_inject_valid[c] && err_second[c] && err_second_addr[c] == addr) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Cluster whose held error lies in a burst, or -1
+  function automatic int held_error_in(longint addr, int beats);
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (err_inject_valid[c] && err_hold[c] && err_inject_addr[c] >= addr
+          && err_inject_addr[c] < addr + 64 * beats) begin
+        return c;
+      end
+    end
+    return -1;
   endfunction
 
   // Block-table lines are built from the same mapping the clusters use
@@ -361,6 +378,17 @@ module tb_fetch_env
   int unsigned latency_min;
   int unsigned latency_max;
 
+  // A burst with a held error is answered as soon as its AXI ID allows, and
+  // the older reads of other IDs wait HOLD_CYCLES, so its beat waits in the
+  // reorder buffer
+  localparam int unsigned HOLD_CYCLES = 150;
+
+  logic [RD_PORTS-1:0][CLUSTERS-1:0] err_sent;
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_err_sent
+    assign err_beat_sent[c] = err_sent[c%RD_PORTS][c];
+  end
+
   // Reads of one ID return in issue order; reads of different IDs may pass
   // each other and interleave
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_memory
@@ -385,7 +413,9 @@ module tb_fetch_env
         m_axi_rdata[p]   <= '0;
         m_axi_rresp[p]   <= '0;
         m_axi_rlast[p]   <= 1'b0;
+        err_sent[p]      <= '0;
       end else begin
+        err_sent[p] <= '0;
         // Address channel
         if (m_axi_arvalid[p] && m_axi_arready[p]) begin
           read_t read;
@@ -394,6 +424,14 @@ module tb_fetch_env
           read.beats = int'(m_axi_arlen[p]) + 1;
           read.sent  = 0;
           read.due   = cycle + $urandom_range(latency_max, latency_min);
+          if (held_error_in(read.addr, read.beats) >= 0) begin
+            read.due = cycle + 2;
+            foreach (reads[i]) begin
+              if (reads[i].id != read.id && reads[i].due < cycle + HOLD_CYCLES) begin
+                reads[i].due = cycle + HOLD_CYCLES;
+              end
+            end
+          end
           if (m_axi_arsize[p] != 3'd6 || m_axi_arburst[p] != 2'b01) begin
             $error("port %0d: AR with size %0d burst %0d", p, m_axi_arsize[p], m_axi_arburst[p]);
           end
@@ -438,6 +476,12 @@ module tb_fetch_env
             m_axi_rid[p]    <= 6'(reads[n].id);
             m_axi_rdata[p]  <= memory_beat(addr);
             m_axi_rresp[p]  <= error_at(addr) ? AXI_SLVERR : AXI_OKAY;
+            for (int c = 0; c < CLUSTERS; c++) begin
+              if (c % RD_PORTS == p && err_inject_valid[c] && (err_inject_addr[c] == addr
+                  || (err_second[c] && err_second_addr[c] == addr))) begin
+                err_sent[p][c] <= 1'b1;
+              end
+            end
             m_axi_rlast[p]  <= (reads[n].sent == reads[n].beats - 1);
             reads[n].sent++;
             current = reads[n].id;
@@ -560,6 +604,13 @@ module tb_fetch_env
 
   logic  [CLUSTERS-1:0] round_done;
   logic                 round_go;
+  logic  [CLUSTERS-1:0] lookahead_load;
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_lookahead_load
+    assign lookahead_load[c] = u_dut.g_engine[c].u_engine.load
+        && u_dut.g_engine[c].u_engine.load_lookahead
+        && u_dut.g_engine[c].u_engine.run_sure[u_dut.g_engine[c].u_engine.load_parent];
+  end
   mode_e                round_mode [CLUSTERS];
   int                   resets;
 
@@ -608,6 +659,11 @@ module tb_fetch_env
         .xlate_fault_rec (xlate_fault.rec),
         .err_inject_valid(err_inject_valid[c]),
         .err_inject_addr (err_inject_addr[c]),
+        .err_hold        (err_hold[c]),
+        .err_second      (err_second[c]),
+        .err_second_addr (err_second_addr[c]),
+        .err_beat_sent   (err_beat_sent[c]),
+        .lookahead_load  (lookahead_load[c]),
         .bad_entry_valid (bad_entry_valid[c]),
         .bad_entry_table (bad_entry_table[c]),
         .bad_entry_lpage (bad_entry_lpage[c]),
@@ -684,10 +740,11 @@ module tb_fetch_env
   // Rounds: every cluster runs one job, settings change between rounds
   // ==========================================================================
 
-  localparam int unsigned STEPS = 17;
+  localparam int unsigned STEPS = 18;
   localparam mode_e SEQUENCE[STEPS] = '{
       MODE_NORMAL,
       MODE_NORMAL,
+      MODE_STOP_ERROR,
       MODE_KEY_ERROR,
       MODE_NORMAL,
       MODE_STOP,
@@ -863,6 +920,7 @@ module tb_fetch_env
   // die under their lookahead runs
   bit          deep_round;
   bit          die_round;
+  bit          stop_round;
   int unsigned deep_loads[CLUSTERS];
   int unsigned die_discards[CLUSTERS];
 
@@ -928,6 +986,7 @@ module tb_fetch_env
     hold_round    = !perf_mode && (round == int'(ROUNDS));
     deep_round    = !perf_mode && (round == int'(ROUNDS) + 1);
     die_round     = !perf_mode && (round == int'(ROUNDS) + 2);
+    stop_round    = !perf_mode && (round > int'(ROUNDS) + 2);
     if (deep_round || die_round) begin
       settings.lookahead   = 1'b1;
       settings.burst_cap   = 5'd16;
@@ -938,6 +997,19 @@ module tb_fetch_env
       inv_enable           = 1'b0;
       for (int c = 0; c < CLUSTERS; c++) begin
         round_mode[c] = deep_round ? MODE_DEEP_SCARCE : MODE_DIE_AHEAD;
+      end
+    end
+    // Stops after a few key beats, while lookahead runs are being loaded
+    if (stop_round) begin
+      settings.lookahead   = 1'b1;
+      settings.burst_cap   = 5'd16;
+      settings.rd_id_limit = 7'd64;
+      latency_min          = 1;
+      latency_max          = 300;
+      append_enable        = 1'b0;
+      inv_enable           = 1'b0;
+      for (int c = 0; c < CLUSTERS; c++) begin
+        round_mode[c] = MODE_EARLY_STOP;
       end
     end
     if (hold_round) begin
@@ -986,6 +1058,7 @@ module tb_fetch_env
     hold_round    = 1'b0;
     deep_round    = 1'b0;
     die_round     = 1'b0;
+    stop_round    = 1'b0;
     traffic       = 1'b0;
     append_enable = 1'b0;
     inv_enable    = 1'b0;
@@ -1032,6 +1105,7 @@ module tb_fetch_env
     hold_round        = 1'b0;
     deep_round        = 1'b0;
     die_round         = 1'b0;
+    stop_round        = 1'b0;
     append_enable     = 1'b0;
     inv_enable        = 1'b0;
     perf_survival     = 80;
@@ -1057,7 +1131,7 @@ module tb_fetch_env
                  (perf_beat_cycles * 1000 / perf_phase_cycles) % 10, perf_survival);
       end
     end else begin
-      for (int round = 0; round <= int'(ROUNDS) + 2; round++) begin
+      for (int round = 0; round <= int'(ROUNDS) + 2 + int'(STOP_ROUNDS); round++) begin
         run_round(round);
       end
     end
