@@ -25,6 +25,7 @@ module bsk_xlate_lookup_chk
     input logic                 s2_resolve,
     input logic                 s2_advance,
     input logic                 s2_gone,
+    input logic                 s2_wait,
     input logic                 s2_kept,
     input logic [CLUSTER_W-1:0] s2_cluster,
     input logic                 demand_want,
@@ -72,9 +73,13 @@ module bsk_xlate_lookup_chk
 
   // A removed lookup neither fills nor reports, and leaves in the first
   // cycle with a free second response register. One that kept its fault
-  // from before the stop still reports it.
+  // from before the stop still reports it. One held for a fill that reached
+  // the port before the stop asks for no fill either.
   a_gone_no_fill :
   assert property (@(posedge clk) disable iff (!checking) s2_gone |-> !demand_want);
+
+  a_wait_no_fill :
+  assert property (@(posedge clk) disable iff (!checking) s2_wait |-> !demand_want);
 
   a_gone_no_report :
   assert property (@(posedge clk) disable iff (!checking) s2_gone && !s2_kept |-> !report_valid);
@@ -85,7 +90,7 @@ module bsk_xlate_lookup_chk
 
   if (JOB_PORT == 0) begin : g_append_chk
     a_append_not_removed :
-    assert property (@(posedge clk) disable iff (!checking) !s2_gone);
+    assert property (@(posedge clk) disable iff (!checking) !s2_gone && !s2_wait);
 
     a_append_no_report :
     assert property (@(posedge clk) disable iff (!checking) !report_valid);
@@ -99,7 +104,7 @@ module bsk_xlate_lookup_chk
     for (genvar c = 0; c < CLUSTERS; c++) begin : g_stop_chk
       a_stop_removes :
       assert property (@(posedge clk) disable iff (!checking)
-        job_stop[c] && s2_valid && (s2_cluster == CLUSTER_W'(c)) |-> s2_gone);
+        job_stop[c] && s2_valid && (s2_cluster == CLUSTER_W'(c)) |-> s2_gone || s2_wait);
     end
   end
 
@@ -126,6 +131,7 @@ bind bsk_xlate_lookup bsk_xlate_lookup_chk #(
     .s2_resolve  (s2_resolve),
     .s2_advance  (s2_advance),
     .s2_gone     (s2_gone),
+    .s2_wait     (s2_wait),
     .s2_kept     (s2_kept),
     .s2_cluster  (s2_cluster),
     .demand_want (demand_want),

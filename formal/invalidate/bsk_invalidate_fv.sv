@@ -123,6 +123,7 @@ module bsk_invalidate_fv
       .xlate       (xlate),
       .append_xlate(append_xlate),
       .fill_rd     (fill_rd),
+      .fill_arrive (1'b0),
       .job         (job),
       .fault       (fault),
       .job_err     (job_err),

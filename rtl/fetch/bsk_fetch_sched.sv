@@ -48,6 +48,7 @@ module bsk_fetch_sched
     // Read clients
     bsk_rd_if.server desc_rd,
     bsk_rd_if.server fill_rd,
+    output logic     fill_arrive,
     bsk_rd_if.server query_rd[CLUSTERS],
 
     // Per-cluster units
@@ -300,6 +301,10 @@ module bsk_fetch_sched
 
   // Fill and descriptor responses come from port 0, stream 0
   logic         [RD_PORTS-1:0]                              port_fill_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only port 0 carries fills.
+  logic         [RD_PORTS-1:0]                              port_fill_arrive;
+  // verilator lint_on UNUSEDSIGNAL
   logic         [RD_PORTS-1:0][   STREAMS-1:0]              stream_desc_valid;
   logic         [RD_PORTS-1:0][   STREAMS-1:0]              stream_fill_valid;
   logic         [  DATA_W-1:0]                              shared_rsp_data;
@@ -378,6 +383,7 @@ module bsk_fetch_sched
         .fill_ready        (port_fill_ready[p]),
         .fill_addr         (fill_rd.req_addr),
         .fill_tag          (fill_rd.req_tag),
+        .fill_arrive       (port_fill_arrive[p]),
         .job_bt_base       (job_bt_base),
         .job_bt_length     (job_bt_length),
         .job_tenant        (job_tenant),
@@ -548,6 +554,7 @@ module bsk_fetch_sched
   end
 
   assign fill_rd.req_ready = |port_fill_ready;
+  assign fill_arrive       = port_fill_arrive[0];
   assign desc_rd.rsp_valid = |stream_desc_valid;
   assign desc_rd.rsp_data  = shared_rsp_data;
   assign desc_rd.rsp_last  = shared_rsp_last;

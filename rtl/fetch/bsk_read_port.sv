@@ -31,6 +31,7 @@ module bsk_read_port
     output logic                fill_ready,
     input  logic [  ADDR_W-1:0] fill_addr,
     input  logic [RD_TAG_W-1:0] fill_tag,
+    output logic                fill_arrive,
 
     // Job context per cluster
     input logic [CLUSTERS-1:0][ADDR_W-1:0] job_bt_base,
@@ -428,10 +429,13 @@ module bsk_read_port
   logic [    ORDERS-1:0][RD_RECORD_W-1:0] order_tail;
   logic [ ORDERS-1:0][           3:0] order_head_len;
   logic [RD_RECORDS-1:0]                order_job;
+  logic [RD_RECORDS-1:0]                order_fill;
   logic [RD_RECORDS-1:0][CLUSTER_W-1:0] order_cluster;
   logic [    ORDERS-1:0]                order_head_job;
+  logic [    ORDERS-1:0]                order_head_fill;
   logic [    ORDERS-1:0][CLUSTER_W-1:0] order_head_cluster;
   logic                                 issue_job;
+  logic                                 issue_fill;
   logic [ ORDERS-1:0][           3:0] order_beat;
   logic [ ORDERS-1:0][ID_COUNT_W-1:0] order_count;
   logic [ ORDER_W-1:0]                r_order;
@@ -445,11 +449,13 @@ module bsk_read_port
   assign issue_len = 4'(issue_req.beats - REQ_BEATS_W'(1));
   assign issue_job = (issue_req.kind == CL_QUERY) || (issue_req.kind == CL_KEY)
                   || (issue_req.kind == CL_VALUE);
+  assign issue_fill = (issue_req.kind == CL_FILL);
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
       order_len[issue_id]     <= issue_len;
       order_job[issue_id]     <= issue_job;
+      order_fill[issue_id]    <= issue_fill;
       order_cluster[issue_id] <= issue_req.cluster;
     end
     for (int a = 0; a < ORDERS; a++) begin
@@ -486,11 +492,13 @@ module bsk_read_port
         order_head[a]         <= issue_id;
         order_head_len[a]     <= issue_len;
         order_head_job[a]     <= issue_job;
+        order_head_fill[a]    <= issue_fill;
         order_head_cluster[a] <= issue_req.cluster;
       end else if (pop) begin
         order_head[a]         <= order_link[order_head[a]];
         order_head_len[a]     <= order_len[order_link[order_head[a]]];
         order_head_job[a]     <= order_job[order_link[order_head[a]]];
+        order_head_fill[a]    <= order_fill[order_link[order_head[a]]];
         order_head_cluster[a] <= order_cluster[order_link[order_head[a]]];
       end
     end
@@ -634,6 +642,17 @@ module bsk_read_port
   // and the path from the R channel is one small select
   assign job_beat_valid   = m_axi_rvalid && m_axi_rready && order_head_job[r_order];
   assign job_beat_cluster = order_head_cluster[r_order];
+
+  // Fill beats are passed on a cycle after they arrive, as read errors are,
+  // so that the translator holds a stopped job's lookup for a fill that came
+  // back before the stop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_arrive <= 1'b0;
+    end else begin
+      fill_arrive <= r_take && order_head_fill[r_order];
+    end
+  end
 
   bsk_key_window #(
       .STREAMS (STREAMS),

@@ -120,6 +120,7 @@ module bsk_attn_top
 
   bsk_rd_if           desc_rd ();
   bsk_rd_if           fill_rd ();
+  logic                                          fill_arrive;
   bsk_append_table_if #(.ENTRIES(APPEND_ENTRIES)) append_table ();
   logic               [RD_PORTS-1:0]             ar_skid_xlated;
   bsk_rec_if          rec ();
@@ -318,6 +319,7 @@ module bsk_attn_top
     .m_axi_rlast    (m_axi_rlast),
     .desc_rd        (desc_rd),
     .fill_rd        (fill_rd),
+    .fill_arrive    (fill_arrive),
     .query_rd       (query_rd),
     .job            (job_ctl),
     .query          (query),
@@ -357,6 +359,7 @@ module bsk_attn_top
     .xlate      (xlate),
     .append_xlate(append_xlate),
     .fill_rd    (fill_rd),
+    .fill_arrive(fill_arrive),
     .job        (job_ctl),
     .fault      (fault_source[1]),
     .job_err    (job_err_source[1]),

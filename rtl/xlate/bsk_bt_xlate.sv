@@ -20,6 +20,7 @@ module bsk_bt_xlate
     bsk_xlate_if.xlate xlate       [RD_PORTS],
     bsk_xlate_if.xlate append_xlate,
     bsk_rd_if.client   fill_rd,
+    input  logic       fill_arrive,
     bsk_job_if.unit    job         [CLUSTERS],
     bsk_fault_if.src   fault,
     bsk_job_err_if.src job_err,
@@ -170,6 +171,11 @@ module bsk_bt_xlate
   logic      [      FILL_W-1:0]                  fill_rd_ptr;
   logic      [        FILL_W:0]                  fill_count;
 
+  // Fills whose beat has reached the read port, in issue order like the
+  // returns
+  logic      [       FILLS-1:0]                  fill_landed;
+  logic      [      FILL_W-1:0]                  fill_land_ptr;
+
   // Copy of the fill table's entry at the read pointer
   logic      [ LINE_ADDR_W-1:0]                  oldest_line;
   logic                                          oldest_epoch;
@@ -273,6 +279,7 @@ module bsk_bt_xlate
           .slot_entry_ok (slot_entry_ok),
           .slot_data     (slot_data),
           .fill_open     (fill_open),
+          .fill_landed   (fill_landed),
           .fill_line     (fill_line),
           .ret_valid     (ret_valid),
           .ret_current   (ret_current),
@@ -328,6 +335,7 @@ module bsk_bt_xlate
           .slot_entry_ok (slot_entry_ok),
           .slot_data     (slot_data),
           .fill_open     (fill_open),
+          .fill_landed   (fill_landed),
           .fill_line     (fill_line),
           .ret_valid     (ret_valid),
           .ret_current   (ret_current),
@@ -535,27 +543,34 @@ module bsk_bt_xlate
   // flip cycle belongs to the old epoch, so it enters stale.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_valid  <= '0;
-      fill_line   <= '0;
-      fill_epoch  <= '0;
-      fill_stale  <= '0;
-      fill_owner  <= '0;
-      fill_first  <= '0;
-      fill_wr_ptr <= '0;
-      fill_rd_ptr <= '0;
-      fill_count  <= '0;
+      fill_valid    <= '0;
+      fill_line     <= '0;
+      fill_epoch    <= '0;
+      fill_stale    <= '0;
+      fill_owner    <= '0;
+      fill_first    <= '0;
+      fill_landed   <= '0;
+      fill_wr_ptr   <= '0;
+      fill_rd_ptr   <= '0;
+      fill_land_ptr <= '0;
+      fill_count    <= '0;
     end else begin
       if (inv_flip) begin
         fill_stale <= '1;
       end
       if (fill_sent) begin
-        fill_valid[fill_wr_ptr] <= 1'b1;
-        fill_line[fill_wr_ptr]  <= fill_req_line;
-        fill_epoch[fill_wr_ptr] <= epoch;
-        fill_stale[fill_wr_ptr] <= inv_flip;
-        fill_owner[fill_wr_ptr] <= fill_req_owner;
-        fill_first[fill_wr_ptr] <= fill_req_first;
-        fill_wr_ptr             <= fill_wr_ptr + 1'b1;
+        fill_valid[fill_wr_ptr]  <= 1'b1;
+        fill_line[fill_wr_ptr]   <= fill_req_line;
+        fill_epoch[fill_wr_ptr]  <= epoch;
+        fill_stale[fill_wr_ptr]  <= inv_flip;
+        fill_owner[fill_wr_ptr]  <= fill_req_owner;
+        fill_first[fill_wr_ptr]  <= fill_req_first;
+        fill_landed[fill_wr_ptr] <= 1'b0;
+        fill_wr_ptr              <= fill_wr_ptr + 1'b1;
+      end
+      if (fill_arrive) begin
+        fill_landed[fill_land_ptr] <= 1'b1;
+        fill_land_ptr              <= fill_land_ptr + 1'b1;
       end
       if (ret_valid) begin
         fill_valid[fill_rd_ptr] <= 1'b0;
@@ -889,8 +904,8 @@ module bsk_bt_xlate
         fault.rec <= fault_record[cluster_index(CLUSTER_W'(fault_pick))];
         fault_pending[cluster_index(CLUSTER_W'(fault_pick))] <= 1'b0;
       end
-      // A stop quiets the cluster, but a fault kept before the stop still
-      // reports once
+      // A stop quiets the cluster, but a fault kept before the stop, or
+      // returned by a fill that reached the port before it, still reports once
       for (int c = 0; c < CLUSTERS; c++) begin
         for (int p = 0; p < RD_PORTS; p++) begin
           if (report_valid[p] && (report_cluster[p] == CLUSTER_W'(c))

@@ -34,6 +34,7 @@ module bsk_xlate_lookup
     input logic [SLOTS-1:0][SLOT_ENTRIES-1:0]       slot_entry_ok,
     input logic [SLOTS-1:0][SLOT_ENTRIES-1:0][31:0] slot_data,
     input logic [FILLS-1:0]                         fill_open,
+    input logic [FILLS-1:0]                         fill_landed,
     input logic [FILLS-1:0][ LINE_ADDR_W-1:0]       fill_line,
 
     // Fill returning in this cycle
@@ -138,6 +139,7 @@ module bsk_xlate_lookup
   logic                            s2_kept_err;
   logic         [            31:0] s2_kept_entry;
   logic                            s2_replayed;
+  logic                            s2_held;
 
   logic         [ LINE_ADDR_W-1:0] s2_line;
   logic         [     ENTRY_W-1:0] s2_index;
@@ -150,6 +152,10 @@ module bsk_xlate_lookup
   logic                            s2_from_fill;
   logic         [            31:0] s2_entry;
   logic                            s2_fill_err;
+  logic                            s2_stopped;
+  logic                            s2_landed;
+  logic                            s2_wait;
+  logic                            s2_late_fault;
   logic                            s2_gone;
   logic                            s2_drop;
   logic                            s2_keep;
@@ -183,8 +189,14 @@ module bsk_xlate_lookup
   assign s2_index = s2_entry_addr[2+:ENTRY_W];
   assign s2_quarter = s2_index[ENTRY_W-1-:QUARTER_W];
   assign s2_slot_entry = s2_index[SLOT_ENTRY_W-1:0];
-  assign s2_gone = s2_removed || stopped(s2_cluster, job_stop);
-  assign s2_drop = s2_gone && !s2_kept;
+  assign s2_stopped = s2_removed || stopped(s2_cluster, job_stop);
+
+  // A lookup whose fill reached the read port before the stop waits for the
+  // fill and reports its fault, because the error returned before the job
+  // was stopped. It is not held for a fill that arrives later.
+  assign s2_landed = line_filling(s2_line, fill_open & fill_landed, fill_line) && (s2_epoch == epoch);
+  assign s2_wait = s2_stopped && !s2_kept && s2_landed && (s2_held || !s2_removed);
+  assign s2_gone = s2_stopped && !s2_wait;
 
   // Cached valid entry in any share, or the fill returning in this cycle. A
   // quarter can sit in two shares, so the lowest slot wins. A fault kept from
@@ -232,8 +244,11 @@ module bsk_xlate_lookup
     end else if ((PPN_W + 1)'(s2_fields.ppn) >= settings.pool_limit) begin
       s2_cause = FC_POOL_BOUND;
     end
-    s2_fault = s2_drop || (s2_cause != FC_NONE);
   end
+
+  assign s2_late_fault = s2_wait && s2_ret_match && (s2_cause != FC_NONE);
+  assign s2_drop = s2_stopped && !s2_kept && !s2_late_fault;
+  assign s2_fault = s2_drop || (s2_cause != FC_NONE);
 
   // A lookup answers only in the epoch it is counted in
   assign s2_resolve = s2_valid && (s2_epoch == epoch)
@@ -312,6 +327,7 @@ module bsk_xlate_lookup
       s2_kept_err     <= 1'b0;
       s2_kept_entry   <= '0;
       s2_replayed     <= 1'b0;
+      s2_held         <= 1'b0;
       r_valid         <= 1'b0;
       r_replayed      <= 1'b0;
       port.rsp_ppn    <= '0;
@@ -352,6 +368,7 @@ module bsk_xlate_lookup
       if (stopped(s2_cluster, job_stop)) begin
         s2_removed <= 1'b1;
       end
+      s2_held <= s2_wait;
       if (s2_keep) begin
         s2_kept       <= 1'b1;
         s2_kept_err   <= s2_fill_err;
@@ -375,6 +392,7 @@ module bsk_xlate_lookup
         s2_removed    <= s1_removed || stopped(s1_cluster, job_stop);
         s2_kept       <= 1'b0;
         s2_replayed   <= 1'b0;
+        s2_held       <= 1'b0;
       end
 
       // Responses in order: the second register refills the first
@@ -426,7 +444,7 @@ module bsk_xlate_lookup
   assign report_addr    = s2_entry_addr;
   assign report_lpage   = s2_lpage;
   assign report_entry   = (s2_bound || s2_fill_err) ? '0 : s2_entry;
-  assign report_kept    = s2_kept;
+  assign report_kept    = s2_kept || s2_wait;
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_busy
     assign busy[c] = (JOB_PORT != 0)

@@ -57,6 +57,7 @@ module tb_bt_xlate_bench
       .xlate       (xlate_port),
       .append_xlate(append_port),
       .fill_rd     (fill_rd),
+      .fill_arrive (fill_arrive),
       .job         (job),
       .fault       (fault),
       .job_err     (job_err),
@@ -290,6 +291,9 @@ module tb_bt_xlate_bench
   fill_t  fills_open[$];
   fill_t  fills_done[$];
   logic   fill_ready_drive;
+  logic   fill_arrive;
+  localparam int FILL_LAND_LEAD = 6;
+  int     fills_landed;
   bit     fill_ready_on_flip;
   int     flip_fills;
   int     line_reads[longint];
@@ -326,12 +330,15 @@ module tb_bt_xlate_bench
       fill_rd.rsp_data  <= '0;
       fill_rd.rsp_last  <= 1'b0;
       fill_rd.rsp_tag   <= '0;
+      fill_arrive       <= 1'b0;
+      fills_landed = 0;
       fills_open.delete();
     end else begin
       // A response driven in this cycle returns at this edge
       if (fill_rd.rsp_valid) begin
         fill_t head;
         head          = fills_open.pop_front();
+        fills_landed--;
         head.returned = now;
         ledger[head.fill_epoch]--;
         if (head.accepted <= last_flip) stale_returns++;
@@ -369,6 +376,15 @@ module tb_bt_xlate_bench
       if (deferred_valid && u_dut.inv_flip) begin
         host_write(deferred_addr, deferred_value);
         deferred_valid = 1'b0;
+      end
+
+      // Each fill reaches the port a few cycles before it is returned, as
+      // the reorder buffer delays it, and never after its return
+      fill_arrive <= 1'b0;
+      if (fills_landed < fills_open.size()
+          && fills_open[fills_landed].due <= now + 1 + FILL_LAND_LEAD) begin
+        fill_arrive <= 1'b1;
+        fills_landed++;
       end
 
       fill_ready_drive <= ($urandom_range(99) < fill_ready_pct);

@@ -98,6 +98,7 @@ module tb_fetch_env
       .m_axi_rlast    (m_axi_rlast),
       .desc_rd        (desc_rd),
       .fill_rd        (fill_rd),
+      .fill_arrive    (fill_arrive),
       .query_rd       (query_rd),
       .job            (job),
       .query          (query),
@@ -139,6 +140,8 @@ module tb_fetch_env
   assign append_xlate.release_valid = 1'b0;
   assign append_xlate.release_epoch = 1'b0;
 
+  logic fill_arrive;
+
   bsk_bt_xlate #(
       .CLUSTERS(CLUSTERS),
       .RD_PORTS(RD_PORTS)
@@ -149,6 +152,7 @@ module tb_fetch_env
       .xlate      (xlate),
       .append_xlate(append_xlate),
       .fill_rd    (fill_rd),
+      .fill_arrive(fill_arrive),
       .job        (job),
       .fault      (xlate_fault),
       .job_err    (xlate_job_err),
