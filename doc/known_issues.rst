@@ -298,11 +298,6 @@ more, so its cases have left this list.
   the abort is accepted has no fault record.
 - ``top-top_stop_query_error_abort_large``: the same on both read ports of the
   large build.
-- ``top-top_stop_entry_invalid_abort``: an ENTRY_INVALID fill whose beat
-  returns 0 to 3 cycles before the abort is accepted reaches the translator
-  after the stop, so it has no fault record.
-- ``top-top_stop_entry_invalid_abort_large``: the same on both read ports of
-  the large build.
 - ``top-top_stop_key_error_pair``: of two key read errors the one that
   returned first has no fault record.
 - ``top-top_stop_key_error_pair_large``: the same on both read ports of the
