@@ -303,6 +303,17 @@ more, so its cases have left this list.
   after the stop, so it has no fault record.
 - ``top-top_stop_entry_invalid_abort_large``: the same on both read ports of
   the large build.
+- ``top-top_stop_entry_invalid_quiesce``: an ENTRY_INVALID fill whose beat
+  returns 0 to 3 cycles before the quiesce is accepted has no fault record.
+- ``top-top_stop_entry_invalid_quiesce_large``: the same on both read ports of
+  the large build.
+- ``top-top_stop_entry_invalid_fence_large``: an ENTRY_INVALID fill whose
+  beat returns 0 to 3 cycles before the FENCE bit of its cluster is set has no
+  fault record.
+- ``top-top_stop_fill_read_abort``: a FILL_READ error 0 to 3 cycles before the
+  abort is accepted has no fault record.
+- ``top-top_stop_fill_read_abort_large``: the same on both read ports of the
+  large build.
 - ``top-top_stop_key_error_pair``: of two key read errors the one that
   returned first has no fault record.
 - ``top-top_stop_key_error_pair_large``: the same on both read ports of the

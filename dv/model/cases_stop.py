@@ -116,9 +116,17 @@ def fault_record(case, job, cause, source, address, lpage, entry, cluster):
     rec[0:4] = u32(job.tag)
     rec[4:8] = u32(cause | (job.queue << 8) | (source << 12) | (cluster << 16))
     rec[8:16] = address.to_bytes(8, "little")
-    rec[16:20] = u32(lpage)
-    rec[20:24] = u32(entry)
-    return rec, bytearray([0xFF]) * 32
+    mask = bytearray([0xFF]) * 32
+    # a field given as None may hold any value
+    if lpage is None:
+        mask[16:20] = bytes(4)
+    else:
+        rec[16:20] = u32(lpage)
+    if entry is None:
+        mask[20:24] = bytes(4)
+    else:
+        rec[20:24] = u32(entry)
+    return rec, mask
 
 
 def find_record(case, rec, mask, low):
@@ -300,6 +308,9 @@ def error_target(case, job, kind):
         token = int(job.result.survive.any(axis=0).nonzero()[0][0])
         lp, sector = token // 64, (token % 64) // bm.tokens_per_sector(job.head_dim)
         return gc.Case.value_addr(job, lp, 0, sector), gc.FC_VALUE_READ, gc.FS_FETCH, lp, 0
+    if kind == "fill_read":
+        # the lookup that meets the error may be page 0 or page 1
+        return job.desc["bt_base"], gc.FC_FILL_READ, gc.FS_XLATE, None, None
     entry = (job.tenant & 0xFF) << 23 | job.ppns[0]
     return job.desc["bt_base"], gc.FC_ENTRY_INVALID, gc.FS_XLATE, 0, entry
 
@@ -317,7 +328,7 @@ def error_race(case, kind, request):
     case.program_queue(queue)
     q = queue.index
     shape = race_shape(case)
-    error_status = bm.ST_FAULT if kind == "fill" else bm.ST_READ_ERROR
+    error_status = bm.ST_FAULT if kind in ("fill", "fill_read") else bm.ST_READ_ERROR
     done = QS_ABORT_DONE if request == CTRL_ABORT else QS_QUIESCE_DONE
     faults = 0
     for cluster in clusters_of(case):
@@ -408,6 +419,107 @@ def key_error_pair(case):
     gc.finish(case)
 
 
+def error_fence(case, kind):
+    """Large build. The FENCE bit of cluster 0 is set 0 to 8 cycles after a
+    key read error or an invalid fill returned. The record of that error on
+    cluster 0 must be written in every case. The error is left in place, so
+    the job retires with the error status on cluster 0 or, once dispatched
+    again, on cluster 1, and FENCE_STATUS follows within the drain limit."""
+    begin(case, len(ERROR_DELAYS))
+    case.fault_ring(64)
+    queue = case.add_queue(0, sq_size=64, cq_size=64)
+    case.program_queue(queue)
+    shape = race_shape(case)
+    error_status = bm.ST_FAULT if kind == "fill" else bm.ST_READ_ERROR
+    for delay in ERROR_DELAYS:
+        job = race_job(case, shape)
+        if kind == "fill":
+            ppns = [int(p) for p in case.rng.choice(POOL, size=2, replace=False)]
+            bt_over = {0: (job.tenant & 0xFF) << 23 | ppns[0]}
+            case.place(queue, job, status=error_status, partial=True, ppns=ppns,
+                       bt_over=bt_over, record=False, outputs=False)
+        else:
+            case.place(queue, job, status=error_status, partial=True, record=False,
+                       outputs=False)
+        addr = take_record(queue)
+        beat, cause, source, lpage, entry = error_target(case, job, kind)
+        if kind != "fill":
+            case.cmd(f"ERR_RD {beat:x} 64 {gc.AXI_SLVERR}")
+        case.write(gc.REG_IRQ_ENABLE, gc.IRQ_FENCE)
+        case.write(gc.REG_IRQ_CAUSE, ALL_CAUSES)
+        case.cmd(f"WATCH 0 {job.desc['kv_base']:x} {POOL * 192 * job.head_dim}")
+        case.cmd(f"WATCH 0 {job.desc['q_base']:x} {2 * job.head_dim * case.group}")
+        case.cmd(f"WATCH 0 {job.desc['bt_base']:x} 64")
+        case.cmd("ARM_IRQ")
+        case.doorbell(queue)
+        stop_after(case, 1, delay, REG_FENCE, 0x1, [(beat, 64)])
+        case.poll(REG_FENCE_STATUS, 0x1, 0x1, 5000)
+        case.cmd(f"FENCE_DRAIN {DRAIN_LIMIT} 0")
+        case.write(gc.REG_IRQ_CAUSE, ALL_CAUSES)
+        case.write(gc.REG_IRQ_ENABLE, ALL_CAUSES)
+        case.wait_records(queue, limit=RECORD_LIMIT)
+        rec, mask = fault_record(case, job, cause, source, beat, lpage, entry, 0)
+        find_record(case, rec, mask, 1)
+        either_outcome(case, job, queue, addr, error_status, error_status, None)
+        case.cmd("ERR_CLEAR")
+        unfence(case)
+        follow_up(case, queue, 0)
+    gc.finish(case)
+
+
+def key_error_after_stop(case, request):
+    """Both plane-0 key reads of a job fail on their first beat. The later
+    issued one returns first and the stop is accepted 0 to 8 cycles after it.
+    The earlier one is held until 300 cycles after that. The error that
+    returned before the stop must have its record, and the one that returned
+    after it must have none."""
+    latency = 100
+    hold = 300
+    begin(case, len(clusters_of(case)) * len(ERROR_DELAYS), latency)
+    case.fault_ring(64)
+    queue = case.add_queue(0, sq_size=64, cq_size=64)
+    case.program_queue(queue)
+    q = queue.index
+    shape = race_shape(case)
+    done = QS_ABORT_DONE if request == CTRL_ABORT else QS_QUIESCE_DONE
+    for cluster in clusters_of(case):
+        serve_cluster(case, cluster)
+        for delay in ERROR_DELAYS:
+            job = race_job(case, shape)
+            case.place(queue, job, status=bm.ST_READ_ERROR, partial=True, record=False,
+                       outputs=False)
+            addr = take_record(queue)
+            earlier = gc.Case.key_addr(job, 0, 0, 0)
+            later = gc.Case.key_addr(job, 1, 0, 0)
+            case.cmd(f"ERR_RD {earlier:x} 64 {gc.AXI_SLVERR}")
+            case.cmd(f"ERR_RD {later:x} 64 {gc.AXI_SLVERR}")
+            case.cmd(f"HOLD_RD {earlier:x} 64 {latency + hold}")
+            case.doorbell(queue)
+            stop_after(case, 1, delay, qreg(q, gc.Q_CTRL), CTRL_ENABLE | request, [(later, 64)])
+            case.poll(qreg(q, gc.Q_STATUS), done, done, 5000)
+            case.cmd(f"DRAIN {DRAIN_LIMIT}")
+            case.poll(qreg(q, gc.Q_STATUS), QS_BUSY, 0, 5000)
+            rec, mask = fault_record(case, job, gc.FC_KEY_READ, gc.FS_FETCH, later, 1, 0,
+                                     cluster)
+            find_record(case, rec, mask, 1)
+            rec, mask = fault_record(case, job, gc.FC_KEY_READ, gc.FS_FETCH, earlier, 0, 0,
+                                     cluster)
+            value = int.from_bytes(rec, "little")
+            bits = int.from_bytes(mask, "little")
+            case.cmd(f"REC_FIND {case.fault_base:x} {case.fault_size} 0 0 "
+                     f"{value:064x} {bits:064x}")
+            case.cmd("ERR_CLEAR")
+            case.cmd("RELEASE_RD")
+            case.read(qreg(q, gc.Q_SQ_HEAD), job.sq_index + 1)
+            case.read(qreg(q, gc.Q_CQ_TAIL), job.sq_index + 1)
+            either_outcome(case, job, queue, addr, bm.ST_READ_ERROR, bm.ST_ABORTED, cluster)
+            resume(case, queue, done)
+            follow_up(case, queue, cluster)
+        if cluster == 1:
+            unfence(case)
+    gc.finish(case)
+
+
 for name, function, title in (
     ("top_stop_writeback_abort", writeback_abort,
      "abort swept across writeback's first accumulator chunk"),
@@ -425,6 +537,16 @@ for name, function, title in (
      "abort accepted 0 to 8 cycles after a query read error"),
     ("top_stop_entry_invalid_abort", lambda case: error_race(case, "fill", CTRL_ABORT),
      "abort accepted 0 to 8 cycles after a fill with an invalid entry"),
+    ("top_stop_entry_invalid_quiesce", lambda case: error_race(case, "fill", CTRL_QUIESCE),
+     "quiesce accepted 0 to 8 cycles after a fill with an invalid entry"),
+    ("top_stop_fill_read_abort", lambda case: error_race(case, "fill_read", CTRL_ABORT),
+     "abort accepted 0 to 8 cycles after a block-table fill read error"),
+    ("top_stop_key_error_fence_large", lambda case: error_fence(case, "key"),
+     "cluster fence set 0 to 8 cycles after a key read error"),
+    ("top_stop_entry_invalid_fence_large", lambda case: error_fence(case, "fill"),
+     "cluster fence set 0 to 8 cycles after a fill with an invalid entry"),
+    ("top_stop_key_error_after_abort", lambda case: key_error_after_stop(case, CTRL_ABORT),
+     "key read errors returned before and after an abort"),
     ("top_stop_key_error_pair", key_error_pair,
      "two key read errors returned out of issue order"),
 ):
