@@ -462,10 +462,13 @@ $(addprefix cov-top-,$(TOP_TESTS)): cov-top-%: $(COV_DIR)/top/bench $(CASE_DIR)/
 # ----------------------------------------------------------------------------
 
 # formal/tasks.txt gives each task its set and time limit. A task still
-# undecided at its limit fails unless the known issues name it.
-FORMAL_DIR    := $(BUILD_DIR)/formal
-FORMAL_JOBS   ?= 2
-FORMAL_FAULTS ?= twice stream stale loader_stop loader_error report bank drain stale_fill append_live append_short
+# undecided at its limit fails unless the known issues name it. The short
+# tasks of CI take as many jobs as there are cores, and the long set stays
+# at two jobs.
+FORMAL_DIR       := $(BUILD_DIR)/formal
+FORMAL_JOBS      ?= $(JOBS)
+FORMAL_LONG_JOBS ?= 2
+FORMAL_FAULTS    ?= twice stream stale loader_stop loader_error report bank drain stale_fill append_live append_short
 
 .PHONY: formal formal-long formal-faults
 
@@ -473,7 +476,7 @@ formal:
 	formal/bin/run_set.sh ci $(FORMAL_JOBS) $(KNOWN_ISSUES) $(FORMAL_DIR)
 
 formal-long:
-	formal/bin/run_set.sh long $(FORMAL_JOBS) $(KNOWN_ISSUES) $(FORMAL_DIR)
+	formal/bin/run_set.sh long $(FORMAL_LONG_JOBS) $(KNOWN_ISSUES) $(FORMAL_DIR)
 
 # Deliberate faults in a copy of the RTL, each must be caught
 formal-faults:

@@ -18,7 +18,10 @@ here=$(dirname "$0")
 
 mkdir -p "$out"
 list=$out/$set.tasks
-awk -v set="$set" '!/^#/ && NF == 4 && $1 == set { print $2, $3, $4 }' "$here/../tasks.txt" > "$list"
+# Tasks with the longest limits start first, so that no long proof is left
+# to run alone at the end
+awk -v set="$set" '!/^#/ && NF == 4 && $1 == set { print $2, $3, $4 }' "$here/../tasks.txt" |
+  sort -s -k3,3nr > "$list"
 [ -s "$list" ] || { echo "formal: no task in set $set"; exit 1; }
 
 start=$(date +%s)
