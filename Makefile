@@ -32,7 +32,9 @@ all: lint test elab
 # Lint: Verilator and slang on each shipped build
 # ----------------------------------------------------------------------------
 
-lint: $(addprefix lint-,$(BUILDS))
+# Both builds at once, because the target is one step of the CI command
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f rtl/bsk_$*.f
