@@ -7,10 +7,11 @@
 # ----------------------------------------------------------------------------
 
 # A record request is taken as it arrives, and an accumulator chunk's valid
-# shows at once on the done link. These inputs come from registers of the
-# command processor and the V unit and arrive at 40% of the period, and the
-# outputs leave 40% to the command processor's registers.
-set through_inputs  [get_ports {rec.req_valid acc*.valid}]
+# shows at once on the done link unless its cluster's stop masks it. These
+# inputs come from registers of the command processor and the V unit and
+# arrive at 40% of the period, and the outputs leave 40% to the command
+# processor's registers.
+set through_inputs  [get_ports {rec.req_valid acc*.valid job*.stop}]
 set through_outputs [get_ports {rec.req_ready wb_done.entered}]
 
 set_input_delay  -max $through_side_outside -clock clk_ports $through_inputs
