@@ -15,31 +15,21 @@ failing the suite. Such tests are listed in section 3.
 ~~~~~~~~~~
 
 - ``make pnr`` lays out the small build unit by unit, and the whole target,
-  which runs every unit in one go, has not been run. The units whose RTL is
-  final in this release were laid out on it and meet every criterion: the
-  translator (commit e22a9fa), the softmax and the scoreboard (610ff3e), and
-  the command processor and the glue unit (4e21534). Five units carry
-  layouts of earlier RTL, which the following table gives.
-
-  ================== ========= ================================================
-  Unit               RTL       Changed since by
-  ================== ========= ================================================
-  Lane core          610ff3e   The lanes' sure bit and 7-bit run tag
-  Fetch scheduler    9fdb87c   The scheduling rules of the fetch window
-  Threshold          342236f   The timing round of the threshold unit
-  V unit             342236f   The timing round of the V unit
-  Writeback          342236f   The timing round of the writeback
-  ================== ========= ================================================
-
-  The fetch scheduler misses setup at WC (section 2). A path that crosses a
-  unit border is timed in layout only against the port budget of
-  ``syn/bsk_unit.sdc`` (40% of the period on each side, a quarter for the
-  reset), and across the whole block only by the estimate of ``make
-  synth``.
+  which runs every unit in one go, has not been run. The softmax,
+  scoreboard, threshold unit, V unit and lane core are laid out under the
+  unit budget of this release and meet every criterion. So are the
+  translator, the command processor and the writeback on their final RTL.
+  The glue unit's layout meets timing and routing, but its equivalence
+  check is refused (section 2), and the fetch scheduler is not laid out
+  under this budget (section 2). The block is
+  never assembled, so no run times a path across units as a whole, and
+  synthesis leaves the reset out of timing.
 - The large build is laid out unit by unit by ``make pnr-large-<unit>
   equiv-large-<unit>``. Every unit of the large build has parameters apart
   from the small build's, and of the ten only the translator, the softmax
-  and the scoreboard were laid out (commit e22a9fa, every criterion met).
+  and the scoreboard were laid out (commit e22a9fa, every criterion met),
+  under the earlier unit budget. No large-build unit is laid out under the
+  present one.
   The lane core was not laid out, because its small-build layout took
   72.9 minutes on the shared machine and a large-build cluster's lane core
   holds about 57,400 registers against 40,300. The other six units were not
@@ -179,6 +169,30 @@ failing the suite. Such tests are listed in section 3.
 2. Missed Targets
 -----------------
 
+- Key-phase bandwidth (at least 90% of the key-phase cycles carry read
+  data, 4,096 tokens, group 8, 200-cycle memory, small build). ``make
+  perf`` judges 16 data draws of each profile, with bursts returned in
+  issue order and, for the two profiles of the test plan, in random order
+  across read IDs as well. On commit 89d63ea 31 of the 96 judged draws are
+  under 90%, so the target is missed after two rounds of the fetch window.
+  The figures are given in the following table.
+
+  ==================== ======== ======= ======= ======= ===========
+  Profile              Order    Lowest  Median  Highest Under 90%
+  ==================== ======== ======= ======= ======= ===========
+  gqa                  issue    79.0%   88.3%   93.5%   12 of 16
+  gqa                  random   78.5%   87.8%   92.1%   12 of 16
+  scattered            issue    69.3%   92.1%   96.9%   2 of 16
+  scattered            random   63.2%   91.8%   95.8%   2 of 16
+  shift_one            issue    94.4%   95.6%   96.6%   0 of 16
+  shift_eight          issue    85.7%   92.7%   97.2%   5 of 16
+  ==================== ======== ======= ======= ======= ===========
+
+  The draws that miss have more survivors in their later planes, and their
+  idle slots go mostly to "no ready run" and translation (gqa draw 1 and
+  scattered draw 9 of the report). The three draws of the earlier release
+  (91.1% to 91.9% and 90.3% to 90.5%) were among the better ones.
+
 - Large build timing (``make synth-large``, 2,604 ps). The release was
   given two attempts. The first, on commit ebc2709, missed by 83 ps (a
   period of 2,687 ps), and the second, on commit 284e82e, was stopped
@@ -234,6 +248,14 @@ failing the suite. Such tests are listed in section 3.
   other unit meets the clock in that report, the V unit with the least
   margin (+57 ps).
 
+- The fetch scheduler is not laid out under the unit budget of this
+  release. Its synthesis estimate under that budget misses the clock by
+  about 558 ps, on paths from ``beat_result[0].valid`` to the slot gate's
+  in-flight count, from ``query.h128`` to ``retire[0].token_base`` and from
+  ``m_axi_rid`` to ``perf_read_beats``. The layouts below are of earlier
+  RTL under the earlier budget, and the unit had its two attempts there.
+  Since then the response ready and the fill ready have been cut from
+  their inputs by skid registers.
 - Setup of the fetch scheduler at the WC corner in layout (``make
   pnr-bsk_fetch_sched equiv-bsk_fetch_sched``, two synthesis and two router
   threads). The unit was laid out twice. Both layouts routed every net with
@@ -266,60 +288,36 @@ failing the suite. Such tests are listed in section 3.
   ten worst port endpoints of either layout. The equivalence check let the
   netlist give any value where the reference holds x (section 4).
 
+- Equivalence of the glue unit (``make pnr-bsk_attn_glue
+  equiv-bsk_attn_glue``, commit 89d63ea). The layout meets every timing
+  and routing criterion (section 1.1), but the check is refused before it
+  runs, because the synthesis reference of the top reports an x constant
+  and the glue unit is checked without an x allowance (``PNR_X_FREE``). The
+  source of the x constant was not traced. It appeared after the write
+  arbiter gained its address register slice.
 - Discarded lookahead beats on a long job. The fetch window limits
   lookahead so that discarded beats stay under 5% of a job's key beats.
   On the 131,072-token job of ``top_perf_long`` (``make perf``, grouped
-  profile, 200-cycle memory) 13,189 of 104,742 key beats (12.6%) are
-  discarded, and the port carries data on 86.2% of the key-phase cycles,
-  76.0% without the discarded beats. The discard budget is a running
-  estimate, which holds the 4,096-token jobs to 3.7% or less but does not
-  bound a job's final share. No bandwidth target is set for long jobs.
+  profile, 200-cycle memory, commit 89d63ea) 11.6% of the key beats are
+  discarded, and the port carries data on 86.8% of the key-phase cycles,
+  76.7% without the discarded beats. The discard budget is a running
+  estimate, which does not bound a job's final share (section
+  4.1 gives the 4,096-token draws). No bandwidth target is set for long jobs.
 
 3. Failing Tests
 ----------------
 
-The following tests fail on the present RTL. ``make perf`` passes on this
-release, with every run of the grouped and scattered profiles at 90% or
-more, so its cases have left this list.
+The following tests fail on the present RTL. ``make perf`` fails, with
+31 of its 96 judged draws under 90% (section 2), and is not part of CI.
 
-- ``top-top_stop_key_error_abort``: a KEY_READ error 0 to 3 cycles before the
-  abort is accepted has no fault record.
-- ``top-top_stop_key_error_abort_large``: the same on both read ports of the
-  large build.
-- ``top-top_stop_key_error_quiesce``: a KEY_READ error 0 to 3 cycles before
-  the quiesce is accepted has no fault record.
-- ``top-top_stop_key_error_quiesce_large``: the same on both read ports of the
-  large build.
-- ``top-top_stop_value_error_abort``: a VALUE_READ error 0 to 3 cycles before
-  the abort is accepted has no fault record.
-- ``top-top_stop_value_error_abort_large``: the same on both read ports of the
-  large build.
-- ``top-top_stop_query_error_abort``: a QUERY_READ error 0 to 3 cycles before
-  the abort is accepted has no fault record.
-- ``top-top_stop_query_error_abort_large``: the same on both read ports of the
-  large build.
-- ``top-top_stop_entry_invalid_abort``: an ENTRY_INVALID fill whose beat
-  returns 0 to 3 cycles before the abort is accepted reaches the translator
-  after the stop, so it has no fault record.
-- ``top-top_stop_entry_invalid_abort_large``: the same on both read ports of
-  the large build.
-- ``top-top_stop_entry_invalid_quiesce``: an ENTRY_INVALID fill whose beat
-  returns 0 to 3 cycles before the quiesce is accepted has no fault record.
-- ``top-top_stop_entry_invalid_quiesce_large``: the same on both read ports of
-  the large build.
-- ``top-top_stop_entry_invalid_fence_large``: an ENTRY_INVALID fill whose
-  beat returns 0 to 3 cycles before the FENCE bit of its cluster is set has no
-  fault record.
-- ``top-top_stop_fill_read_abort``: a FILL_READ error 0 to 3 cycles before the
-  abort is accepted has no fault record.
-- ``top-top_stop_fill_read_abort_large``: the same on both read ports of the
-  large build.
-- ``top-top_stop_key_error_pair``: of two key read errors the one that
-  returned first has no fault record.
-- ``top-top_stop_key_error_pair_large``: the same on both read ports of the
-  large build.
-- ``top-top_quiesce_rounds``: ``a_lookahead_grade`` fails after quiesce and
-  abort rounds in 12 of 16 seeds.
+- ``top-top_stop_entry_invalid_quiesce``: reads FAULT_TAIL as 15 where the
+  case expects 9. Every step has its ENTRY_INVALID record. A job that the
+  quiesce returns to its ring runs again over the same invalid entry and
+  faults again, which the datasheet allows, but the case counts one record
+  a step, so its count is wrong for this kind of error. The case stays
+  listed until its count follows the job's second outcome.
+- ``top-top_stop_entry_invalid_quiesce_large``: the same on both clusters
+  of the large build (30 against 18).
 
 4. Weaknesses
 -------------
@@ -327,20 +325,28 @@ more, so its cases have left this list.
 4.1 Bandwidth
 ~~~~~~~~~~~~~
 
-- The scattered profile meets the key-phase target with little to spare
-  (``make perf``: 90.5%, 90.4% and 90.3% with seeds 1 to 3), and the
-  grouped profile by 1.1 to 1.9 points (91.6%, 91.9% and 91.1%).
-- The offset-maximum case, where every pair reaches the value path, fell
-  from 73.0% to 55.6% (``make perf``, ``top_perf_offset_max``), because the
-  value reads may hold only 96 reorder beats, which keeps them below the
-  MAC rate. With the cap at 1,024 beats, tried on a copy, it gave 75.1%.
-  The requirements set no target for it, and the microarchitecture expects
-  about 75%.
-- In the large build the read ports carry data on 68.4% and 69.3% of
-  their key windows (``make perf``, ``top_perf_ports_large``, four
-  4,096-token jobs with a group of 16, two clusters on each port). The idle
-  counters charge 2,546 and 3,880 slots to reorder space and 1,852 and
-  1,781 to translation. No target is set for the large build.
+- The discarded lookahead beats of 4,096-token draws pass the window's 5%
+  limit on draw 1 of the gqa profile (7.3% of the window's beats in issue
+  order, 7.4% in random order) and reach 5.0% in three ``shift_eight``
+  draws (``make perf``, commit 89d63ea). The budget is a running estimate
+  and does not bound a job's final share.
+- The offset-maximum case, where every pair reaches the value path, gives
+  65.7% (``make perf``, ``top_perf_offset_max``, commit 89d63ea), because
+  the value reads may hold only 96 reorder beats, which keeps them below
+  the MAC rate. The requirements set no target for it, and the
+  microarchitecture expects about 75%.
+- In the large build the read ports carry data on 71.6% of their key
+  windows (``make perf``, ``top_perf_ports_large``, four 4,096-token jobs
+  with a group of 16, two clusters on each port, commit 89d63ea), with
+  reorder space and translation the main idle causes. No target is set for
+  the large build.
+- The ``shift_one`` and ``shift_eight`` profiles of ``make perf`` stand for
+  jobs whose keys are uniform with a few tokens shifted toward one or eight
+  query directions. They give 85.7% to 97.2%, above the 81% to 83% that
+  such a job was reported to give with its own key distribution, so they
+  do not reproduce that case exactly.
+- ``make top-top_perf_gqa`` and the other single perf cases still run one
+  draw of their profile, the first, and do not judge the spread.
 - Translated bursts wait at AR issue in a key lane and a value lane per
   stream. Lookups of a port are still answered in one order, so a second
   burst of a stream whose lane is full, or a burst behind a translation
@@ -465,6 +471,21 @@ more, so its cases have left this list.
 
 4.4 Design
 ~~~~~~~~~~
+
+- A lookup of a stopped cluster waits for its line's fill only in the
+  translator's cache stage. A later lookup of the same job in the accept
+  stage behind it, on a page whose entry in the same landed line is
+  invalid, is still answered as removed without a fault record. No case
+  reaches it. The invalidate proofs tie the fill arrival input low, so
+  they do not cover the wait.
+- An invalidate completes only after the lookups that it replayed are
+  answered and a hold of 32 cycles (``REPLAY_HOLD``) has passed, which
+  assumes that a replayed lookup is presented again within that hold. The
+  Murphi models of the translator do not hold it.
+- A unit port that gains a combinational term becomes a feed-through that
+  its constraint fragment may not budget, and nothing checks the
+  feed-through list of synthesis against the fragments. Such a path shows
+  only as a miss in layout.
 
 - The counts of dropped and replaced translations owed to the translator
   are 8 bits wide. A port keeps at most 128 entries, so one flip fits, but
