@@ -1440,29 +1440,29 @@ Measured Figures
 ================
 
 The figures of the bandwidth cases with the fetch window as built are given
-in the following table, for memory seeds 1 to 3 (``make perf``). The ratio
-counts every read beat in the key window, as KEY_BEATS_P0 does. The figure
-without discarded beats takes away the discarded lookahead beats that the
-scheduler checker counts, and the discarded fraction is taken over the
-window's beats. The model column is the schedule model's row ``rtl`` at the
-same memory seed, with the rules that the RTL builds.
+in the following table (``make perf`` on commit 89d63ea). Each profile runs
+16 draws of its data, and the two profiles of the test plan run each draw
+with bursts returned in issue order and in random order across read IDs.
+The ratio counts every read beat in the key window, as KEY_BEATS_P0 does,
+and the discarded fraction is taken over the window's beats.
 
-=============== ==== ========== ================== ========== ========
-Profile         Seed make perf  Without discarded  Discarded  Model
-=============== ==== ========== ================== ========== ========
-gqa             1    91.6%      88.6%              3.3%       89.2%
-gqa             2    91.9%      89.0%              3.2%       89.4%
-gqa             3    91.1%      88.2%              3.2%       89.6%
-scattered       1    90.5%      88.0%              2.7%       91.6%
-scattered       2    90.4%      87.8%              2.9%       91.5%
-scattered       3    90.3%      87.9%              2.7%       92.0%
-offset_max      1    55.6%      55.6%              0%
-=============== ==== ========== ================== ========== ========
+=============== ======== ======= ======= ======= =========== ============
+Profile         Order    Lowest  Median  Highest Under 90%   Discarded
+=============== ======== ======= ======= ======= =========== ============
+gqa             issue    79.0%   88.3%   93.5%   12 of 16    up to 7.3%
+gqa             random   78.5%   87.8%   92.1%   12 of 16    up to 7.4%
+scattered       issue    69.3%   92.1%   96.9%   2 of 16     up to 3.6%
+scattered       random   63.2%   91.8%   95.8%   2 of 16     up to 3.6%
+shift_one       issue    94.4%   95.6%   96.6%   0 of 16     up to 4.0%
+shift_eight     issue    85.7%   92.7%   97.2%   5 of 16     up to 5.0%
+=============== ======== ======= ======= ======= =========== ============
 
-Every gqa and scattered run reaches 90%, the scattered ones by 0.3 to 0.5
-points. The discarded beats are 3.7% and 3.8% of the gqa job's key beats
-and 2.9% to 3.2% of the scattered job's. Before these rules the same cases
-gave 72.5% to 72.8% (gqa) and 76.2% to 80.3% (scattered). The rules were
+The fetch window therefore misses the 90% target on many draws. The draws
+that miss spend their idle slots mostly on "no ready run" and translation.
+The tables below are from the earlier runs of three draws, one for each
+memory seed, with the data of draw 1.
+
+The rules were
 measured one at a time on the single cases (``make top-top_perf_gqa`` and
 ``make top-top_perf_scattered``), each with the ones before it, as given in
 the following table for seeds 1 to 3.
@@ -1487,8 +1487,8 @@ Runs of the last tile two planes ahead left the gqa job unchanged and
 raised the scattered job's discarded beats to 8.6%, so that rule was left
 out.
 
-The idle slots of the seed 1 runs are given in the following table, by the
-counters KEY_IDLE_AR_P0 to KEY_IDLE_OTHER_P0.
+The idle slots of the earlier seed 1 runs are given in the following table,
+by the counters KEY_IDLE_AR_P0 to KEY_IDLE_OTHER_P0.
 
 ================== ======= ====== ====== ====== ====== ====== ======
 Profile            Window  AR     IDs    ROB    Xlate  No run Other
@@ -1500,13 +1500,12 @@ offset_max         38,432  0      0      4      1,000  15,550 407
 
 The translation stage counts as a wait every burst on its way through the
 stage, so most of its slots are the stage's own latency. The offset-maximum
-job fell from 73.0% to 55.6%. Its every pair survives, its value reads are
-bound by the MACs, and the value cap holds them to 96 beats in flight, which
-is below the MACs' pace at 200 cycles of latency. The same job gave 75.1%
-with the cap raised to 1,024 beats. In the large build (``make
-top-top_perf_ports_large``) the two ports carry 68.4% and 69.3% of their key
-windows, and a 131,072-token job (``make top-top_perf_long``) 86.2%, with
-12.6% of its key beats discarded.
+job gives 65.7% (commit 89d63ea). Its every pair survives, its value reads
+are bound by the MACs, and the value cap holds them to 96 beats in flight,
+which is below the MACs' pace at 200 cycles of latency. In the large build
+(``top_perf_ports_large``) the ports carry 71.6% of their key windows, and
+a 131,072-token job (``top_perf_long``) 86.8%, with 11.6% of its key beats
+discarded.
 
 =========
 Timing

@@ -61,10 +61,10 @@ make lint test elab mutants coverage formal
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, the two builds at once |
 | `make test` | unit and top-level testbenches in the simulator on both builds, judged against the known issues; the top-level cases of a build share one simulator build per seed |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make perf` | the bandwidth cases of the test plan over their seeds, reported beside the schedule model (outside CI) |
+| `make perf` | the bandwidth cases of the test plan, each seed on its own draw of the profile's data, reported beside the schedule model; fails when a judged draw (16 of each profile, issue and random return order) is under 90% (outside CI, `PERF_JOBS` runs at once) |
 | `make sched-model` | the schedule model's beat counts, upper bound and figures at three read windows, and the scheduling policies beside the present rule (outside CI) |
 | `make top-NAME` | one top-level case; a name ending in `_large` runs on the large build |
 | `make reconfig` | drain times of quiesce, abort and invalidate, and the other queues against a calm rerun (outside CI) |
@@ -74,11 +74,13 @@ make lint test elab mutants coverage formal
 | `make gls` | the small-build netlist of `make synth` from X without timing: control outputs known after reset, and one top-level case (outside CI) |
 | `make gls-large` | the same for the large-build netlist of `make synth-large` (outside CI) |
 | `make pnr` | synthesis, place and route at two corners, and the equivalence check of the routed netlist, for each unit of the small build (outside CI) |
+| `make pnr-synth-<unit>` | the synthesis stage of a unit's layout alone, with its port budget and the list of its feed-through paths (outside CI) |
+| `make retime-<unit>` | a routed unit timed again under the present constraints, into `retime.txt` (outside CI) |
 | `make pnr-large` | the same for each unit with the large build's parameters, one unit by `make pnr-large-<unit> equiv-large-<unit>` (outside CI) |
 | `make model` | Murphi models of the translation and append ordering (outside CI) |
 | `make coverage` | Verilator line, branch and cover-point coverage over the unit benches and the small-build cases of the test plan's cover-point table, with a 90% floor on line and branch coverage |
 | `make coverage-full` | the same over every small-build case (outside CI) |
-| `make formal` | SymbiYosys proofs at small sizes, the short tasks that CI runs (20 tasks, about 11 CPU-minutes in the last run; see `formal/README.rst`) |
+| `make formal` | SymbiYosys proofs at small sizes, the short tasks that CI runs (20 tasks, as many at once as there are cores, about 5.5 CPU-minutes in the last run; see `formal/README.rst`) |
 | `make formal-long` | the proof tasks that take longer than CI allows or are known to end undecided (outside CI) |
 | `make mutants` | one-line RTL mutants of the units that have joined, each test first run on the unchanged RTL |
 | `make mutant-equiv` | the equivalence proofs of the mutant rows that name one, each on a mutated copy of its unit (outside CI) |
@@ -127,16 +129,15 @@ name it.
 
 | Figure | Target | Measured by | Result |
 |---|---|---|---|
-| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile | at least 90% | `make perf` | 91.6%, 91.9% and 91.1% with seeds 1 to 3, met |
-| The same, scattered-survivor profile | at least 90% | `make perf` | 90.5%, 90.4% and 90.3% with seeds 1 to 3, met |
-| The two profiles without discarded lookahead beats, and the discarded beats over the window's beats | reported beside | `make perf` | 88.2% to 89.0% with 3.2% to 3.3% discarded (grouped), 87.8% to 88.0% with 2.7% to 2.9% discarded (scattered) |
-| Idle slots of the key window by cause (AR stall, read IDs, reorder space, translation, no ready run, other), seed 1, beside the schedule model's rules of the RTL | reported beside | `make perf` | grouped 0, 60, 0, 144, 137, 38 (model 0, 158, 4, 0, 427, 97); scattered 0, 100, 0, 212, 162, 49 (model 0, 286, 0, 0, 196, 127) |
-| The two profiles in the schedule model with the RTL's rules, seeds 1 to 3 | reported beside | `make sched-model` | 89.2%, 89.4% and 89.6% (grouped), 91.6%, 91.5% and 92.0% (scattered); upper bound 96.5% and 97.0% |
-| The offset at its maximum (paced by the MACs) | reported beside | `make perf` | 55.6%, against 73.0% before the value cap (see known issues) |
+| Key-phase read port data ratio, 4,096 tokens, group 8, H = 128, 200-cycle memory, grouped decode profile, 16 draws in issue order and 16 in random order | at least 90% | `make perf` | on commit 89d63ea: 79.0% to 93.5% (median 88.3%) and 78.5% to 92.1% (median 87.8%), 24 of 32 draws under 90%, missed (see known issues) |
+| The same, scattered-survivor profile | at least 90% | `make perf` | 69.3% to 96.9% (median 92.1%) and 63.2% to 95.8% (median 91.8%), 4 of 32 draws under 90%, missed |
+| The same, keys with a few tokens shifted toward one or eight query directions, 16 draws each | at least 90% | `make perf` | one direction 94.4% to 96.6%, none under; eight directions 85.7% to 97.2%, 5 under, missed |
+| Discarded lookahead beats over the window's beats, 4,096-token draws | under 5% | `make perf` | at most 5.0% but on gqa draw 1, which discards 7.3% (issue order) and 7.4% (random order), missed |
+| The offset at its maximum (paced by the MACs) | reported beside | `make perf` | 65.7% |
 | Block counters KEY_CYCLES and KEY_BEATS against the bus | equal | `make perf` | equal on every case |
 | Large build, KEY_DATA_BEATS and VALUE_BEATS against the bus | every beat | `make test` | equal (`top_bus_counters_large`) |
-| Large build, key-phase data ratio of each port, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 68.4% and 69.3% |
-| A 131,072-token job of the grouped profile, key-phase ratio, discarded key beats and translation misses | reported beside, discards under 5% | `make perf` | 86.2% (76.0% without discarded beats), 12.6% of key beats discarded, missed; 17 misses in 2,063 lookups |
+| Large build, key-phase data ratio of the read ports, four 4,096-token gqa jobs with a group of 16 | reported beside | `make perf` | 71.6% |
+| A 131,072-token job of the grouped profile, key-phase ratio and discarded key beats | reported beside, discards under 5% | `make perf` | 86.8% (76.7% without discarded beats), 11.6% of key beats discarded, missed |
 | Cluster fence done after the stopped job's last read beat | within 1,000 cycles | `make test` | 9 to 17 cycles |
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | every element of every top-level case of both builds bit-exact |
@@ -152,18 +153,19 @@ name it.
 | Append entry registered at its header and held while its writes are unanswered | proved | `make formal` | bounded: BMC to depth 40 on the final RTL; the 4-induction with invariants at two table slots passed on the append unit before its timing change and fails its induction step on the final RTL (see known issues) |
 | No read uses a translation after its invalidate | proved | `make formal` | proved by 3-induction with invariants at one port, two lines and two fills (`invalidate:induction`) |
 | Mutants of every unit | all killed or accounted for, at most two waived | `make mutants` | 82 rows: 70 killed, 6 equivalent (3 proved by `make mutant-equiv`, 3 argued), 3 waived with their reasons, 3 whose lines are gone; one waiver more than allowed (see known issues). Six rows were drawn over the fetch window's changed lines on this release |
-| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 413 ps to spare (2,191 ps) on the final RTL, 4.4 GiB. The static report before placement still shows negative slack in the fetch scheduler (−924 ps), the top level (−88 ps) and the command processor (−41 ps) (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
+| Small build, slow corner, 2.604 ns | no negative slack | `make synth` | layout estimate of the synthesis tool: met with 413 ps to spare (2,191 ps) on the RTL of the release before this one, 4.4 GiB; not run on this release's RTL. The static report before placement still shows negative slack in the fetch scheduler (−924 ps), the top level (−88 ps) and the command processor (−41 ps) (table below and `doc/known_issues.rst`). Not signed off as a whole: `make pnr` lays out and times each unit alone (see Layout per unit) |
 | Small-build netlist started from X, control outputs after reset | every one known | `make gls` | known from the first cycle after reset; the same check without reset fails as it must, on the netlist of commit 284e82e |
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,048 checks, on the netlist of commit 284e82e. Survivors are not compared on the netlist |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | missed by 83 ps (2,687 ps) on commit ebc2709, best 2,667 ps on the release before; not run on the final RTL (see known issues) |
 | Large-build netlist from X and one top-level case | every control output known, passes | `make gls-large` | known after reset, and top_main_offset_max_large passes with 2,072 checks in 7.2 GiB, on the netlist of the release before |
-| Layout of every small-build unit at WC and BC, routed netlist equal to the RTL | no negative slack, 0 DRC, equivalence passes | `make pnr-<unit> equiv-<unit>` | met by nine units on the RTL that their rows name, of which five units have changed since; the fetch scheduler misses setup at WC by 173.3 ps after two layouts (table below) |
+| Layout of every small-build unit at WC and BC, routed netlist equal to the RTL | no negative slack, 0 DRC, equivalence passes | `make pnr-<unit> equiv-<unit>` | met by eight units on their final RTL under the present unit budget; the glue unit meets timing and routing but its equivalence check is refused; the fetch scheduler is not laid out under this budget (table below) |
 
 ### Size per unit
 
 The following table gives cells, registers, area and the worst slack of
 the static report before placement per unit, with the unit borders kept in
-synthesis. The small-build columns are from `make synth` on the final RTL,
+synthesis. The small-build columns are from `make synth` on the RTL of the release
+before this one,
 with the 64-word register-file tiles. The large-build columns are from
 `make synth-large` on commit ebc2709, which lacks the later changes of the
 V unit, the writeback, the threshold unit and the fetch window's scheduling
@@ -199,17 +201,26 @@ an interface port becomes one port per member of its modport (`job.start`).
 The router then takes that netlist through the stock OpenROAD flow scripts
 on asap7, from floorplan to the final report, at 2,604 ps with the WC and BC
 corners. Every unit uses the same layout settings, `pnr/config.mk`, and the
-same constraints, `syn/bsk_unit.sdc`. Finally the equivalence checker proves
+same port budget, `syn/bsk_unit.sdc`, followed by its own feed-through
+budget in `syn/units/<unit>.sdc`. Finally the equivalence checker proves
 the routed netlist equal to the unit's RTL.
 
-A path that crosses a unit border is timed only against the port budget of
-`syn/bsk_unit.sdc`. Every port has a maximum delay of 40% of the period and a
-minimum delay of 50 ps on a virtual clock that follows the unit's clock tree.
-The reset input keeps the quarter period of the block's own constraints,
-because it comes from the system's reset synchronizer. The hold of a path
-from an input straight to an output is left to the block. Setup uncertainty
-is 50 ps. Hold uncertainty is 10 ps, which covers the variation of the clock
-tree that the propagated clock does not model.
+A register-side port has 40% of the period inside the unit and 60%
+outside, so a path between registers of two units uses at most 80% of the
+period across their border. A path from an input straight to an output
+takes its share from the 60% outside, and the unit's fragment gives its
+ports the shares of the chain they belong to (for example 40% in, 20%
+through, 40% out). Synthesis lists every feed-through of a unit in
+`synth/through.txt`, and one that the fragment does not name keeps 60%
+outside on both ports and fails the layout. Paths between a port and a
+register are timed on a virtual clock aligned with the unit's clock tree,
+and feed-throughs on one without latency. The reset input has 40% of the
+period outside, a quarter for the system's reset synchronizer and 15% for
+its distribution in the top level. The reset term of a valid or ready
+output is the only exception (`set_false_path` from `rst_n` to those
+outputs, with its reason in the file). Minimum delays are 0 ps on inputs
+and 70 ps on register outputs. Setup uncertainty is 50 ps and hold
+uncertainty 10 ps.
 
 Units with register-file macros are laid out against the platform's own
 views. The RAM wrapper builds its arrays from `fakeregfile_64x64` and
@@ -250,49 +261,43 @@ default is 16.
 `pnr/results.py` collects the figures into `results.txt`. The target fails
 on a missing figure, an open net, a router DRC violation, negative slack at
 either corner or an equivalence result other than a pass. The following
-table gives the latest layout of each small-build unit, each by `make
-pnr-<unit> equiv-<unit>`, with slacks in ps. Cells count the synthesized
-netlist and then the routed one without fill cells, and the minutes and
-peak memory are those of the router with the threads given. The rows on
-commits 610ff3e, e22a9fa, 4e21534 and 9fdb87c ran beside other jobs at a
-load average of about 27 on 8 cores, so their minutes lie well above those
-of an idle machine. The RTL column names the commit whose RTL the layout
-took. Five units have changed since (see `doc/known_issues.rst`).
+table gives the latest layout of each small-build unit under the present
+budget, each by `make pnr-<unit> equiv-<unit>`, with slacks in ps. Cells
+count the synthesized netlist and then the routed one without fill cells,
+and the minutes and peak memory are those of the router with the threads
+given. The RTL column names the commit whose RTL and constraints the
+layout took. Every unit but the glue unit and the fetch scheduler is laid
+out on its final RTL.
 
-| Unit | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
-|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
-| Translator (`bsk_bt_xlate`) | e22a9fa | 37,404 | 0 | 43,995 | 0 | 0 | 209.7 | 27.2 | 298.6 | 21.1 | pass | 2 | 8.2 | 0.8 |
-| Softmax (`bsk_softmax`) | 610ff3e | 26,869 | 0 | 32,127 | 0 | 0 | 270.1 | 28.7 | 328.7 | 18.7 | pass | 1 | 11.2 | 0.6 |
-| Command processor (`bsk_cmd_proc`) | 4e21534 | 36,258 | 12 | 51,114 | 0 | 0 | 255.2 | 22.1 | 317.8 | 16.1 | pass | 2 | 13.6 | 0.8 |
-| Scoreboard (`bsk_scoreboard`) | 610ff3e | 39,244 | 64 | 75,004 | 0 | 0 | 593.5 | 41.4 | 986.0 | 15.9 | pass | 1 | 24.2 | 1.3 |
-| Threshold (`bsk_threshold`) | 342236f | 90,364 | 12 | 114,537 | 0 | 0 | 801.8 | 35.9 | 1,050.9 | 19.4 | pass | 3 | 5.2 | 1.6 |
-| V unit (`bsk_v_unit`) | 342236f | 349,225 | 244 | 452,892 | 0 | 0 | 186.0 | 39.4 | 412.7 | 11.4 | pass | 3 | 28.6 | 5.6 |
-| Writeback (`bsk_writeback`) | 342236f | 111,250 | 8 | 136,514 | 0 | 0 | 126.6 | 40.5 | 239.2 | 13.7 | pass | 3 | 6.2 | 1.8 |
-| Query loader and lane array (`bsk_lane_core`) | 610ff3e | 287,472 | 0 | 357,721 | 0 | 0 | 39.1 | 33.3 | 166.1 | 18.9 | pass | 2 | 72.9 | 4.4 |
-| Glue and append unit (`bsk_attn_glue`) | 4e21534 | 26,841 | 8 | 38,345 | 0 | 0 | 90.6 | 28.7 | 239.3 | 20.6 | pass | 2 | 16.7 | 0.7 |
-| Fetch scheduler (`bsk_fetch_sched`), first of two layouts | c9e9038 | 101,915 | 70 | 153,751 | 0 | 0 | −173.3 | 23.9 | 72.8 | 10.9 | pass | 2 | 22.6 | 2.3 |
+| Unit | RTL commit | Cells | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
+| Translator (`bsk_bt_xlate`) | 458e279 | 40,667 | 51,115 | 0 | 0 | 164.8 | 28.5 | 364.4 | 20.0 | pass | 2 | 1.4 | 0.8 |
+| Softmax (`bsk_softmax`) | 20c54bd | 26,728 | 32,098 | 0 | 0 | 315.0 | 37.3 | 396.0 | 17.5 | pass | 2 | 1.6 | 0.6 |
+| Command processor (`bsk_cmd_proc`) | 6344265 | 39,807 | 57,935 | 0 | 0 | 229.4 | 34.3 | 257.9 | 14.5 | pass | 2 | 1.7 | 0.9 |
+| Scoreboard (`bsk_scoreboard`) | 20c54bd | 36,046 | 82,295 | 0 | 0 | 25.2 | 21.6 | 392.2 | 19.1 | pass | 2 | 5.1 | 1.5 |
+| Threshold (`bsk_threshold`) | 20c54bd | 84,885 | 106,126 | 0 | 0 | 462.0 | 40.1 | 635.6 | 18.7 | pass | 2 | 2.6 | 1.5 |
+| V unit (`bsk_v_unit`) | 20c54bd | 387,945 | 503,132 | 0 | 0 | 81.8 | 38.3 | 324.0 | 10.2 | pass | 2 | 12.4 | 6.1 |
+| Writeback (`bsk_writeback`) | f7b69a5 | 116,426 | 145,279 | 0 | 0 | 256.5 | 46.1 | 390.2 | 12.3 | pass | 3 | 2.0 | 1.8 |
+| Query loader and lane array (`bsk_lane_core`) | 20c54bd | 365,024 | 464,941 | 0 | 0 | 91.8 | 10.7 | 334.9 | 17.4 | pass | 2 | 9.9 | 5.2 |
+| Glue and append unit (`bsk_attn_glue`) | 89d63ea | 26,969 | 39,856 | 0 | 0 | 49.6 | 19.9 | 126.9 | 18.9 | refused | 2 | 1.2 | 0.7 |
+| Fetch scheduler (`bsk_fetch_sched`) | not laid out under this budget | | | | | | | | | | | | |
 
-Every unit laid out again in this release but the fetch scheduler met every
-criterion in its first layout. The fetch scheduler's two layouts missed
-setup at WC on paths from an input port to an output port, while every path
-between registers met the clock, and the row gives the better one (see
-`doc/known_issues.rst` for both). Its equivalence check, and that of the
-large build's translator, let the netlist give any value where the
-reference holds x. The command processor and the glue unit are checked
-without that allowance, because their references hold no x constant
-(`PNR_X_FREE` in the Makefile).
-
-The lane core's worst setup path at WC runs from the scoreboard's stall
-input to the key beat's ready output (`key_beat.ready`), which has a fifth of
-the period between the port budgets. After global routing it missed by
-7.3 ps, because the hold repair had put six buffers on the stall input ahead
-of its branch to the registers, and after detailed routing it met with
-39.1 ps to spare. The glue unit's worst path at WC ends at the write address
-output (`m_axi_awaddr`) after the write arbiter's select.
+The writeback's first layout under this budget missed setup by 175.8 ps
+at WC, on the path from the cluster's stop to the done link, which its
+fragment did not yet name as a feed-through. The row gives the second
+layout. The glue unit's equivalence check is refused because the top's
+synthesis reference holds an x constant, and its RTL has since gained the
+fill arrival wire of the translator. The fetch scheduler's two layouts
+under the earlier budget and its synthesis estimate under this one are in
+`doc/known_issues.rst`. Where a unit's reference holds x, the equivalence
+check lets the netlist give any value there, except for the command
+processor and the glue unit (`PNR_X_FREE` in the Makefile).
 
 The following table gives the large-build figures, each by `make
-pnr-large-<unit> equiv-large-<unit>` on commit e22a9fa. The other seven
-units have no large-build layout (see `doc/known_issues.rst`).
+pnr-large-<unit> equiv-large-<unit>` on commit e22a9fa under the earlier
+budget (40% outside every port). No large-build unit is laid out under the
+present budget, and the other seven units have no large-build layout (see
+`doc/known_issues.rst`).
 
 | Unit | Parameters | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
