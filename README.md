@@ -101,24 +101,14 @@ each case by its own runs. `make top-NAME` alone builds the bench for its
 case. `.ci/run` installs the Debian and Python packages that the targets
 call, and passes with an empty HOME.
 
-The following table gives the time of each target of `.ci/run` on a clean
-clone with an empty HOME. The final run was pinned to 6 of the machine's 8
-cores (`taskset -c 2-7`), beside a 2-core run of the same tree and proof
-tasks at low priority, at a load average of 12 to 20.
-
-| Part of `.ci/run` | Minutes | Result |
-|---|---:|---|
-| Packages, `make lint`, top-level batches of both builds (small 16.2 min, large 19.0 min), the rest of `make test`, `make elab` and `make mutants` | about 52 | passed: 235 test targets, 82 mutant rows accounted for |
-| `make coverage`, first run | 4.8 | failed: the coverage build refused a variable select inside `$past` in the fetch scheduler checker |
-| `make coverage` after the checker fix, in the same clone on all 8 cores, and `make formal` on the final tree with 3 jobs | 12.5 and 4.0 | coverage passed; `make formal` failed on `append:induction`, which now runs outside CI (see known issues) |
-
-The whole of `.ci/run` was therefore not timed end to end on the final tree.
-On 6 cores and under that load its parts add up to about 73 minutes,
-above the 45 minutes aimed at. The 2-core run (`taskset -c 0,1`) was stopped
-after 61 minutes, in the large build's top-level batch, to free the cores
-for the coverage rerun. Its small-build batch had taken 37.4 minutes, so the
-2-core figure is not measured. The release before ran `.ci/run` in 40.7
-minutes on all 8 cores.
+On a clean clone of commit ec4afc1 with an empty HOME and all 8 cores,
+`.ci/run` took 23.7 minutes from the start to the end of `make coverage`
+(packages, `make lint`, `make test` with its small-build batch in 4.9
+minutes, `make elab`, `make mutants` and `make coverage`). That run stopped
+in `make coverage` on a failure of the fetch scheduler's unit bench (see
+`doc/known_issues.rst`), so `make formal` did not run in it, and the whole
+run is not timed end to end. `make formal` took 2.0 minutes on 3 cores
+alone. The 2-core time is not measured.
 
 ## Measured results
 
