@@ -103,6 +103,7 @@ module bsk_wr_arb
   logic      aw_load;
   logic      last_owner;
   logic      pick;
+  logic      offer;
   logic      take;
   logic      order_full;
   logic      aw_take;
@@ -116,9 +117,10 @@ module bsk_wr_arb
   end
 
   assign aw_free    = !skid_valid;
+  assign offer      = pick ? ap_awvalid : wb_awvalid;
   assign wb_awready = rst_n && aw_free && !pick;
   assign ap_awready = rst_n && aw_free && pick;
-  assign take       = rst_n && aw_free && (pick ? ap_awvalid : wb_awvalid);
+  assign take       = rst_n && aw_free && offer;
 
   always_comb begin
     if (pick) begin
@@ -146,10 +148,14 @@ module bsk_wr_arb
     end
   end
 
+  // The registers below test offer where reset or the skid entry has already
+  // decided the branch. With take there, whose terms repeat those conditions,
+  // synthesis writes the branches as an exclusive select with an x default,
+  // and the glue's equivalence reference must hold no x.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_owner <= 1'b1;
-    end else if (take) begin
+    end else if (aw_free && offer) begin
       last_owner <= pick;
     end
   end
@@ -172,7 +178,7 @@ module bsk_wr_arb
         skid_valid <= 1'b0;
         if (skid_valid) begin
           aw_out <= aw_skid;
-        end else if (take) begin
+        end else if (offer) begin
           aw_out <= aw_next;
         end
       end else if (take) begin
