@@ -18,12 +18,10 @@ failing the suite. Such tests are listed in section 3.
   which runs every unit in one go, has not been run. The softmax,
   scoreboard, threshold unit, V unit and lane core are laid out under the
   unit budget of this release and meet every criterion. So are the
-  translator, the command processor and the writeback on their final RTL.
-  The glue unit's layout meets timing and routing, but its equivalence
-  check is refused (section 2), and the fetch scheduler is not laid out
-  under this budget (section 2). The block is
-  never assembled, so no run times a path across units as a whole, and
-  synthesis leaves the reset out of timing.
+  translator, the command processor, the writeback and the glue unit on
+  their final RTL. The fetch scheduler is not laid out under this budget
+  (section 2). The block is never assembled, so no run times a path across
+  units as a whole, and synthesis leaves the reset out of timing.
 - The large build is laid out unit by unit by ``make pnr-large-<unit>
   equiv-large-<unit>``. Every unit of the large build has parameters apart
   from the small build's, and of the ten only the translator, the softmax
@@ -288,13 +286,6 @@ failing the suite. Such tests are listed in section 3.
   ten worst port endpoints of either layout. The equivalence check let the
   netlist give any value where the reference holds x (section 4).
 
-- Equivalence of the glue unit (``make pnr-bsk_attn_glue
-  equiv-bsk_attn_glue``, commit 89d63ea). The layout meets every timing
-  and routing criterion (section 1.1), but the check is refused before it
-  runs, because the synthesis reference of the top reports an x constant
-  and the glue unit is checked without an x allowance (``PNR_X_FREE``). The
-  source of the x constant was not traced. It appeared after the write
-  arbiter gained its address register slice.
 - Discarded lookahead beats on a long job. The fetch window limits
   lookahead so that discarded beats stay under 5% of a job's key beats.
   On the 131,072-token job of ``top_perf_long`` (``make perf``, grouped
@@ -418,7 +409,11 @@ The following tests fail on the present RTL. ``make perf`` fails, with
   owner, a 3-bit field over five shares, which synthesis reports as a read
   that can pass the end. The fill table holds owners 0 to 4 only. The
   command processor and the glue unit are listed in ``PNR_X_FREE`` of the
-  Makefile, so an x finding fails their checks.
+  Makefile, so an x finding fails their checks. Synthesis writes an if
+  chain whose conditions it can prove exclusive as a select with an x
+  default. A register branch whose condition repeats the reset or an
+  earlier branch therefore puts an x into the reference, which is why the
+  write arbiter's registers test the picked source's valid.
 - The large-build layouts read copies of the five interfaces that have a
   ``GROUP`` parameter, in which the Makefile changes the default from 8 to
   16, because the interface ports of a unit synthesized as the top take the
