@@ -398,10 +398,12 @@ The following tests fail on the present RTL. ``make perf`` fails, with
   mapping was checked by a simulation of the wrapper with the tile models
   against a plain array (five sizes, about 2,900 reads each), which is not
   part of ``make test``.
-- The write arbiter of the append unit picks straight from the valids of
-  its two sources into the ``m_axi_aw*`` and ``m_axi_w*`` outputs. Its data
-  path is the latest path of the small build's estimate at 0 ps slack on
-  commit 284e82e and misses by 47 and 49 ps in the large build's.
+- The write arbiter of the append unit drives the ``m_axi_aw*`` outputs
+  from a register slice, but its ``m_axi_w*`` outputs still select
+  straight between the two sources by the registered data owner. Before
+  the slice its write path was the latest path of the small build's
+  estimate at 0 ps slack on commit 284e82e and missed by 47 and 49 ps in
+  the large build's. The estimate has not been rerun since.
 - The equivalence jobs of the fetch scheduler and of the large build's
   translator let the netlist give any value where the reference holds x.
   The fetch scheduler's x constant has not been traced. The translator's
