@@ -317,14 +317,6 @@ The following tests fail on the present RTL. ``make perf`` fails, with
   and seeds 1 to 3 in the simulator pass. The cause is not yet found.
   Because the bench is named here, ``make test`` also lets it fail without
   failing the suite.
-- ``top-top_stop_entry_invalid_quiesce``: reads FAULT_TAIL as 15 where the
-  case expects 9. Every step has its ENTRY_INVALID record. A job that the
-  quiesce returns to its ring runs again over the same invalid entry and
-  faults again, which the datasheet allows, but the case counts one record
-  a step, so its count is wrong for this kind of error. The case stays
-  listed until its count follows the job's second outcome.
-- ``top-top_stop_entry_invalid_quiesce_large``: the same on both clusters
-  of the large build (30 against 18).
 
 4. Weaknesses
 -------------

@@ -265,6 +265,14 @@ hexadecimal, counts and responses decimal.
    * - ``REC_FIND base entries low high data mask``
      - among the 32-byte records at base + 32n for n below entries, low to
        high must equal the 256-bit data under the mask
+   * - ``TALLY name``
+     - add one to the script's count of that name, which starts at 0. Run
+       under ``IF_REG``, it records the outcome of a race for later checks
+   * - ``IF_TALLY name value command``
+     - run the command only when the count equals the value
+   * - ``R_TALLY addr name base``
+     - register read, which must answer OKAY with the base (decimal) plus
+       the count
    * - ``D command``
      - a disturbance, skipped in a ``+calm`` run
    * - ``CHECK``
@@ -1166,7 +1174,8 @@ top_stop_key_error_abort              The first beat of the first plane-0 key re
                                       and the job retires READ_ERROR or ABORTED.
 top_stop_key_error_quiesce            The same with a quiesce. The job retires READ_ERROR, or
                                       returns to its ring and, with the error removed, runs
-                                      to the model after the resume.
+                                      to the model after the resume. SQ_HEAD before the
+                                      resume tells which, and the record must match it.
 top_stop_value_error_abort            As top_stop_key_error_abort on plane 0 of the value
                                       sector of the first survivor (VALUE_READ).
 top_stop_query_error_abort            As top_stop_key_error_abort on the first query beat
@@ -1175,6 +1184,12 @@ top_stop_entry_invalid_abort          The block-table fill brings an invalid ent
                                       and an abort is accepted 0 to 8 cycles after its beat.
                                       The ENTRY_INVALID record is written, and the job retires
                                       FAULT or ABORTED.
+top_stop_entry_invalid_quiesce        The same with a quiesce. The job retires FAULT, or
+                                      returns to its ring. The entry stays invalid, so after
+                                      the resume the job faults again, with a second
+                                      ENTRY_INVALID record, and retires FAULT. SQ_HEAD before
+                                      the resume tells which, and the job's records in the
+                                      ring (one or two) and FAULT_TAIL must match it.
 top_stop_key_error_pair               Both plane-0 key reads fail on their first beat. The
                                       earlier-issued one, on the other key read ID, is held
                                       until 20, 150 or 500 cycles after the later one has

@@ -96,19 +96,23 @@ def take_record(queue):
     return addr
 
 
+def outcome(case, prefix, job, queue, addr, status, cluster):
+    """Record at addr and output buffer of a job that retired with status,
+    each compare run behind prefix. An OK job has its exact record and
+    outputs, any other leaves its output buffer untouched."""
+    rec, mask = job_record(job, queue, status, cluster)
+    mem_lines(case, prefix, addr, rec, mask)
+    if status == bm.ST_OK:
+        mem_lines(case, prefix, job.desc["out_base"], output_image(job))
+    else:
+        mem_lines(case, prefix, job.desc["out_base"], bytes([gc.SENTINEL]) * case.group * 2 * 128)
+
+
 def either_outcome(case, job, queue, addr, first, second, cluster):
-    """The record at addr holds one of two statuses. An OK job has its exact
-    record and outputs, any other leaves its output buffer untouched."""
+    """The record at addr holds one of two statuses."""
     case.cmd(f"BYTE_IN {addr + 4:x} {first:x} {second:x}")
-    out_bytes = case.group * 2 * 128
     for status in (first, second):
-        prefix = f"IF_BYTE {addr + 4:x} {status:x} "
-        rec, mask = job_record(job, queue, status, cluster)
-        mem_lines(case, prefix, addr, rec, mask)
-        if status == bm.ST_OK:
-            mem_lines(case, prefix, job.desc["out_base"], output_image(job))
-        else:
-            mem_lines(case, prefix, job.desc["out_base"], bytes([gc.SENTINEL]) * out_bytes)
+        outcome(case, f"IF_BYTE {addr + 4:x} {status:x} ", job, queue, addr, status, cluster)
 
 
 def fault_record(case, job, cause, source, address, lpage, entry, cluster):
@@ -129,11 +133,12 @@ def fault_record(case, job, cause, source, address, lpage, entry, cluster):
     return rec, mask
 
 
-def find_record(case, rec, mask, low):
-    """low to one copies of the record anywhere in the fault ring."""
+def find_record(case, rec, mask, low, high=1, prefix=""):
+    """low to high copies of the record anywhere in the fault ring."""
     value = int.from_bytes(rec, "little")
     bits = int.from_bytes(mask, "little")
-    case.cmd(f"REC_FIND {case.fault_base:x} {case.fault_size} {low} 1 {value:064x} {bits:064x}")
+    case.cmd(f"{prefix}REC_FIND {case.fault_base:x} {case.fault_size} {low} {high} "
+             f"{value:064x} {bits:064x}")
 
 
 def stop_after(case, beats, delay, register_addr, value, windows, limit=400000):
@@ -318,10 +323,14 @@ def error_target(case, job, kind):
 def error_race(case, kind, request):
     """The error beat of the race's read returns 0 to 8 cycles before the
     stop's register write is accepted. The fault record must be written in
-    every case, the job retires once with the error status or ABORTED (a
-    quiesce may instead return it to its ring, and it then runs to the model
-    once the error is cleared), the done bit follows within the drain limit
-    and a job after it runs on the same cluster."""
+    every case, the job retires once with the error status or ABORTED, the
+    done bit follows within the drain limit and a job after it runs on the
+    same cluster. A quiesce may instead return the job to its ring. Once
+    resumed, it runs to the model when the error was a read error, which is
+    then cleared. An invalid entry stays in the table, so the job faults
+    again with a second record and retires FAULT. Which way each step went
+    is read from SQ_HEAD before the resume, and the record, the job's fault
+    records and FAULT_TAIL must all follow that outcome."""
     begin(case, len(clusters_of(case)) * len(ERROR_DELAYS))
     case.fault_ring(64)
     queue = case.add_queue(0, sq_size=64, cq_size=64)
@@ -329,7 +338,9 @@ def error_race(case, kind, request):
     q = queue.index
     shape = race_shape(case)
     error_status = bm.ST_FAULT if kind in ("fill", "fill_read") else bm.ST_READ_ERROR
+    rerun_status = error_status if kind == "fill" else bm.ST_OK
     done = QS_ABORT_DONE if request == CTRL_ABORT else QS_QUIESCE_DONE
+    sq_head, cq_tail = qreg(q, gc.Q_SQ_HEAD), qreg(q, gc.Q_CQ_TAIL)
     faults = 0
     for cluster in clusters_of(case):
         serve_cluster(case, cluster)
@@ -362,24 +373,36 @@ def error_race(case, kind, request):
             faults += 1
             case.cmd("ERR_CLEAR")
             head = job.sq_index
+            returned = f"returned_{job.tag:08x}"
             if request == CTRL_ABORT:
-                case.read(qreg(q, gc.Q_SQ_HEAD), head + 1)
-                case.read(qreg(q, gc.Q_CQ_TAIL), head + 1)
+                case.read(sq_head, head + 1)
+                case.read(cq_tail, head + 1)
                 either_outcome(case, job, queue, addr, error_status, bm.ST_ABORTED, cluster)
                 resume(case, queue, done)
             else:
-                # back in its ring, the job runs again without the error
-                case.cmd(f"REG_IN {qreg(q, gc.Q_SQ_HEAD):03x} ffffffff {head:x} {head + 1:x}")
+                # returned to its ring or retired
+                case.cmd(f"REG_IN {sq_head:03x} ffffffff {head:x} {head + 1:x}")
                 for index in (head, head + 1):
-                    case.cmd(f"IF_REG {qreg(q, gc.Q_SQ_HEAD):03x} ffffffff {index:x} "
-                             f"R {qreg(q, gc.Q_CQ_TAIL):03x} {index:08x} ffffffff 0")
+                    case.cmd(f"IF_REG {sq_head:03x} ffffffff {index:x} "
+                             f"R {cq_tail:03x} {index:08x} ffffffff 0")
+                case.cmd(f"IF_REG {sq_head:03x} ffffffff {head:x} TALLY {returned}")
                 resume(case, queue, done)
                 case.wait_records(queue, limit=RECORD_LIMIT)
-                either_outcome(case, job, queue, addr, error_status, bm.ST_OK, cluster)
+                outcome(case, f"IF_TALLY {returned} 0 ", job, queue, addr, error_status, cluster)
+                outcome(case, f"IF_TALLY {returned} 1 ", job, queue, addr, rerun_status, cluster)
             follow_up(case, queue, cluster)
+
+            # Fault records and FAULT_TAIL are judged after the next job, so
+            # that the record of a rerun has had time for its write response.
+            if request == CTRL_QUIESCE and kind == "fill":
+                find_record(case, rec, mask, 1, 1, f"IF_TALLY {returned} 0 ")
+                find_record(case, rec, mask, 2, 2, f"IF_TALLY {returned} 1 ")
+                case.cmd(f"IF_TALLY {returned} 1 TALLY reruns")
+            else:
+                find_record(case, rec, mask, 1)
+            case.cmd(f"R_TALLY {gc.REG_FAULT_TAIL:03x} reruns {faults}")
         if cluster == 1:
             unfence(case)
-    case.read(gc.REG_FAULT_TAIL, faults)
     gc.finish(case)
 
 

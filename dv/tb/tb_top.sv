@@ -399,6 +399,11 @@ module tb_top #(
   int              checks;
   bit              script_done;
   longint unsigned script_rng;
+  longint unsigned tallies[string];
+
+  function automatic longint unsigned tally_of(string name);
+    return tallies.exists(name) ? tallies[name] : 0;
+  endfunction
 
   function automatic string next_word(inout string text);
     int start;
@@ -2143,6 +2148,40 @@ module tb_top #(
         end
         value = hex_word(text);
         if (found == (value & mask)) run_command(text);
+      end
+
+      // Counts kept by the script. A TALLY run under IF_REG records which
+      // way a race went, so that later checks can follow that outcome.
+      "TALLY": begin
+        string name;
+        name = next_word(text);
+        tallies[name] = tally_of(name) + 1;
+      end
+
+      "IF_TALLY": begin
+        string           name;
+        longint unsigned value;
+        name  = next_word(text);
+        value = dec_word(text);
+        if (tally_of(name) == value) run_command(text);
+      end
+
+      "R_TALLY": begin
+        longint unsigned addr;
+        longint unsigned base;
+        longint unsigned expected;
+        string           name;
+        addr     = hex_word(text);
+        name     = next_word(text);
+        base     = dec_word(text);
+        expected = base + tally_of(name);
+        reg_read(addr[11:0], data, resp);
+        checks++;
+        $display("R_TALLY %h: %0d, expected %0d plus %s %0d", addr[11:0], data, base, name,
+                 tally_of(name));
+        if (data !== expected[31:0] || resp !== 2'b00)
+          fail($sformatf("register %h: %0d resp %0d, expected %0d plus %s %0d", addr[11:0],
+                         data, resp, base, name, tally_of(name)));
       end
 
       // Records of 32 bytes at base + 32 n for n below entries, of which low
