@@ -109,6 +109,24 @@ module bsk_xlate_lookup
     return (JOB_PORT != 0) && hit;
   endfunction
 
+  function automatic fault_cause_e entry_cause(input logic bound, input logic fill_err,
+                                               input bt_entry_t fields, input logic [7:0] tenant,
+                                               input logic tenant_check,
+                                               input logic [PPN_W:0] pool_limit);
+    if (bound) begin
+      return FC_PAGE_BOUND;
+    end else if (fill_err) begin
+      return FC_FILL_READ;
+    end else if (!fields.valid) begin
+      return FC_ENTRY_INVALID;
+    end else if (tenant_check && (fields.tenant != tenant)) begin
+      return FC_TENANT;
+    end else if ((PPN_W + 1)'(fields.ppn) >= pool_limit) begin
+      return FC_POOL_BOUND;
+    end
+    return FC_NONE;
+  endfunction
+
   // ==========================================================================
   // Stages
   // ==========================================================================
@@ -123,6 +141,18 @@ module bsk_xlate_lookup
   logic         [  port.TAG_W-1:0] s1_tag;
   logic                            s1_bound;
   logic                            s1_removed;
+  logic                            s1_held;
+  logic                            s1_kept;
+  logic                            s1_kept_err;
+  logic         [            31:0] s1_kept_entry;
+
+  logic         [ LINE_ADDR_W-1:0] s1_line;
+  logic         [     ENTRY_W-1:0] s1_index;
+  logic         [            31:0] s1_ret_entry;
+  logic                            s1_stopped;
+  logic                            s1_landed;
+  logic                            s1_wait;
+  logic                            s1_catch;
 
   // Cache stage: hit, or wait for the fill of the line
   logic                            s2_valid;
@@ -190,6 +220,9 @@ module bsk_xlate_lookup
   assign s2_quarter = s2_index[ENTRY_W-1-:QUARTER_W];
   assign s2_slot_entry = s2_index[SLOT_ENTRY_W-1:0];
   assign s2_stopped = s2_removed || stopped(s2_cluster, job_stop);
+  assign s1_line = s1_entry_addr[ADDR_W-1:6];
+  assign s1_index = s1_entry_addr[2+:ENTRY_W];
+  assign s1_stopped = s1_removed || stopped(s1_cluster, job_stop);
 
   // A lookup whose fill reached the read port before the stop waits for the
   // fill and reports its fault, because the error returned before the job
@@ -197,6 +230,18 @@ module bsk_xlate_lookup
   assign s2_landed = line_filling(s2_line, fill_open & fill_landed, fill_line) && (s2_epoch == epoch);
   assign s2_wait = s2_stopped && !s2_kept && s2_landed && (s2_held || !s2_removed);
   assign s2_gone = s2_stopped && !s2_wait;
+
+  // The same holds for a lookup stopped in the accept stage behind a busy
+  // cache stage. Its fill can return before it moves on, and an invalid
+  // entry is never cached, so the stage keeps the fault of that return and
+  // hands it on. The wait is carried into the cache stage.
+  assign s1_landed = line_filling(s1_line, fill_open & fill_landed, fill_line);
+  assign s1_wait = s1_valid && s1_stopped && !s1_bound && !s1_kept && s1_landed
+                && (s1_held || !s1_removed);
+  assign s1_ret_entry = ret_data[s1_index];
+  assign s1_catch = s1_wait && ret_valid && ret_current && (ret_line == s1_line)
+                 && (entry_cause(1'b0, ret_err, bt_entry_t'(s1_ret_entry), s1_tenant,
+                                 settings.tenant_check, settings.pool_limit) != FC_NONE);
 
   // Cached valid entry in any share, or the fill returning in this cycle. A
   // quarter can sit in two shares, so the lowest slot wins. A fault kept from
@@ -231,20 +276,8 @@ module bsk_xlate_lookup
 
   assign s2_fields = bt_entry_t'(s2_entry);
 
-  always_comb begin
-    s2_cause = FC_NONE;
-    if (s2_bound) begin
-      s2_cause = FC_PAGE_BOUND;
-    end else if (s2_fill_err) begin
-      s2_cause = FC_FILL_READ;
-    end else if (!s2_fields.valid) begin
-      s2_cause = FC_ENTRY_INVALID;
-    end else if (settings.tenant_check && (s2_fields.tenant != s2_tenant)) begin
-      s2_cause = FC_TENANT;
-    end else if ((PPN_W + 1)'(s2_fields.ppn) >= settings.pool_limit) begin
-      s2_cause = FC_POOL_BOUND;
-    end
-  end
+  assign s2_cause = entry_cause(s2_bound, s2_fill_err, s2_fields, s2_tenant, settings.tenant_check,
+                                settings.pool_limit);
 
   assign s2_late_fault = s2_wait && s2_ret_match && (s2_cause != FC_NONE);
   assign s2_drop = s2_stopped && !s2_kept && !s2_late_fault;
@@ -313,6 +346,10 @@ module bsk_xlate_lookup
       s1_tag          <= '0;
       s1_bound        <= 1'b0;
       s1_removed      <= 1'b0;
+      s1_held         <= 1'b0;
+      s1_kept         <= 1'b0;
+      s1_kept_err     <= 1'b0;
+      s1_kept_entry   <= '0;
       s2_valid        <= 1'b0;
       s2_epoch        <= 1'b0;
       s2_cluster      <= '0;
@@ -360,6 +397,16 @@ module bsk_xlate_lookup
       end else if (stopped(s1_cluster, job_stop)) begin
         s1_removed <= 1'b1;
       end
+      s1_held <= s1_wait;
+      if (s1_catch) begin
+        s1_kept       <= 1'b1;
+        s1_kept_err   <= ret_err;
+        s1_kept_entry <= s1_ret_entry;
+      end
+      if (req_take || s1_advance) begin
+        s1_held <= 1'b0;
+        s1_kept <= 1'b0;
+      end
 
       if (count_move) begin
         s2_epoch    <= epoch;
@@ -390,9 +437,11 @@ module bsk_xlate_lookup
         s2_tag        <= s1_tag;
         s2_bound      <= s1_bound;
         s2_removed    <= s1_removed || stopped(s1_cluster, job_stop);
-        s2_kept       <= 1'b0;
+        s2_kept       <= s1_kept || s1_catch;
+        s2_kept_err   <= s1_catch ? ret_err : s1_kept_err;
+        s2_kept_entry <= s1_catch ? s1_ret_entry : s1_kept_entry;
         s2_replayed   <= 1'b0;
-        s2_held       <= 1'b0;
+        s2_held       <= s1_wait;
       end
 
       // Responses in order: the second register refills the first
