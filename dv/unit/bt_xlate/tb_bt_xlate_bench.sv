@@ -1377,6 +1377,76 @@ module tb_bt_xlate_bench
     check_records("stop with record waiting");
   endtask
 
+  // Two lookups of one job on one line: the first misses and waits in the
+  // cache stage, the second waits behind it in the accept stage. The stop
+  // comes after the line's fill has reached the port and before it returns.
+  // An invalid entry for the second lookup must still give its record, and
+  // valid entries for both must leave both removed.
+  task automatic test_stop_behind_wait();
+    longint first_addr;
+    longint second_addr;
+    int     removed_before;
+    int     records_before;
+    int     waited;
+    $display("[%s %0d] test_stop_behind_wait", NAME, now);
+    for (int round = 0; round < 2; round++) begin
+      set_traffic(100, 0, 3, 60, 60, 0);
+      fill_ready_pct = 100;
+      first_addr  = table_base(4) + 4 * (16 + 2);
+      second_addr = table_base(4) + 4 * (16 + 9);
+      host_write(first_addr, make_entry(1, table_tenant(4), 700 + round));
+      host_write(second_addr, make_entry(round, table_tenant(4), 710 + round));
+      invalidate(1'b1, 0, 0);
+      wait_drained("stop behind wait setup");
+      new_jobs();
+      removed_before = removed_seen;
+      records_before = records.size();
+      lookup(0, 0, 4, 16 + 2);
+      lookup(0, 0, 4, 16 + 9);
+
+      // The stop is taken at the edge after the check, with both stages
+      // held and the line's fill landed
+      waited = 0;
+      while ((u_dut.fill_landed & u_dut.fill_open) == '0 && waited < 200) begin
+        @(negedge clk);
+        waited++;
+      end
+      fork
+        stop_job(0);
+        begin
+          @(negedge clk);
+          if (!u_dut.g_port[0].g_sched.u_lookup.s2_valid || !u_dut.g_port[0].g_sched.u_lookup.s1_valid
+              || u_dut.g_port[0].g_sched.u_lookup.s2_entry_addr != first_addr
+              || u_dut.g_port[0].g_sched.u_lookup.s1_entry_addr != second_addr
+              || (u_dut.fill_landed & u_dut.fill_open) == '0)
+            fail($sformatf("stop behind wait: lookups not held on a landed fill at the stop (round %0d)",
+                           round));
+        end
+      join
+      wait_drained("stop behind wait");
+
+      if (round == 0) begin
+        if (records.size() - records_before != 1)
+          fail($sformatf("stop behind wait: %0d fault records, expected 1",
+                         records.size() - records_before));
+        else if (records[$].cause != FC_ENTRY_INVALID || longint'(records[$].address) != second_addr
+                 || records[$].entry != make_entry(0, table_tenant(4), 710))
+          fail($sformatf("stop behind wait: record cause %0d at %h", records[$].cause,
+                         records[$].address));
+        if (removed_seen - removed_before != 1)
+          fail($sformatf("stop behind wait: %0d lookups removed, expected the first only",
+                         removed_seen - removed_before));
+      end else begin
+        if (records.size() != records_before)
+          fail("stop behind wait: a record for valid entries");
+        if (removed_seen - removed_before != 2)
+          fail($sformatf("stop behind wait: %0d of 2 lookups with valid entries removed",
+                         removed_seen - removed_before));
+      end
+      check_records("stop behind wait");
+    end
+  endtask
+
   // Invalidates of every entry written faster than a fill returns: each one
   // still completes, and the job's lookups keep being answered
   task automatic test_invalidate_stream();
@@ -1496,6 +1566,7 @@ module tb_bt_xlate_bench
     test_faults();
     test_abort();
     test_stop_after_fault();
+    test_stop_behind_wait();
     test_invalidate_stream();
     test_random();
     check_events("end");
