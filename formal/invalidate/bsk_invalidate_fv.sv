@@ -39,6 +39,7 @@ module bsk_invalidate_fv
 
     // Block-table memory
     input logic         fill_ready_in,
+    input logic         fill_arrive_in,
     input logic         fill_return_in,
     input logic         fill_err_in
 );
@@ -93,6 +94,7 @@ module bsk_invalidate_fv
   logic              epoch;
   logic              perf_lookup;
   logic              perf_miss;
+  logic              fill_arrive;
 
   bsk_xlate_if   xlate [1] ();
   bsk_xlate_if   append_xlate ();
@@ -123,7 +125,7 @@ module bsk_invalidate_fv
       .xlate       (xlate),
       .append_xlate(append_xlate),
       .fill_rd     (fill_rd),
-      .fill_arrive (1'b0),
+      .fill_arrive (fill_arrive),
       .job         (job),
       .fault       (fault),
       .job_err     (job_err),
@@ -246,6 +248,9 @@ module bsk_invalidate_fv
   // Block-table memory: in-order fills, the watched word at its version
   // ==========================================================================
 
+  // As at the read port, a fill reaches the port after its request is taken
+  // and in a cycle before it returns, one fill at a time in request order
+  logic [FILL_W:0]                 fill_landed;
   logic [FILLS-1:0]                fill_open;
   logic [FILLS-1:0]                fill_epoch;
   logic [FILLS-1:0]                fill_line;
@@ -256,7 +261,8 @@ module bsk_invalidate_fv
   logic [511:0]                    fill_data;
 
   assign fill_rd.req_ready = fill_ready_in;
-  assign fill_rd.rsp_valid = fill_return_in && (fill_count != '0);
+  assign fill_arrive       = fill_arrive_in && (fill_landed < fill_count);
+  assign fill_rd.rsp_valid = fill_return_in && (fill_landed != '0);
   assign fill_rd.rsp_err   = fill_err_in;
   assign fill_rd.rsp_last  = 1'b1;
   assign fill_rd.rsp_tag   = '0;
@@ -280,6 +286,7 @@ module bsk_invalidate_fv
       fill_head    <= '0;
       fill_tail    <= '0;
       fill_count   <= '0;
+      fill_landed  <= '0;
     end else begin
       if (fill_rd.req_valid && fill_rd.req_ready) begin
         fill_open[fill_tail]    <= 1'b1;
@@ -294,6 +301,7 @@ module bsk_invalidate_fv
       end
       fill_count <= fill_count + (FILL_W + 1)'(fill_rd.req_valid && fill_rd.req_ready)
                   - (FILL_W + 1)'(fill_rd.rsp_valid);
+      fill_landed <= fill_landed + (FILL_W + 1)'(fill_arrive) - (FILL_W + 1)'(fill_rd.rsp_valid);
     end
   end
 
@@ -411,6 +419,8 @@ module bsk_invalidate_fv
     if (!DRAIN && rst_n) begin
       cover (inv_done && (floor != '0));
       cover (rsp_valid[0] && !rsp_fault[0] && (rsp_lpage[0] == watch) && (floor != '0));
+      cover (u_xlate.g_port[0].g_sched.u_lookup.s2_late_fault);
+      cover (u_xlate.g_port[0].g_sched.u_lookup.s1_catch);
     end
   end
 
@@ -512,6 +522,10 @@ module bsk_invalidate_fv
   logic [PORTS-1:0] stage_replayed;
   logic [PORTS-1:0] stage_kept;
   logic [PORTS-1:0] stage_kept_fault;
+  logic [PORTS-1:0] accept_valid;
+  logic [PORTS-1:0] accept_held;
+  logic [PORTS-1:0] accept_kept;
+  logic [PORTS-1:0] accept_kept_fault;
 
   assign stage_valid[0]  = u_xlate.g_port[0].g_sched.u_lookup.s2_valid;
   assign stage_epoch[0]  = u_xlate.g_port[0].g_sched.u_lookup.s2_epoch;
@@ -527,6 +541,25 @@ module bsk_invalidate_fv
   assign stage_kept[1]     = u_xlate.g_port[1].g_append.u_lookup.s2_kept;
   assign stage_kept_fault[0] = u_xlate.g_port[0].g_sched.u_lookup.s2_cause != FC_NONE;
   assign stage_kept_fault[1] = u_xlate.g_port[1].g_append.u_lookup.s2_cause != FC_NONE;
+  assign accept_held[0]      = u_xlate.g_port[0].g_sched.u_lookup.s1_held;
+  assign accept_kept[0]      = u_xlate.g_port[0].g_sched.u_lookup.s1_kept;
+  assign accept_held[1]      = u_xlate.g_port[1].g_append.u_lookup.s1_held;
+  assign accept_kept[1]      = u_xlate.g_port[1].g_append.u_lookup.s1_kept;
+
+  function automatic logic kept_fault(input logic bound, input logic err, input bt_entry_t fields,
+                                      input logic [7:0] tenant);
+    return !bound && (err || !fields.valid || (settings.tenant_check && (fields.tenant != tenant))
+                      || ((PPN_W + 1)'(fields.ppn) >= settings.pool_limit));
+  endfunction
+
+  assign accept_kept_fault[0] = kept_fault(u_xlate.g_port[0].g_sched.u_lookup.s1_bound,
+                                           u_xlate.g_port[0].g_sched.u_lookup.s1_kept_err,
+                                           u_xlate.g_port[0].g_sched.u_lookup.s1_kept_entry,
+                                           u_xlate.g_port[0].g_sched.u_lookup.s1_tenant);
+  assign accept_kept_fault[1] = kept_fault(u_xlate.g_port[1].g_append.u_lookup.s1_bound,
+                                           u_xlate.g_port[1].g_append.u_lookup.s1_kept_err,
+                                           u_xlate.g_port[1].g_append.u_lookup.s1_kept_entry,
+                                           u_xlate.g_port[1].g_append.u_lookup.s1_tenant);
   assign release_pending       = u_xlate.release_valid_q;
   assign release_pending_epoch = u_xlate.release_epoch_q;
 
@@ -563,9 +596,10 @@ module bsk_invalidate_fv
         assert (epoch_items[!epoch] == '0);
       end
 
-      // Memory model: open fills run from the head
+      // Memory model: open fills run from the head, the landed ones first
       assert (fill_tail == FILL_W'(fill_head + FILL_W'(fill_count)));
       assert (fill_count <= (FILL_W + 1)'(FILLS));
+      assert (fill_landed <= fill_count);
       for (int f = 0; f < FILLS; f++) begin
         assert (fill_open[f] == ((FILL_W + 1)'(FILL_W'(FILL_W'(f) - fill_head)) < fill_count));
       end
@@ -576,9 +610,12 @@ module bsk_invalidate_fv
       assert (u_xlate.fill_valid == fill_open);
       assert (u_xlate.fill_count == fill_count + (FILL_W + 1)'(u_xlate.fill_req_valid));
       assert (u_xlate.fill_count <= (FILL_W + 1)'(FILLS));
+      assert (u_xlate.fill_land_ptr == FILL_W'(fill_head + FILL_W'(fill_landed)));
       for (int f = 0; f < FILLS; f++) begin
         if (fill_open[f]) begin
           assert (u_xlate.fill_epoch[f] == fill_epoch[f]);
+          assert (u_xlate.fill_landed[f]
+                  == ((FILL_W + 1)'(FILL_W'(FILL_W'(f) - fill_head)) < fill_landed));
         end
       end
 
@@ -599,6 +636,9 @@ module bsk_invalidate_fv
                 || u_xlate.u_inv.run_valid);
         assert (!stage_kept[p] || stage_valid[p]);
         assert (!stage_kept[p] || stage_kept_fault[p]);
+        assert (!accept_held[p] || accept_valid[p]);
+        assert (!accept_kept[p] || accept_valid[p]);
+        assert (!accept_kept[p] || accept_kept_fault[p]);
         assert (!(stage_replayed[p] && rsp_valid[p] && (rsp_epoch[p] == epoch)));
         assert (!(stage_replayed[p] && second_valid[p] && (second_epoch[p] == epoch)));
       end
@@ -639,7 +679,6 @@ module bsk_invalidate_fv
   end
 
   // Lookups and responses of each port, and the watched word in the cache
-  logic [PORTS-1:0]                 accept_valid;
   logic [PORTS-1:0][ADDR_W-1:0]     accept_addr;
   logic [PORTS-1:0][7:0]            accept_tag;
   logic [PORTS-1:0][ADDR_W-1:0]     stage_addr;
