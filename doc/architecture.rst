@@ -595,15 +595,19 @@ A ``stop`` of a cluster marks the lookups of that cluster in both stages as
 removed, also when both response registers are busy. A removed lookup is answered
 at once with the fault bit set and cause NONE, issues no fill and reports
 nothing, so a later fill error cannot reach the next job of the cluster.
-The exception is a second-stage lookup whose fill beat had reached the read
-port when the stop arrived. Read port 0 passes each fill beat to the
+The exception is a lookup in either stage whose fill beat had reached the
+read port when the stop arrived. Read port 0 passes each fill beat to the
 translator as ``fill_arrive``, a cycle after the beat is taken, which is the
 same cycle in which a read error is marked. Fills share one AXI ID, so they
 arrive in the order of the fill table, and each arrival marks the next fill
 as landed. The lookup waits for its landed fill and, if the fill returns a
 fault, leaves with that cause and reports it once, although the stop has
 quieted the cluster. A landed fill that returns a usable entry still answers
-the stopped lookup as removed.
+the stopped lookup as removed. A lookup that waits in the first stage behind
+a busy second stage can see its fill return before it moves on. It then
+keeps the fault and its entry, as the second stage does below, and carries
+the fault or the wait into the second stage. A lookup taken in the cycle of
+the stop itself is removed without the wait.
 A fill that returns a fault for the second stage while both response
 registers are busy would otherwise be lost, because an invalid entry is never
 cached and the lookup would read the table again. The stage keeps that fault

@@ -479,12 +479,13 @@ The following tests fail on the present RTL. ``make perf`` fails, with
 4.4 Design
 ~~~~~~~~~~
 
-- A lookup of a stopped cluster waits for its line's fill only in the
-  translator's cache stage. A later lookup of the same job in the accept
-  stage behind it, on a page whose entry in the same landed line is
-  invalid, is still answered as removed without a fault record. No case
-  reaches it. The invalidate proofs tie the fill arrival input low, so
-  they do not cover the wait.
+- A lookup that the translator takes in the cycle of its cluster's stop
+  is removed at once, also when its line's fill had reached the read port
+  before the stop. A fault of that fill, such as an invalid entry, then
+  gives no record. Lookups already in the accept or cache stage wait for
+  the landed fill. The port's request is not matched against the fill
+  table, because the entry address is formed only at the accept edge. No
+  case reaches it.
 - An invalidate completes only after the lookups that it replayed are
   answered and a hold of 32 cycles (``REPLAY_HOLD``) has passed, which
   assumes that a replayed lookup is presented again within that hold. The

@@ -261,7 +261,7 @@ out on its final RTL.
 
 | Unit | RTL commit | Cells | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
-| Translator (`bsk_bt_xlate`) | 458e279 | 40,667 | 51,115 | 0 | 0 | 164.8 | 28.5 | 364.4 | 20.0 | pass | 2 | 1.4 | 0.8 |
+| Translator (`bsk_bt_xlate`) | 3948a8c | 41,591 | 51,730 | 0 | 0 | 160.1 | 30.1 | 334.3 | 20.3 | pass | 2 | 2.6 | 0.9 |
 | Softmax (`bsk_softmax`) | 20c54bd | 26,728 | 32,098 | 0 | 0 | 315.0 | 37.3 | 396.0 | 17.5 | pass | 2 | 1.6 | 0.6 |
 | Command processor (`bsk_cmd_proc`) | 6344265 | 39,807 | 57,935 | 0 | 0 | 229.4 | 34.3 | 257.9 | 14.5 | pass | 2 | 1.7 | 0.9 |
 | Scoreboard (`bsk_scoreboard`) | 20c54bd | 36,046 | 82,295 | 0 | 0 | 25.2 | 21.6 | 392.2 | 19.1 | pass | 2 | 5.1 | 1.5 |
