@@ -80,7 +80,9 @@ failing the suite. Such tests are listed in section 3.
   the translator holds the drain bound at the product's sizes. The
   invalidate BMC task is in the long set, because it stopped at a 20-minute
   limit in step 13 on the shared machine, and ``invalidate:bmc`` may stop
-  undecided at its one-hour limit in ``make formal-long``.
+  undecided at its one-hour limit in ``make formal-long``. Since the harness
+  drives the fill arrival, a fill returns a cycle later at the earliest, and
+  the task passed in 66 s. It has not been moved back to the ``ci`` set.
 - The quiesce, abort and fence bounds (tasks of ``quiesce.sby``) hold for
   queue control and dispatch, with the descriptor fetch, arbiter and record
   writer replaced by assumptions. The command processor's checker holds all
