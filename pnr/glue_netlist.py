@@ -136,13 +136,13 @@ def expression_bits(words, nets):
     return bits
 
 
-def read_instance(words, nets):
+def read_instance(words, nets, variants=None):
     """Cell type, instance name and the bits of each named pin."""
     cell, position = words[0], 1
 
-    # Box parameters are left out, as the boxes of the reference have none
+    # A box with parameters takes the name of its variant in the reference
     if words[position] == "#":
-        depth = 0
+        depth, start = 0, position + 1
         while True:
             position += 1
             if words[position] == "(":
@@ -151,6 +151,9 @@ def read_instance(words, nets):
                 depth -= 1
                 if depth == 0:
                     break
+        params = frozenset(re.findall(r"\.\s*(\w+)\s*\(\s*([^\s()]+)\s*\)",
+                                      " ".join(words[start:position])))
+        cell = (variants or {}).get((plain(cell), params), cell)
         position += 1
     name = words[position]
     pins = {}
@@ -223,6 +226,18 @@ def box_ports(boxes_file):
     return ports
 
 
+def box_variants(boxes_file):
+    """Box name of each parameter set, from the header lines of the boxes."""
+    variants = {}
+    line_form = re.compile(r"^//\s*(\S+):\s*(\w+)\s*#\((.*)\)\s*$")
+    for line in Path(boxes_file).read_text().splitlines():
+        match = line_form.match(line.strip())
+        if match:
+            params = frozenset(re.findall(r"\.\s*(\w+)\s*\(\s*([^\s()]+)\s*\)", match.group(3)))
+            variants[(match.group(2), params)] = match.group(1)
+    return variants
+
+
 def box_outputs(boxes_file):
     return {box: {pin for pin, (kind, _) in pins.items() if kind == "output"}
             for box, pins in box_ports(boxes_file).items()}
@@ -267,6 +282,7 @@ def split(netlist, boxes_file, lef_files, glue_name, glue_file, map_file):
     nets = read_declarations(body[1:])
     boxes = box_outputs(boxes_file)
     box_pins = box_ports(boxes_file)
+    variants = box_variants(boxes_file)
     cells = lef_outputs(lef_files)
 
     glue, outside = [], []
@@ -281,7 +297,7 @@ def split(netlist, boxes_file, lef_files, glue_name, glue_file, map_file):
                 outside_refs.add(bit)
             outside.append(words)
             continue
-        cell, name, pins = read_instance(words, nets)
+        cell, name, pins = read_instance(words, nets, variants)
         if plain(cell) in boxes:
             for pin, bits in pins.items():
                 outside_refs.update(bits)
@@ -364,6 +380,7 @@ def wrap(netlist, boxes_file, map_file, routed, out_file):
     names of the reference. Its own nets take the prefix glue.
     """
     boxes = box_outputs(boxes_file)
+    variants = box_variants(boxes_file)
     text = Path(netlist).read_text()
     header = text[text.index("module"):]
     header = header[:header.index(";") + 1]
@@ -389,7 +406,7 @@ def wrap(netlist, boxes_file, map_file, routed, out_file):
             lines.append(f"  assign {bits_text(expression_bits(words[1:equals], nets))} = "
                          f"{bits_text(expression_bits(words[equals + 1:], nets))};")
             continue
-        cell, name, pins = read_instance(words, nets)
+        cell, name, pins = read_instance(words, nets, variants)
         if plain(cell) not in boxes:
             continue
         connections = [f"    .{verilog_name(pin)}({bits_text(bits)})" for pin, bits in pins.items()]
