@@ -25,16 +25,17 @@ failing the suite. Such tests are listed in section 3.
   never assembled, so no run times a path across units as a whole, and
   synthesis leaves the reset out of timing.
 - The large build is laid out unit by unit by ``make pnr-large-<unit>
-  equiv-large-<unit>``. Every unit of the large build has parameters apart
-  from the small build's, and of the ten only the translator, the softmax
-  and the scoreboard were laid out (commit e22a9fa, every criterion met),
-  under the earlier unit budget. No large-build unit is laid out under the
-  present one.
-  The lane core was not laid out, because its small-build layout took
-  72.9 minutes on the shared machine and a large-build cluster's lane core
-  holds about 57,400 registers against 40,300. The other six units were not
-  laid out, because their RTL was being changed in this release. ``make
-  pnr-large-results`` fails on the units without a figure.
+  equiv-large-<unit>``, and every unit of the large build has parameters
+  apart from the small build's. Under the present unit budget seven units
+  are laid out on the RTL of commit 07b4288 with three threads. The
+  softmax, the command processor, the threshold unit, the writeback, the
+  V unit and the lane core meet every criterion. The scoreboard routes
+  cleanly and passes the equivalence check but misses hold at both corners
+  (section 2). The translator, the fetch scheduler and the glue unit are
+  not laid out in the large build under this budget, because their RTL is
+  being changed. Of these only the translator has a large-build layout, on
+  commit e22a9fa under the earlier budget. ``make pnr-large-results`` fails
+  on the scoreboard's hold and on the three units without a figure.
 - The routed netlists of ``make pnr`` have not been simulated. The
   gate-level runs (``make gls``, ``make gls-large``) take the synthesized
   netlists of both builds without timing, with the reset check and one
@@ -288,6 +289,38 @@ failing the suite. Such tests are listed in section 3.
   ten worst port endpoints of either layout. The equivalence check let the
   netlist give any value where the reference holds x (section 4).
 
+- Hold of the large build's scoreboard in layout (``make
+  pnr-large-bsk_scoreboard equiv-large-bsk_scoreboard``, commit 07b4288,
+  three threads). The layout routes every net with no DRC violation, meets
+  setup at both corners and passes the equivalence check, but misses hold
+  by 76.6 ps at WC and 45.0 ps at BC. The figures are given in the
+  following table, with slacks in ps.
+
+  ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
+  Cells    Routed   Open  DRC   WNS WC   WHS WC  WNS BC   WHS BC  Equivalence  Minutes
+  ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
+  44,682   99,157   0     0     +17.6    −76.6   +358.4   −45.0   pass         2.7
+  ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
+
+  Every failing endpoint is on a path between a port and a register, 50 at
+  WC and 796 at BC, and no path between two registers fails. At WC the worst
+  path runs from the input ``tile_ctrl.commit_done`` through the commit
+  enable into ``m_tile_q[13]``, and 47 of the 50 endpoints are registers of
+  ``m_tile_q`` and ``g_old_q``. At BC the worst runs from ``g_old_q[328]``
+  straight to the output ``surv.g_old[328]``, and the endpoints are mostly
+  the outputs ``surv.scores`` and ``surv.m_tile``. These paths pass a few
+  cells, and the miss comes from the way the port budget of
+  ``syn/bsk_unit.sdc`` is timed after the clock tree, not from the unit's
+  fragment or its RTL. The aligned port clock has an early latency of
+  140 ps, from the BC tree, and a late one of 359 ps, from the WC tree. An
+  input is therefore taken to change at the BC tree's first arrival, and its
+  hold is checked at a register of the WC tree. A register output at BC is
+  held against the late latency less the 70 ps that the budget gives back.
+  The hold repair after the clock tree and the one after global routing each
+  stopped at the router's cap of buffers for a fifth of the instances, after
+  13,762 and 16,644 buffers. The same unit met hold with 47.0 ps at WC under
+  the earlier budget (commit e22a9fa), which took an input to change 50 ps
+  after the edge instead of at the edge.
 - Equivalence of the glue unit (``make pnr-bsk_attn_glue
   equiv-bsk_attn_glue``, commit 89d63ea). The layout meets every timing
   and routing criterion (section 1.1), but the check is refused before it

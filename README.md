@@ -283,17 +283,32 @@ under the earlier budget and its synthesis estimate under this one are in
 check lets the netlist give any value there, except for the command
 processor and the glue unit (`PNR_X_FREE` in the Makefile).
 
-The following table gives the large-build figures, each by `make
-pnr-large-<unit> equiv-large-<unit>` on commit e22a9fa under the earlier
-budget (40% outside every port). No large-build unit is laid out under the
-present budget, and the other seven units have no large-build layout (see
-`doc/known_issues.rst`).
+The following table gives the large-build layouts under the present
+budget, each by `make pnr-large-<unit> equiv-large-<unit>` with three
+threads on the RTL and constraints of commit 07b4288. Six of the seven
+units laid out meet every criterion. The scoreboard misses hold at both
+corners on paths between its ports and its registers (Known Issues,
+section 2). The translator, the fetch scheduler and the glue unit are not
+laid out in the large build under this budget, because their RTL is being
+changed.
 
 | Unit | Parameters | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
-| Translator (`bsk_bt_xlate`) | `CLUSTERS=4 RD_PORTS=2` | 47,478 | 0 | 55,473 | 0 | 0 | 97.0 | 29.0 | 244.7 | 19.8 | pass | 2 | 14.2 | 0.9 |
-| Softmax (`bsk_softmax`) | `GROUP=16` | 29,415 | 0 | 35,707 | 0 | 0 | 244.2 | 30.3 | 318.9 | 17.8 | pass | 1 | 14.8 | 0.6 |
-| Scoreboard (`bsk_scoreboard`) | `GROUP=16` | 43,157 | 64 | 90,559 | 0 | 0 | 626.0 | 47.0 | 970.3 | 14.4 | pass | 1 | 16.6 | 1.4 |
+| Translator (`bsk_bt_xlate`) | `CLUSTERS=4 RD_PORTS=2` | not laid out under this budget | | | | | | | | | | | | |
+| Softmax (`bsk_softmax`) | `GROUP=16` | 29,358 | 0 | 36,800 | 0 | 0 | 183.8 | 32.2 | 337.0 | 18.8 | pass | 3 | 1.0 | 0.6 |
+| Command processor (`bsk_cmd_proc`) | `CLUSTERS=4 RD_PORTS=2 BUILD=1` | 52,121 | 12 | 79,592 | 0 | 0 | 210.1 | 40.9 | 250.1 | 17.6 | pass | 3 | 1.6 | 1.2 |
+| Scoreboard (`bsk_scoreboard`) | `GROUP=16` | 44,682 | 64 | 99,157 | 0 | 0 | 17.6 | −76.6 | 358.4 | −45.0 | pass | 3 | 2.7 | 1.6 |
+| Threshold (`bsk_threshold`) | `GROUP=16` | 156,964 | 24 | 244,118 | 0 | 0 | 353.7 | 18.2 | 530.6 | 15.7 | pass | 3 | 6.2 | 3.0 |
+| V unit (`bsk_v_unit`) | `GROUP=16` | 429,760 | 268 | 575,906 | 0 | 0 | 41.9 | 37.9 | 280.5 | 4.1 | pass | 3 | 15.7 | 6.7 |
+| Writeback (`bsk_writeback`) | `CLUSTERS=4 WRITE_IDS=15` | 117,442 | 8 | 156,129 | 0 | 0 | 158.1 | 43.5 | 327.4 | 9.5 | pass | 3 | 3.5 | 2.0 |
+| Query loader and lane array (`bsk_lane_core`) | `GROUP=16` | 389,851 | 0 | 532,346 | 0 | 0 | 78.4 | 12.3 | 338.5 | 18.7 | pass | 3 | 10.6 | 6.5 |
+| Glue and append unit (`bsk_attn_glue`) | `BUILD=1` | not laid out under this budget | | | | | | | | | | | | |
+| Fetch scheduler (`bsk_fetch_sched`) | `CLUSTERS=4 RD_PORTS=2 GROUP=16` | not laid out under this budget | | | | | | | | | | | | |
+
+From synthesis to the end of the equivalence check a run took 1.5
+minutes (softmax) to 19.5 minutes (V unit) on the shared machine, and the
+lane core 15.1 minutes. No equivalence reference of these seven units holds
+x, so every check ran without the x allowance.
 
 The RTL is about 18,000 lines of SystemVerilog and the testbenches, checkers,
 harnesses and models about 33,800 lines.
