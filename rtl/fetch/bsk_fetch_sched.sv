@@ -100,6 +100,24 @@ module bsk_fetch_sched
   // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  // The active set changes only at a commit, while no job runs, and a job's
+  // first key burst comes many cycles after its start. The settings are
+  // taken from a register, so no path runs from the port through read-ID
+  // accounting into run selection.
+  logic [6:0] rd_id_limit;
+  logic [4:0] burst_cap;
+  logic       lookahead;
+
+  always_ff @(posedge clk) begin
+    rd_id_limit <= settings.rd_id_limit;
+    burst_cap   <= settings.burst_cap;
+    lookahead   <= settings.lookahead;
+  end
+
+  // ==========================================================================
   // Job context per cluster
   // ==========================================================================
 
@@ -183,8 +201,8 @@ module bsk_fetch_sched
     ) u_engine (
         .clk               (clk),
         .rst_n             (rst_n),
-        .lookahead_enable  (settings.lookahead),
-        .burst_cap_setting (settings.burst_cap),
+        .lookahead_enable  (lookahead),
+        .burst_cap_setting (burst_cap),
         .job_start         (job_start[c]),
         .job_stop          (job_stop[c]),
         .halt              (halted[c]),
@@ -374,7 +392,7 @@ module bsk_fetch_sched
     ) u_port (
         .clk               (clk),
         .rst_n             (rst_n),
-        .rd_id_limit       (settings.rd_id_limit),
+        .rd_id_limit       (rd_id_limit),
         .perf_clear        (perf_clear),
         .source_valid      (source_valid),
         .source_ready      (source_ready),

@@ -67,6 +67,16 @@ module bsk_tile_retire
   logic                             ret_empty;
   logic                             ret_last_slot;
   logic                             walk_prefer_retire;
+  logic          [             2:0] ret_sps;
+  logic          [             2:0] ret_shift;
+
+  // The head dimension is fixed for a job, and a tile retires long after its
+  // query is loaded, so retirement takes the sector layout from registers.
+  // No path then runs from the query port to the retire outputs.
+  always_ff @(posedge clk) begin
+    ret_sps   <= sps;
+    ret_shift <= sector_shift;
+  end
 
   always_comb begin
     ret_lead = '0;
@@ -83,13 +93,13 @@ module bsk_tile_retire
   assign walk_rd_en = ret_rd_grant || rel_rd_grant;
   assign walk_rd_addr = ret_rd_grant ? {tile_head, ret_lead} : rel_rd_addr;
 
-  assign ret_last_slot = (ret_part == 2'(sps - 3'd1)) && (ret_mask == '0);
+  assign ret_last_slot = (ret_part == 2'(ret_sps - 3'd1)) && (ret_mask == '0);
   assign retire_valid = (ret_state == RET_SEND) || ((ret_state == RET_FIND) && ret_empty);
   assign retire_tile = tile_head;
   assign retire_slot_valid = (ret_state == RET_SEND);
   assign retire_slot = ret_word[ret_part*SB_SLOT_W+:SB_SLOT_W];
   assign retire_token_base = TOKEN_W'({tile_number, ret_sector[5:4], 6'd0})
-                           + (TOKEN_W'(ret_sector[3:0]) << sector_shift)
+                           + (TOKEN_W'(ret_sector[3:0]) << ret_shift)
                            + (TOKEN_W'(ret_part) << TPS_SHIFT);
   assign retire_last = (ret_state == RET_SEND) ? ret_last_slot : 1'b1;
   assign retire_job_last = tile_last;
@@ -136,7 +146,7 @@ module bsk_tile_retire
         RET_SEND: begin
           if (retire_ready) begin
             ret_part <= ret_part + 2'd1;
-            if (ret_part == 2'(sps - 3'd1)) begin
+            if (ret_part == 2'(ret_sps - 3'd1)) begin
               ret_state <= (ret_mask == '0) ? RET_IDLE : RET_FIND;
             end
           end

@@ -10,13 +10,11 @@
 # core, the scoreboard, the V unit and the append unit, and the outputs that
 # they reach go to registers of the same units. Each such input arrives at
 # 40% of the period, and each output leaves 40% to the register beyond.
-set through_inputs  [get_ports {job*.start job*.stop settings* xlate_epoch xlate*.rsp_valid
-                                fill_rd.req_valid append_table.* query*.valid query*.h128
+set through_inputs  [get_ports {job*.start job*.stop xlate_epoch append_table.* query*.valid
                                 slot*.free_count* vrun*.req_sectors*}]
-set through_outputs [get_ports {xlate*.req_valid xlate*.rsp_ready fill_rd.req_ready
-                                key_beat*.valid query_rd*.rsp_valid vrun*.beat_valid
-                                vrun*.req_ready retire*.token_base* retire*.last
-                                slot*.reserve_valid tile_ctrl*.open_valid}]
+set through_outputs [get_ports {xlate*.req_valid key_beat*.valid query_rd*.rsp_valid
+                                vrun*.beat_valid vrun*.req_ready slot*.reserve_valid
+                                tile_ctrl*.open_valid}]
 
 set_input_delay  -max $through_side_outside -clock clk_ports $through_inputs
 set_input_delay  -max $through_side_outside -clock clk_through -add_delay $through_inputs
