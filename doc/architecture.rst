@@ -1043,7 +1043,10 @@ arbiter feeds the burst splitter and, for key and value bursts, the
 translation stage. Block-table fill requests and translator responses pass
 through skid pairs of their own in the same way, so the fill ready and the
 response ready do not depend on the settings, the append table or AR issue.
-The key, value and discarded beat events of the performance counters leave
+The read-ID limit, burst cap and lookahead flag are taken from a register
+at the unit's border. The active set changes only at a commit while no job
+runs, so the cycle of lag falls before any key burst of the next job. The
+key, value and discarded beat events of the performance counters leave
 from a register, a cycle after their beats. The read beat events of the
 drain counter are taken in the cycle a beat arrives, from the kind and
 cluster of each AXI ID's oldest read, which are kept in registers.

@@ -18,11 +18,10 @@ failing the suite. Such tests are listed in section 3.
   which runs every unit in one go, has not been run. The softmax,
   scoreboard, threshold unit, V unit and lane core are laid out under the
   unit budget of this release and meet every criterion. So are the
-  translator, the command processor and the writeback on their final RTL.
-  The glue unit's layout meets timing and routing, but its equivalence
-  check is refused (section 2), and the fetch scheduler is not laid out
-  under this budget (section 2). The block is
-  never assembled, so no run times a path across units as a whole, and
+  translator, the command processor, the writeback and the fetch scheduler
+  on their final RTL. The glue unit's layout meets timing and routing, but
+  its equivalence check is refused (section 2). The block is never
+  assembled, so no run times a path across units as a whole, and
   synthesis leaves the reset out of timing.
 - The large build is laid out unit by unit by ``make pnr-large-<unit>
   equiv-large-<unit>``. Every unit of the large build has parameters apart
@@ -248,46 +247,6 @@ failing the suite. Such tests are listed in section 3.
   other unit meets the clock in that report, the V unit with the least
   margin (+57 ps).
 
-- The fetch scheduler is not laid out under the unit budget of this
-  release. Its synthesis estimate under that budget misses the clock by
-  about 558 ps, on paths from ``beat_result[0].valid`` to the slot gate's
-  in-flight count, from ``query.h128`` to ``retire[0].token_base`` and from
-  ``m_axi_rid`` to ``perf_read_beats``. The layouts below are of earlier
-  RTL under the earlier budget, and the unit had its two attempts there.
-  Since then the response ready and the fill ready have been cut from
-  their inputs by skid registers.
-- Setup of the fetch scheduler at the WC corner in layout (``make
-  pnr-bsk_fetch_sched equiv-bsk_fetch_sched``, two synthesis and two router
-  threads). The unit was laid out twice. Both layouts routed every net with
-  no violation and passed the equivalence check, and every path between
-  registers met the clock at both corners, but both missed setup at WC on
-  paths from an input port to an output port. The figures are given in the
-  following table, with slacks in ps.
-
-  ======== ======= ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
-  Layout   RTL     Cells    Routed   Open  DRC   WNS WC   WHS WC  WNS BC   WHS BC  Equivalence  Minutes
-  ======== ======= ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
-  First    c9e9038 101,915  153,751  0     0     −173.3   +23.9   +72.8    +10.9   pass         22.6
-  Second   9fdb87c 103,896  155,846  0     0     −184.3   +30.1   +62.5    +3.3    pass         35.7
-  ======== ======= ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
-
-  The first layout holds the best figure. Its failing endpoints were
-  ``xlate[0].rsp_ready`` (−173.3 ps, from ``append_table.ppn[3]`` through
-  the burst translation's in-flight check), ``perf_read_beats[0]``
-  (−89.2 ps, from ``m_axi_rid`` through the read ID's kind),
-  ``fill_rd.req_ready`` (−53.0 ps, from the settings through AR issue) and
-  ``slot[0].reserve_count[1]`` (−1.4 ps). The second layout missed on the
-  first three (−184.3, −137.9 and −45.4 ps), on ``xlate[0].req_valid``
-  (−8.3 ps) and on ``retire[0].token_base[9]`` (−2.7 ps, from
-  ``query.h128``). Registering the in-flight check, the beat counter output
-  and the fill ready would cut the three largest. A path from input to
-  output has 20% of the period under ``syn/bsk_unit.sdc``, and the port
-  clock's latency spread takes about 170 ps more of it at WC (section 4).
-  The previous release's worst path, from ``job[0].job[945]`` to
-  ``vrun[0].req_ready``, is cut by the job register and is not among the
-  ten worst port endpoints of either layout. The equivalence check let the
-  netlist give any value where the reference holds x (section 4).
-
 - Equivalence of the glue unit (``make pnr-bsk_attn_glue
   equiv-bsk_attn_glue``, commit 89d63ea). The layout meets every timing
   and routing criterion (section 1.1), but the check is refused before it
@@ -392,11 +351,11 @@ The following tests fail on the present RTL. ``make perf`` fails, with
 - After the clock tree the port clock of ``syn/bsk_unit.sdc`` has an early
   and a late latency that span the trees of both corners. A path from an
   input straight to an output is launched at the late latency and captured
-  at the early one, so at WC it loses the spread (169 ps in the first
-  layout of the fetch scheduler) on top of the 20% of the period that the
-  port budgets leave it. The hold of such paths is left to the block
-  (``set_false_path -hold``), where nothing times it. They are the reset
-  terms of the valid and ready outputs.
+  at the early one, so at WC it loses the spread (169 ps in the fetch
+  scheduler's first layout under the earlier budget) on top of the 20% of
+  the period that the port budgets leave it. The hold of such paths is
+  left to the block (``set_false_path -hold``), where nothing times it.
+  They are the reset terms of the valid and ready outputs.
 - The RAM wrapper builds arrays of 64 words or more from
   ``fakeregfile_64x64`` tiles, and a 128-word array takes two rows of them
   with a row select behind the read data. The platform's

@@ -148,7 +148,7 @@ name it.
 | Small-build netlist, one top-level case against the model, no timing | passes | `make gls` | top_main_offset_max passes, 1,048 checks, on the netlist of commit 284e82e. Survivors are not compared on the netlist |
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | missed by 83 ps (2,687 ps) on commit ebc2709, best 2,667 ps on the release before; not run on the final RTL (see known issues) |
 | Large-build netlist from X and one top-level case | every control output known, passes | `make gls-large` | known after reset, and top_main_offset_max_large passes with 2,072 checks in 7.2 GiB, on the netlist of the release before |
-| Layout of every small-build unit at WC and BC, routed netlist equal to the RTL | no negative slack, 0 DRC, equivalence passes | `make pnr-<unit> equiv-<unit>` | met by eight units on their final RTL under the present unit budget; the glue unit meets timing and routing but its equivalence check is refused; the fetch scheduler is not laid out under this budget (table below) |
+| Layout of every small-build unit at WC and BC, routed netlist equal to the RTL | no negative slack, 0 DRC, equivalence passes | `make pnr-<unit> equiv-<unit>` | met by nine units on their final RTL under the present unit budget; the glue unit meets timing and routing but its equivalence check is refused (table below) |
 
 ### Size per unit
 
@@ -256,8 +256,7 @@ budget, each by `make pnr-<unit> equiv-<unit>`, with slacks in ps. Cells
 count the synthesized netlist and then the routed one without fill cells,
 and the minutes and peak memory are those of the router with the threads
 given. The RTL column names the commit whose RTL and constraints the
-layout took. Every unit but the glue unit and the fetch scheduler is laid
-out on its final RTL.
+layout took. Every unit but the glue unit is laid out on its final RTL.
 
 | Unit | RTL commit | Cells | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
@@ -270,18 +269,19 @@ out on its final RTL.
 | Writeback (`bsk_writeback`) | f7b69a5 | 116,426 | 145,279 | 0 | 0 | 256.5 | 46.1 | 390.2 | 12.3 | pass | 3 | 2.0 | 1.8 |
 | Query loader and lane array (`bsk_lane_core`) | 20c54bd | 365,024 | 464,941 | 0 | 0 | 91.8 | 10.7 | 334.9 | 17.4 | pass | 2 | 9.9 | 5.2 |
 | Glue and append unit (`bsk_attn_glue`) | 89d63ea | 26,969 | 39,856 | 0 | 0 | 49.6 | 19.9 | 126.9 | 18.9 | refused | 2 | 1.2 | 0.7 |
-| Fetch scheduler (`bsk_fetch_sched`) | not laid out under this budget | | | | | | | | | | | | |
+| Fetch scheduler (`bsk_fetch_sched`) | e7dbb06 | 156,643 | 224,718 | 0 | 0 | 41.7 | 24.3 | 259.6 | 12.8 | pass | 3 | 9.0 | 3.0 |
 
 The writeback's first layout under this budget missed setup by 175.8 ps
 at WC, on the path from the cluster's stop to the done link, which its
 fragment did not yet name as a feed-through. The row gives the second
 layout. The glue unit's equivalence check is refused because the top's
 synthesis reference holds an x constant, and its RTL has since gained the
-fill arrival wire of the translator. The fetch scheduler's two layouts
-under the earlier budget and its synthesis estimate under this one are in
-`doc/known_issues.rst`. Where a unit's reference holds x, the equivalence
-check lets the netlist give any value there, except for the command
-processor and the glue unit (`PNR_X_FREE` in the Makefile).
+fill arrival wire of the translator. The fetch scheduler was laid out
+once under this budget, and its least setup slack at WC is that of the
+feed-through from `vrun.req_sectors` to `vrun.req_ready`. Where a unit's
+reference holds x, the equivalence check lets the netlist give any value
+there, except for the command processor and the glue unit (`PNR_X_FREE`
+in the Makefile).
 
 The following table gives the large-build figures, each by `make
 pnr-large-<unit> equiv-large-<unit>` on commit e22a9fa under the earlier
