@@ -310,13 +310,6 @@ failing the suite. Such tests are listed in section 3.
 The following tests fail on the present RTL. ``make perf`` fails, with
 31 of its 96 judged draws under 90% (section 2), and is not part of CI.
 
-- ``unit-fetch_sched``: in the coverage build of ``make coverage`` seed 1
-  stops at cycle 643,785 in the large-build bench, where cluster 1 issues a
-  key burst at 0x201782000 outside its job's pages (``check_key_burst``).
-  It fails the same on commit 89d63ea. Seeds 2 and 3 of the coverage build
-  and seeds 1 to 3 in the simulator pass. The cause is not yet found.
-  Because the bench is named here, ``make test`` also lets it fail without
-  failing the suite.
 - ``top-top_stop_entry_invalid_quiesce``: reads FAULT_TAIL as 15 where the
   case expects 9. Every step has its ENTRY_INVALID record. A job that the
   quiesce returns to its ring runs again over the same invalid entry and

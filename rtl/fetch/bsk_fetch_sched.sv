@@ -300,9 +300,9 @@ module bsk_fetch_sched
   logic         [CLUSTERS-1:0][   LPAGE_W-1:0]              error_event_lpage;
 
   // Fill and descriptor responses come from port 0, stream 0
-  logic         [RD_PORTS-1:0]                              port_fill_ready;
   // verilator lint_off UNUSEDSIGNAL
   // Only port 0 carries fills.
+  logic         [RD_PORTS-1:0]                              port_fill_ready;
   logic         [RD_PORTS-1:0]                              port_fill_arrive;
   // verilator lint_on UNUSEDSIGNAL
   logic         [RD_PORTS-1:0][   STREAMS-1:0]              stream_desc_valid;
@@ -553,7 +553,9 @@ module bsk_fetch_sched
     end
   end
 
-  assign fill_rd.req_ready = |port_fill_ready;
+  // Only port 0 takes fills. The fill queues of the other ports are empty and
+  // always ready, so their readies must not take a fill for port 0.
+  assign fill_rd.req_ready = port_fill_ready[0];
   assign fill_arrive       = port_fill_arrive[0];
   assign desc_rd.rsp_valid = |stream_desc_valid;
   assign desc_rd.rsp_data  = shared_rsp_data;

@@ -803,6 +803,10 @@ module tb_fetch_cluster
     if (job_mode == MODE_EARLY_STOP) begin
       cfg_visible = 400;
     end
+    // Eighteen pages, so the job reads two lines of its table
+    if (job_mode == MODE_FILL_HOLD) begin
+      cfg_visible = 1100;
+    end
     if (job_mode == MODE_PERF) begin
       cfg_h128     = 1'b1;
       cfg_visible  = 4096;
@@ -1044,7 +1048,8 @@ module tb_fetch_cluster
     $display("cluster %0d job %0d %s: %0d tokens, h128 %0d, survival %0d", CLUSTER, job_tag,
              job_mode.name(), cfg_visible, cfg_h128, cfg_survival);
     case (job_mode)
-      MODE_NORMAL, MODE_PERF, MODE_LANE_HOLD, MODE_DEEP_SCARCE, MODE_DIE_AHEAD: begin
+      MODE_NORMAL, MODE_PERF, MODE_LANE_HOLD, MODE_DEEP_SCARCE, MODE_DIE_AHEAD,
+      MODE_FILL_HOLD: begin
         while (!(job_last_seen && vrun_queue.size() == 0 && vbeat_expect.size() == 0
                  && !vrun.req_valid)) begin
           @(posedge clk);

@@ -374,6 +374,96 @@ module tb_fetch_env
   endfunction
 
   // ==========================================================================
+  // Block-table fills from the translator to port 0's AR channel
+  // ==========================================================================
+
+  // Every fill that the port takes must reach the bus, in order
+  longint fill_queue[$];
+
+  function automatic bit table_addr(longint addr);
+    return addr >= BT_BASE && addr < BT_BASE + BT_CLUSTER * CLUSTERS;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_queue.delete();
+    end else begin
+      if (m_axi_arvalid[0] && m_axi_arready[0] && table_addr(longint'(m_axi_araddr[0]))) begin
+        if (fill_queue.size() == 0 || fill_queue[0] != longint'(m_axi_araddr[0])) begin
+          $error("build %0d: fill read at %h, the port took %0s", BUILD, m_axi_araddr[0],
+                 (fill_queue.size() == 0) ? "none" : $sformatf("%h next", fill_queue[0]));
+        end
+        if (fill_queue.size() != 0) void'(fill_queue.pop_front());
+      end
+      if (fill_rd.req_valid && fill_rd.req_ready) begin
+        fill_queue.push_back(longint'(fill_rd.req_addr));
+      end
+    end
+  end
+
+  // Port 0 queues two fills ahead of AR issue, and the translator must not
+  // send a third
+  logic fill_queue_full;
+
+  assign fill_queue_full = (u_dut.g_port[0].u_port.u_fill_skid.count == 2'd2);
+
+  always @(posedge clk) begin
+    if (rst_n && fill_queue_full && fill_rd.req_ready) begin
+      $error("build %0d: fill ready while port 0 holds two fills", BUILD);
+    end
+  end
+
+  // In the fill round port 0 takes no AR for FILL_HOLD_CYCLES from the first
+  // fill request. Every line is dropped FILL_DROP_AT cycles into the hold, so
+  // the lookups ask for their lines again while the first fills still wait.
+  // Descriptor reads are left out of the round, because one waiting for AR
+  // issue would hold the lookups of port 0 behind it.
+  localparam int unsigned FILL_HOLD_CYCLES = 1000;
+  localparam int unsigned FILL_DROP_AT = 200;
+
+  bit          fill_round;
+  logic        fill_hold;
+  bit          fill_hold_done;
+  int unsigned fill_full;
+  int unsigned fill_taken;
+
+  initial begin
+    fill_hold = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (fill_round && !fill_hold_done && rst_n && u_xlate.fill_issue) begin
+        fill_hold_done = 1'b1;
+        fill_hold <= 1'b1;
+        for (int t = 0; t < FILL_HOLD_CYCLES; t++) begin
+          if (fill_rd.req_valid && fill_rd.req_ready) fill_taken++;
+          if (fill_queue_full) fill_full++;
+          if (t == FILL_DROP_AT) begin
+            force u_xlate.inv_start = 1'b1;
+            force u_xlate.inv_all = 1'b1;
+          end
+          @(posedge clk);
+          if (t == FILL_DROP_AT) begin
+            release u_xlate.inv_start;
+            release u_xlate.inv_all;
+          end
+        end
+        fill_hold <= 1'b0;
+      end
+    end
+  end
+
+  // The small build's one lookup pipeline asks for too few lines to fill
+  // port 0's queue, so only the large build must see it full
+  task automatic check_fill_hold();
+    if (RD_PORTS > 1 && fill_full == 0) begin
+      $error("build %0d: port 0's fill queue was never full while it was held (%0d fills taken)",
+             BUILD, fill_taken);
+    end
+    $display("build %0d: port 0 held, %0d fills taken, fill queue full for %0d cycles", BUILD,
+             fill_taken, fill_full);
+  endtask
+
+  // ==========================================================================
   // AXI read memory per port: latency, reordering across IDs, errors
   // ==========================================================================
 
@@ -447,7 +537,8 @@ module tb_fetch_env
           if (reads.size() >= RD_IDS) $error("port %0d: AR beyond %0d reads outstanding", p, RD_IDS);
           reads.push_back(read);
         end
-        m_axi_arready[p] <= (perf_mode || $urandom_range(99, 0) < 75);
+        m_axi_arready[p] <= !(fill_hold && p == 0)
+                         && (perf_mode || $urandom_range(99, 0) < 75);
 
         // Data channel: the oldest due read of each ID may go next, one beat
         // a cycle. The bandwidth case returns reads whole, oldest first.
@@ -990,7 +1081,9 @@ module tb_fetch_env
     hold_round    = !perf_mode && (round == int'(ROUNDS));
     deep_round    = !perf_mode && (round == int'(ROUNDS) + 1);
     die_round     = !perf_mode && (round == int'(ROUNDS) + 2);
-    stop_round    = !perf_mode && (round > int'(ROUNDS) + 2);
+    stop_round    = !perf_mode && (round > int'(ROUNDS) + 2)
+                 && (round <= int'(ROUNDS) + 2 + int'(STOP_ROUNDS));
+    fill_round    = !perf_mode && (round == int'(ROUNDS) + 3 + int'(STOP_ROUNDS));
     if (deep_round || die_round) begin
       settings.lookahead   = 1'b1;
       settings.burst_cap   = 5'd16;
@@ -1014,6 +1107,21 @@ module tb_fetch_env
       inv_enable           = 1'b0;
       for (int c = 0; c < CLUSTERS; c++) begin
         round_mode[c] = MODE_EARLY_STOP;
+      end
+    end
+    // Every cluster reads two table lines while port 0 is held
+    if (fill_round) begin
+      settings.burst_cap   = 5'd16;
+      settings.rd_id_limit = 7'd64;
+      latency_min          = 10;
+      latency_max          = 60;
+      append_enable        = 1'b0;
+      inv_enable           = 1'b0;
+      fill_hold_done       = 1'b0;
+      fill_full            = 0;
+      fill_taken           = 0;
+      for (int c = 0; c < CLUSTERS; c++) begin
+        round_mode[c] = MODE_FILL_HOLD;
       end
     end
     if (hold_round) begin
@@ -1046,7 +1154,7 @@ module tb_fetch_env
     @(posedge clk);
     perf_clear <= 1'b0;
     round_go   <= 1'b1;
-    traffic = 1'b1;
+    traffic = !fill_round;
     @(posedge clk);
     round_go <= 1'b0;
     repeat (2) @(posedge clk);
@@ -1059,10 +1167,12 @@ module tb_fetch_env
     if (!reset_round) check_windows(round);
     if (hold_round) check_gate_holds();
     if (deep_round || die_round) check_lookahead_round();
+    if (fill_round) check_fill_hold();
     hold_round    = 1'b0;
     deep_round    = 1'b0;
     die_round     = 1'b0;
     stop_round    = 1'b0;
+    fill_round    = 1'b0;
     traffic       = 1'b0;
     append_enable = 1'b0;
     inv_enable    = 1'b0;
@@ -1110,6 +1220,8 @@ module tb_fetch_env
     deep_round        = 1'b0;
     die_round         = 1'b0;
     stop_round        = 1'b0;
+    fill_round        = 1'b0;
+    fill_hold_done    = 1'b0;
     append_enable     = 1'b0;
     inv_enable        = 1'b0;
     perf_survival     = 80;
@@ -1135,7 +1247,7 @@ module tb_fetch_env
                  (perf_beat_cycles * 1000 / perf_phase_cycles) % 10, perf_survival);
       end
     end else begin
-      for (int round = 0; round <= int'(ROUNDS) + 2 + int'(STOP_ROUNDS); round++) begin
+      for (int round = 0; round <= int'(ROUNDS) + 3 + int'(STOP_ROUNDS); round++) begin
         run_round(round);
       end
     end
@@ -1149,6 +1261,10 @@ module tb_fetch_env
     if (perf_key_total != lane_key_total || perf_value_total != lane_value_total) begin
       $error("beat events %0d key and %0d value, the clusters took %0d and %0d", perf_key_total,
              perf_value_total, lane_key_total, lane_value_total);
+    end
+    if (fill_queue.size() != 0) begin
+      $error("build %0d: %0d fills taken by port 0 never reached the bus", BUILD,
+             fill_queue.size());
     end
     if (epoch_count[0] != 0 || epoch_count[1] != 0) begin
       $error("epoch counts %0d and %0d after the last job", epoch_count[0], epoch_count[1]);

@@ -41,7 +41,8 @@ package tb_fetch_pkg;
     MODE_DEEP_SCARCE,
     MODE_DIE_AHEAD,
     MODE_STOP_ERROR,
-    MODE_EARLY_STOP
+    MODE_EARLY_STOP,
+    MODE_FILL_HOLD
   } mode_e;
 
   // ==========================================================================
