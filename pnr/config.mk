@@ -40,6 +40,7 @@ export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired to 20 ps above zero, because detailed routing took over
 # 10 ps from paths that met hold on the estimated parasitics
 export HOLD_SLACK_MARGIN   = 20
+export POST_CTS_TCL        = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # ----------------------------------------------------------------------------
 # Register-file macros

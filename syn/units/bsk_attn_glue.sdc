@@ -45,16 +45,19 @@ set_input_delay  -min $block_min     -clock clk_through -add_delay [get_ports rs
 # The cluster's idle is the AND of the units' idle registers, the fault
 # merge passes the granted source's valid and record to the command
 # processor, and the write arbiter's pick decodes the writeback's address
-# valid into its ready. These inputs come from registers and arrive at 40%
-# of the period, and the outputs leave 40% to the registers beyond.
+# valid into its ready. In the large build the clusters' value stalls are
+# ORed into the command processor's event. These inputs come from registers
+# and arrive at 40% of the period, and the outputs leave 40% to the
+# registers beyond.
 set through_inputs  [get_ports -quiet {*__idle* *__lanes_idle* *__loader_idle* u_bt_xlate__fault_valid
                                        u_bt_xlate__fault_rec* u_fetch_sched__fault_valid
                                        u_fetch_sched__fault_rec* u_writeback__fault_valid
-                                       u_writeback__fault_rec* u_writeback__m_axi_awvalid}]
+                                       u_writeback__fault_rec* u_writeback__m_axi_awvalid
+                                       *__value_stall}]
 set through_outputs [get_ports -quiet {u_cmd_proc__cluster_idle* u_cmd_proc__fault_valid
                                        u_cmd_proc__fault_rec* u_bt_xlate__fault_ready
                                        u_fetch_sched__fault_ready u_writeback__fault_ready
-                                       u_writeback__m_axi_awready}]
+                                       u_writeback__m_axi_awready u_cmd_proc__perf_value_stall}]
 
 set_input_delay  -max $through_side_outside -clock clk_ports $through_inputs
 set_input_delay  -max $through_side_outside -clock clk_through -add_delay $through_inputs
