@@ -53,7 +53,7 @@ module bsk_fetch_sched
 
     // Per-cluster units
     bsk_job_if.unit          job        [CLUSTERS],
-    bsk_query_if.user        query      [CLUSTERS],
+    bsk_query_if.sched       query      [CLUSTERS],
     bsk_key_beat_if.sched    key_beat   [CLUSTERS],
     bsk_beat_result_if.sched beat_result[CLUSTERS],
     bsk_slot_if.sched        slot       [CLUSTERS],

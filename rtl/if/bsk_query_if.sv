@@ -28,4 +28,9 @@ interface bsk_query_if
     input visible_end, input visible_max
   );
 
+  // Fetch scheduler's view, without the rows and margins
+  modport sched(
+    input valid, input h128, input visible_max
+  );
+
 endinterface
