@@ -1058,9 +1058,13 @@ module tb_fetch_cluster
         job_running = 1'b0;
         if (resets == resets_at_start) begin
           wait_idle("job end");
-          check_complete();
-          if (fetch_errors != 0 || xlate_errors != 0) begin
-            $error("cluster %0d: error reported in a clean job", CLUSTER);
+          // A reset in the drain wipes what the job owed, so no count is
+          // checked once one has come
+          if (resets == resets_at_start) begin
+            check_complete();
+            if (fetch_errors != 0 || xlate_errors != 0) begin
+              $error("cluster %0d: error reported in a clean job", CLUSTER);
+            end
           end
         end
       end
@@ -1074,7 +1078,7 @@ module tb_fetch_cluster
           stop_job();
           wait_idle("read error drain");
           repeat (20) @(posedge clk);
-          if (fetch_errors != 1 || fetch_faults != 1) begin
+          if (resets == resets_at_start && (fetch_errors != 1 || fetch_faults != 1)) begin
             $error("cluster %0d: %0d job errors and %0d fault records for one read error", CLUSTER,
                    fetch_errors, fetch_faults);
           end
@@ -1090,7 +1094,7 @@ module tb_fetch_cluster
           stop_job();
           wait_idle("fault drain");
           repeat (20) @(posedge clk);
-          if (xlate_errors != 1 || xlate_faults != 1) begin
+          if (resets == resets_at_start && (xlate_errors != 1 || xlate_faults != 1)) begin
             $error("cluster %0d: %0d translator errors and %0d records for one fault", CLUSTER,
                    xlate_errors, xlate_faults);
           end
@@ -1122,7 +1126,8 @@ module tb_fetch_cluster
           repeat (20) @(posedge clk);
           $display("cluster %0d: %0d read errors ahead of the stop, %0d fault records, %0d job errors",
                    CLUSTER, errors_before_stop, fetch_faults, fetch_errors);
-          if (fetch_faults != errors_before_stop || errors_before_stop == 0 || fetch_errors > 1) begin
+          if (resets == resets_at_start
+              && (fetch_faults != errors_before_stop || errors_before_stop == 0 || fetch_errors > 1)) begin
             $error("cluster %0d: %0d fault records and %0d job errors for %0d read errors ahead of the stop",
                    CLUSTER, fetch_faults, fetch_errors, errors_before_stop);
           end
