@@ -22,6 +22,8 @@ module bsk_bt_xlate_chk
     input logic                      fill_req_valid,
     input logic [        57:0]       fill_req_line,
     input logic                      fill_sent,
+    input logic [        15:0]       fill_req_tag,
+    input logic [        15:0]       fill_rsp_tag,
     input logic                      fill_issue,
     input logic                      demand_any,
     input logic [         2:0]       fill_count,
@@ -122,6 +124,67 @@ module bsk_bt_xlate_chk
 
   a_fill_return_known :
   assert property (@(posedge clk) disable iff (!checking) ret_valid |-> fill_count != '0);
+
+  // ==========================================================================
+  // Fill order: every fill the port takes comes back once, in order
+  // ==========================================================================
+
+  localparam longint FILL_AGE_LIMIT = 20000;
+
+  logic   [FILLS-1:0][15:0] sent_tag;
+  logic   [FILLS-1:0][57:0] sent_line;
+  longint                   sent_cycle  [FILLS];
+  int unsigned              sent_head;
+  int unsigned              sent_tail;
+  int unsigned              sent_count;
+  longint                   cycle_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_head  <= 0;
+      sent_tail  <= 0;
+      sent_count <= 0;
+      cycle_now  <= 0;
+    end else begin
+      cycle_now <= cycle_now + 1;
+      if (fill_sent) begin
+        sent_tag[sent_tail]   <= fill_req_tag;
+        sent_line[sent_tail]  <= fill_req_line;
+        sent_cycle[sent_tail] <= cycle_now;
+        sent_tail             <= (sent_tail + 1) % FILLS;
+      end
+      if (ret_valid && (sent_count != 0)) begin
+        sent_head <= (sent_head + 1) % FILLS;
+      end
+      sent_count <= sent_count + int'(fill_sent) - int'(ret_valid && (sent_count != 0));
+    end
+  end
+
+  a_fill_sent_room :
+  assert property (@(posedge clk) disable iff (!checking) fill_sent |-> sent_count < FILLS)
+  else $error("fill taken with %0d fills already outstanding", sent_count);
+
+  a_fill_return_sent :
+  assert property (@(posedge clk) disable iff (!checking) ret_valid |-> sent_count != 0)
+  else $error("fill return with no fill outstanding");
+
+  // The tag names the fill that came back, so a lost fill shows as the tag
+  // of the one after it
+  a_fill_return_order :
+  assert property (@(posedge clk) disable iff (!checking)
+    ret_valid && (sent_count != 0) |-> (fill_rsp_tag == sent_tag[sent_head])
+                                       && (ret_line == sent_line[sent_head]))
+  else $error("fill return tag %h line %h, oldest fill outstanding is tag %h line %h",
+              fill_rsp_tag, ret_line, sent_tag[sent_head], sent_line[sent_head]);
+
+  // A fill lost with no later fill behind it is seen only as one that
+  // never returns
+  final begin
+    if (checking && (sent_count != 0) && (cycle_now - sent_cycle[sent_head] > FILL_AGE_LIMIT)) begin
+      $error("%m: fill tag %h line %h sent %0d cycles before the end never returned",
+             sent_tag[sent_head], sent_line[sent_head], cycle_now - sent_cycle[sent_head]);
+    end
+  end
 
   a_install_current :
   assert property (@(posedge clk) disable iff (!checking) install |-> ret_valid && ret_current);
@@ -425,6 +488,8 @@ bind bsk_bt_xlate bsk_bt_xlate_chk #(
     .fill_req_valid(fill_req_valid),
     .fill_req_line (fill_req_line),
     .fill_sent     (fill_sent),
+    .fill_req_tag  (fill_rd.req_tag),
+    .fill_rsp_tag  (fill_rd.rsp_tag),
     .fill_issue    (fill_issue),
     .demand_any    (demand_any),
     .fill_count    (fill_count),

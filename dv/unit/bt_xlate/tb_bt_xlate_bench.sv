@@ -285,6 +285,7 @@ module tb_bt_xlate_bench
     bit          err;
     bit          old_epoch;
     logic        fill_epoch;
+    logic [15:0] tag;
     logic [511:0] data;
   } fill_t;
 
@@ -360,6 +361,7 @@ module tb_bt_xlate_bench
         entry.fill_epoch = epoch;
         entry.old_epoch  = 1'b0;
         entry.returned   = -1;
+        entry.tag        = fill_rd.req_tag;
         entry.err        = ($urandom_range(99) < fill_err_pct) || (line == fill_err_line);
         for (int e = 0; e < 16; e++) entry.data[32*e+:32] = mem_read(line * 16 + e);
         entry.due = now + $urandom_range(fill_latency_max, fill_latency_min);
@@ -396,6 +398,7 @@ module tb_bt_xlate_bench
         fill_rd.rsp_err   <= fills_open[0].err;
         fill_rd.rsp_data  <= fills_open[0].data;
         fill_rd.rsp_last  <= 1'b1;
+        fill_rd.rsp_tag   <= fills_open[0].tag;
       end
     end
   end
