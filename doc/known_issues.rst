@@ -249,38 +249,6 @@ failing the suite. Such tests are listed in section 3.
   other unit meets the clock in that report, the V unit with the least
   margin (+57 ps).
 
-- Hold of the large build's scoreboard in layout (``make
-  pnr-large-bsk_scoreboard equiv-large-bsk_scoreboard``, commit 07b4288,
-  three threads). The layout routes every net with no DRC violation, meets
-  setup at both corners and passes the equivalence check, but misses hold
-  by 76.6 ps at WC and 45.0 ps at BC. The figures are given in the
-  following table, with slacks in ps.
-
-  ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
-  Cells    Routed   Open  DRC   WNS WC   WHS WC  WNS BC   WHS BC  Equivalence  Minutes
-  ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
-  44,682   99,157   0     0     +17.6    −76.6   +358.4   −45.0   pass         2.7
-  ======== ======== ===== ===== ======== ======= ======== ======= ============ =======
-
-  Every failing endpoint is on a path between a port and a register, 50 at
-  WC and 796 at BC, and no path between two registers fails. At WC the worst
-  path runs from the input ``tile_ctrl.commit_done`` through the commit
-  enable into ``m_tile_q[13]``, and 47 of the 50 endpoints are registers of
-  ``m_tile_q`` and ``g_old_q``. At BC the worst runs from ``g_old_q[328]``
-  straight to the output ``surv.g_old[328]``, and the endpoints are mostly
-  the outputs ``surv.scores`` and ``surv.m_tile``. These paths pass a few
-  cells, and the miss comes from the way the port budget of
-  ``syn/bsk_unit.sdc`` is timed after the clock tree, not from the unit's
-  fragment or its RTL. The aligned port clock has an early latency of
-  140 ps, from the BC tree, and a late one of 359 ps, from the WC tree. An
-  input is therefore taken to change at the BC tree's first arrival, and its
-  hold is checked at a register of the WC tree. A register output at BC is
-  held against the late latency less the 70 ps that the budget gives back.
-  The hold repair after the clock tree and the one after global routing each
-  stopped at the router's cap of buffers for a fifth of the instances, after
-  13,762 and 16,644 buffers. The same unit met hold with 47.0 ps at WC under
-  the earlier budget (commit e22a9fa), which took an input to change 50 ps
-  after the edge instead of at the edge.
 - Discarded lookahead beats on a long job. The fetch window limits
   lookahead so that discarded beats stay under 5% of a job's key beats.
   On the 131,072-token job of ``top_perf_long`` (``make perf``, grouped
@@ -359,15 +327,20 @@ part of CI.
   carry no derate to take it from. Under it the hold repairs inserted
   13,661 buffers in the scoreboard (18% of its 75,004 routed cells), 32,161
   in the lane core (9% of 357,721), 2,322 in the translator (5%) and 1,141
-  in the softmax (4%), and 24,163 in the large build's scoreboard (27%).
+  in the softmax (4%) on the small build's layouts.
 - After the clock tree the port clock of ``syn/bsk_unit.sdc`` has an early
-  and a late latency that span the trees of both corners. A path from an
-  input straight to an output is launched at the late latency and captured
-  at the early one, so at WC it loses the spread (169 ps in the fetch
-  scheduler's first layout under the earlier budget) on top of the 20% of
-  the period that the port budgets leave it. The hold of such paths is
-  left to the block (``set_false_path -hold``), where nothing times it.
-  They are the reset terms of the valid and ready outputs.
+  and a late latency that span the trees of both corners (140 ps and
+  359 ps in the large scoreboard). The hold of an input is therefore
+  checked from the BC tree's first arrival to a register of the WC tree,
+  which asks for more delay than a check within one corner would. In the
+  large build's scoreboard and glue unit the flow's hold repair stopped at
+  its cap of a fifth of the instances, and the second repair of
+  ``pnr/hold_repair.tcl`` raised the hold buffers to 37,891 in the
+  scoreboard (36% of its 106,595 routed cells) and 43,599 in the glue unit
+  (45% of 97,565), mostly on the cluster's job registers. Per-corner port
+  latencies would remove most of them but are not modelled. Paths from an
+  input straight to an output are timed on the clock without latency and
+  are not affected.
 - The RAM wrapper builds arrays of 64 words or more from
   ``fakeregfile_64x64`` tiles, and a 128-word array takes two rows of them
   with a row select behind the read data. The platform's
@@ -452,6 +425,20 @@ part of CI.
   builds the bench, so runs of different seeds cannot share a build. Each
   unit bench is built four times (three seeds and the four-state run), and
   each mutant twice.
+- The block-table fill ready of the large build once took a fill while
+  port 0's fill queue was full, and the fill was lost. Only the coverage
+  build's random stream of the fetch scheduler's bench reached it. Before
+  the mend 6 of 48 seeds of that build failed, and two of them were traced
+  to the lost fill. The bench now holds port 0's read channel so that the queue
+  fills, and checks every fill taken against port 0's read channel. The
+  translator checker's fill order check (every fill taken returns once and
+  in order) did not fire on a copy with the old ready in seeds 1 to 3 of
+  that bench, where the bench's own check did, and the reason was not
+  traced. No top-level case fills port 0's queue on purpose. After the
+  mend, seeds 1 to 48 of the coverage build were run once and 47 passed.
+  Seed 10 failed on a bench count across a reset, which was mended in the
+  bench and rerun alone, so the other four failures before the mend were
+  not traced to a cause.
 
 4.4 Design
 ~~~~~~~~~~
