@@ -24,16 +24,9 @@ failing the suite. Such tests are listed in section 3.
   out of timing.
 - The large build is laid out unit by unit by ``make pnr-large-<unit>
   equiv-large-<unit>``, and every unit of the large build has parameters
-  apart from the small build's. Under the present unit budget seven units
-  are laid out on the RTL of commit 07b4288 with three threads. The
-  softmax, the command processor, the threshold unit, the writeback, the
-  V unit and the lane core meet every criterion. The scoreboard routes
-  cleanly and passes the equivalence check but misses hold at both corners
-  (section 2). The translator, the fetch scheduler and the glue unit are
-  not laid out in the large build under this budget, because their RTL is
-  being changed. Of these only the translator has a large-build layout, on
-  commit e22a9fa under the earlier budget. ``make pnr-large-results`` fails
-  on the scoreboard's hold and on the three units without a figure.
+  apart from the small build's. Under the present unit budget every unit
+  is laid out on its final RTL, and nine of the ten meet every criterion.
+  The fetch scheduler misses setup at WC (section 2).
 - The routed netlists of ``make pnr`` have not been simulated. The
   gate-level runs (``make gls``, ``make gls-large``) take the synthesized
   netlists of both builds without timing, with the reset check and one
@@ -249,6 +242,22 @@ failing the suite. Such tests are listed in section 3.
   other unit meets the clock in that report, the V unit with the least
   margin (+57 ps).
 
+- Setup of the large build's fetch scheduler at WC (``make
+  pnr-large-bsk_fetch_sched equiv-large-bsk_fetch_sched``, commit 38ec282,
+  four router threads). The first layout, on commit c81071d, stopped at
+  pin placement, because the unit took every query row and margin of its
+  four clusters as ports (165,118 pins against 91,336 places on the die's
+  edge). The second, after the scheduler's query port was cut to the three
+  members that it reads, routes every net with no DRC violation, meets
+  hold at both corners and setup at BC (+138.3 ps), but misses setup at
+  WC by 119.3 ps. The failing endpoints are the reorder buffers' bank
+  registers (``bank_offset``, ``bank_index`` and ``bank_id`` of both
+  ports, from −119.3 ps), ``perf_read_beats[1]`` (−114.3 ps) and
+  ``slot[2].reserve_count[4]`` (−106.9 ps). The small build's scheduler,
+  with one port and one cluster, meets the clock with 43.7 ps. The final
+  report of the second layout was rerun alone after the disk filled up
+  while it wrote its database. The routed netlist passes the equivalence
+  check, which lets it give any value where the reference holds x.
 - Discarded lookahead beats on a long job. The fetch window limits
   lookahead so that discarded beats stay under 5% of a job's key beats.
   On the 131,072-token job of ``top_perf_long`` (``make perf``, grouped

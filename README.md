@@ -149,6 +149,7 @@ name it.
 | Large build, slow corner, 2.604 ns | no negative slack | `make synth-large` | missed by 83 ps (2,687 ps) on commit ebc2709, best 2,667 ps on the release before; not run on the final RTL (see known issues) |
 | Large-build netlist from X and one top-level case | every control output known, passes | `make gls-large` | known after reset, and top_main_offset_max_large passes with 2,072 checks in 7.2 GiB, on the netlist of the release before |
 | Layout of every small-build unit at WC and BC, routed netlist equal to the RTL | no negative slack, 0 DRC, equivalence passes | `make pnr-<unit> equiv-<unit>` | met by all ten units on their final RTL under the present unit budget (table below) |
+| Layout of every large-build unit at WC and BC, routed netlist equal to the RTL | no negative slack, 0 DRC, equivalence passes | `make pnr-large-<unit> equiv-large-<unit>` | met by nine units on their final RTL; the fetch scheduler misses setup at WC by 119.3 ps (table below, known issues) |
 
 ### Size per unit
 
@@ -269,43 +270,53 @@ layout took. Every unit is laid out on its final RTL.
 | Writeback (`bsk_writeback`) | f7b69a5 | 116,426 | 145,279 | 0 | 0 | 256.5 | 46.1 | 390.2 | 12.3 | pass | 3 | 2.0 | 1.8 |
 | Query loader and lane array (`bsk_lane_core`) | 20c54bd | 365,024 | 464,941 | 0 | 0 | 91.8 | 10.7 | 334.9 | 17.4 | pass | 2 | 9.9 | 5.2 |
 | Glue and append unit (`bsk_attn_glue`) | ed198c0 | 26,978 | 38,761 | 0 | 0 | 68.0 | 27.1 | 141.0 | 19.9 | pass | 2 | 1.8 | 0.7 |
-| Fetch scheduler (`bsk_fetch_sched`) | e7dbb06 | 156,643 | 224,718 | 0 | 0 | 41.7 | 24.3 | 259.6 | 12.8 | pass | 3 | 9.0 | 3.0 |
+| Fetch scheduler (`bsk_fetch_sched`) | 38ec282 | 157,499 | 225,763 | 0 | 0 | 43.7 | 18.6 | 260.6 | 12.7 | pass | 2 | 6.8 | 3.0 |
 
 The writeback's first layout under this budget missed setup by 175.8 ps
 at WC, on the path from the cluster's stop to the done link, which its
 fragment did not yet name as a feed-through. The row gives the second
 layout. The fetch scheduler's least setup slack at WC is that of the
-feed-through from `vrun.req_sectors` to `vrun.req_ready`. Where a unit's
+feed-through from `vrun.req_sectors` to `vrun.req_ready`. Its layout is
+the only one of this table that ran with the second hold repair of
+`pnr/hold_repair.tcl`, which starts where hold still misses its margin
+after the flow's own repair. The other units were laid out before it was
+added. Where a unit's
 reference holds x, the equivalence check lets the netlist give any value
 there, except for the command processor and the glue unit (`PNR_X_FREE`
 in the Makefile).
 
 The following table gives the large-build layouts under the present
-budget, each by `make pnr-large-<unit> equiv-large-<unit>` with three
-threads on the RTL and constraints of commit 07b4288. Six of the seven
-units laid out meet every criterion. The scoreboard misses hold at both
-corners on paths between its ports and its registers (Known Issues,
-section 2). The translator, the fetch scheduler and the glue unit are not
-laid out in the large build under this budget, because their RTL is being
-changed.
+budget, each by `make pnr-large-<unit> equiv-large-<unit>`. The RTL column
+names the commit whose RTL and constraints the layout took, and every unit
+is laid out on its final RTL. Nine units meet every criterion. The fetch
+scheduler misses setup at WC by 119.3 ps in the reorder buffers of its two
+read ports (Known Issues, section 2).
 
-| Unit | Parameters | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
-|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
-| Translator (`bsk_bt_xlate`) | `CLUSTERS=4 RD_PORTS=2` | not laid out under this budget | | | | | | | | | | | | |
-| Softmax (`bsk_softmax`) | `GROUP=16` | 29,358 | 0 | 36,800 | 0 | 0 | 183.8 | 32.2 | 337.0 | 18.8 | pass | 3 | 1.0 | 0.6 |
-| Command processor (`bsk_cmd_proc`) | `CLUSTERS=4 RD_PORTS=2 BUILD=1` | 52,121 | 12 | 79,592 | 0 | 0 | 210.1 | 40.9 | 250.1 | 17.6 | pass | 3 | 1.6 | 1.2 |
-| Scoreboard (`bsk_scoreboard`) | `GROUP=16` | 44,682 | 64 | 99,157 | 0 | 0 | 17.6 | −76.6 | 358.4 | −45.0 | pass | 3 | 2.7 | 1.6 |
-| Threshold (`bsk_threshold`) | `GROUP=16` | 156,964 | 24 | 244,118 | 0 | 0 | 353.7 | 18.2 | 530.6 | 15.7 | pass | 3 | 6.2 | 3.0 |
-| V unit (`bsk_v_unit`) | `GROUP=16` | 429,760 | 268 | 575,906 | 0 | 0 | 41.9 | 37.9 | 280.5 | 4.1 | pass | 3 | 15.7 | 6.7 |
-| Writeback (`bsk_writeback`) | `CLUSTERS=4 WRITE_IDS=15` | 117,442 | 8 | 156,129 | 0 | 0 | 158.1 | 43.5 | 327.4 | 9.5 | pass | 3 | 3.5 | 2.0 |
-| Query loader and lane array (`bsk_lane_core`) | `GROUP=16` | 389,851 | 0 | 532,346 | 0 | 0 | 78.4 | 12.3 | 338.5 | 18.7 | pass | 3 | 10.6 | 6.5 |
-| Glue and append unit (`bsk_attn_glue`) | `BUILD=1` | not laid out under this budget | | | | | | | | | | | | |
-| Fetch scheduler (`bsk_fetch_sched`) | `CLUSTERS=4 RD_PORTS=2 GROUP=16` | not laid out under this budget | | | | | | | | | | | | |
+| Unit | Parameters | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
+|---|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
+| Translator (`bsk_bt_xlate`) | `CLUSTERS=4 RD_PORTS=2` | 3948a8c | 48,563 | 0 | 62,180 | 0 | 0 | 114.1 | 26.7 | 328.7 | 20.3 | pass | 2 | 4.3 | 1.0 |
+| Softmax (`bsk_softmax`) | `GROUP=16` | 07b4288 | 29,358 | 0 | 36,800 | 0 | 0 | 183.8 | 32.2 | 337.0 | 18.8 | pass | 3 | 1.0 | 0.6 |
+| Command processor (`bsk_cmd_proc`) | `CLUSTERS=4 RD_PORTS=2 BUILD=1` | 07b4288 | 52,121 | 12 | 79,592 | 0 | 0 | 210.1 | 40.9 | 250.1 | 17.6 | pass | 3 | 1.6 | 1.2 |
+| Scoreboard (`bsk_scoreboard`) | `GROUP=16` | c81071d | 44,682 | 64 | 106,595 | 0 | 0 | 85.6 | 7.9 | 421.6 | 5.7 | pass | 2 | 4.6 | 1.6 |
+| Threshold (`bsk_threshold`) | `GROUP=16` | 07b4288 | 156,964 | 24 | 244,118 | 0 | 0 | 353.7 | 18.2 | 530.6 | 15.7 | pass | 3 | 6.2 | 3.0 |
+| V unit (`bsk_v_unit`) | `GROUP=16` | 07b4288 | 429,760 | 268 | 575,906 | 0 | 0 | 41.9 | 37.9 | 280.5 | 4.1 | pass | 3 | 15.7 | 6.7 |
+| Writeback (`bsk_writeback`) | `CLUSTERS=4 WRITE_IDS=15` | 07b4288 | 117,442 | 8 | 156,129 | 0 | 0 | 158.1 | 43.5 | 327.4 | 9.5 | pass | 3 | 3.5 | 2.0 |
+| Query loader and lane array (`bsk_lane_core`) | `GROUP=16` | 07b4288 | 389,851 | 0 | 532,346 | 0 | 0 | 78.4 | 12.3 | 338.5 | 18.7 | pass | 3 | 10.6 | 6.5 |
+| Glue and append unit (`bsk_attn_glue`) | `BUILD=1` | c81071d | 35,761 | 8 | 97,565 | 0 | 0 | 42.2 | 32.7 | 130.0 | 20.6 | pass | 2 | 2.6 | 1.2 |
+| Fetch scheduler (`bsk_fetch_sched`) | `CLUSTERS=4 RD_PORTS=2 GROUP=16` | 38ec282 | 500,980 | 216 | 905,301 | 0 | 0 | −119.3 | 9.4 | 138.3 | 6.4 | pass | 4 | 52 | 9.5 |
 
-From synthesis to the end of the equivalence check a run took 1.5
-minutes (softmax) to 19.5 minutes (V unit) on the shared machine, and the
-lane core 15.1 minutes. No equivalence reference of these seven units holds
-x, so every check ran without the x allowance.
+The scoreboard's first layout on 07b4288 and the glue unit's first on
+b295abf missed hold (−76.6 and −118.8 ps at WC) after the flow's hold
+repair stopped at its cap of a fifth of the instances, on paths from
+ports into registers. The rows give their second layouts, after which a
+second repair with a higher cap runs where hold still misses
+(`pnr/hold_repair.tcl`). The units laid out earlier met hold without it.
+The glue's first layout also missed setup by 680.2 ps on the merge of the
+four clusters' value stalls, which its fragment did not yet budget. No
+equivalence reference of the large build holds x, so every check ran
+without the x allowance. A run took 1.5 minutes (softmax) to 20 minutes
+(V unit, glue unit) from synthesis to the end of the equivalence check on
+the shared machine, and the fetch scheduler's layout about 52 minutes.
 
 The RTL is about 18,000 lines of SystemVerilog and the testbenches, checkers,
 harnesses and models about 33,800 lines.
