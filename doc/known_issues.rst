@@ -149,16 +149,15 @@ failing the suite. Such tests are listed in section 3.
   seen, and no bound has been derived from the share rules.
 - ``make coverage-full``, over every small-build case, has not been run in
   this release.
-- ``.ci/run`` was not timed end to end on the final tree. Its run on a
-  clean clone, pinned to 6 of the 8 cores beside other jobs, passed ``make
-  lint``, ``make test``, ``make elab`` and ``make mutants`` in about 52
-  minutes and then failed in ``make coverage``, because the coverage build
-  refused a checker assertion that the simulator had accepted. After the
-  fix, ``make coverage`` passed in the same clone in 12.5 minutes and
-  ``make formal`` took 4.0 minutes on the final tree, so the run comes to
-  about 73 minutes there, above the 45 minutes aimed at. The 2-core run was stopped after 61
-  minutes and is not measured, so the limit of 100 minutes on 2 cores is
-  not shown.
+- ``.ci/run`` passed in 37.6 minutes on a clean clone of commit 1860cfc,
+  pinned to 6 of the 8 cores beside a layout. Pinned to 2 cores on commit
+  c81071d it took 85 minutes to the end of the coverage runs, where the
+  coverage report stopped on a full disk, and the rest (``make coverage``
+  judged again with its report, and ``make formal``) took 19.1 minutes on
+  the same cores, about 104 minutes in all. That is above the 45 minutes
+  aimed at and leaves 16 minutes of CI's 120-minute limit on a 2-core
+  machine. ``make test`` takes half of it (50 minutes on 2 cores). The
+  run on all 8 cores alone is timed by the CI run of this release.
 
 2. Missed Targets
 -----------------

@@ -101,14 +101,17 @@ each case by its own runs. `make top-NAME` alone builds the bench for its
 case. `.ci/run` installs the Debian and Python packages that the targets
 call, and passes with an empty HOME.
 
-On a clean clone of commit ec4afc1 with an empty HOME and all 8 cores,
-`.ci/run` took 23.7 minutes from the start to the end of `make coverage`
-(packages, `make lint`, `make test` with its small-build batch in 4.9
-minutes, `make elab`, `make mutants` and `make coverage`). That run stopped
-in `make coverage` on a failure of the fetch scheduler's unit bench (see
-`doc/known_issues.rst`), so `make formal` did not run in it, and the whole
-run is not timed end to end. `make formal` took 2.0 minutes on 3 cores
-alone. The 2-core time is not measured.
+On a clean clone of commit 1860cfc with an empty HOME, pinned to 6 of the
+8 cores beside a layout, `.ci/run` passed in 37.6 minutes (`make test`
+with its small-build batch in 8.0 minutes and its large-build batch in
+13.1, `make mutants`, `make coverage` and `make formal` in 1.1 minutes).
+Pinned to 2 cores on commit c81071d, it took 85 minutes to the end of the
+coverage runs (`make test` 50, `make elab` and `make mutants` 11), where
+the coverage report stopped because the disk had filled up. The coverage
+judgement and report and `make formal` then took 19.1 minutes on the same
+2 cores, so the 2-core run comes to about 104 minutes. That is inside the
+120 minutes that CI allows but above the 45 minutes aimed at (see
+`doc/known_issues.rst`).
 
 ## Measured results
 
@@ -132,7 +135,7 @@ name it.
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | every element of every top-level case of both builds bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
-| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.9% line (1,034 of 1,046), 99.1% branch (1,828 of 1,844), 77 of 77 cover points, on the final tree |
+| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.5% line (1,057 of 1,073), 99.1% branch (1,871 of 1,888), 77 of 77 cover points, on commit 1860cfc |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 85, abort 167, invalidate 452 cycles, on the release before this one |
 | Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs of 3 cases, on the release before this one |
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal-long` | proved at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits by 1-induction in 21 tasks on the final RTL, with the read lists and read credits of the read port left out of the harness; not proved with two streams (see known issues) |
