@@ -259,8 +259,8 @@ module bsk_csr
   assign inv_range_write = reg_wr && hit(reg_waddr, REG_INV_CMD) && reg_wstrb[0] && reg_wdata[0];
   assign inv_all_write   = reg_wr && hit(reg_waddr, REG_INV_CMD) && reg_wstrb[0] && reg_wdata[1];
 
-  // A start written while one waits is ignored. The pending one starts at the
-  // running one's completion, so a start in that cycle is taken.
+  // A start written while one waits is ignored. The running one's completion
+  // frees its place, so a start in that cycle is taken.
   assign inv_accept  = (inv_range_write || inv_all_write)
                     && ((inv_outstanding < 2'd2) || inv_done);
   assign inv_pending = (inv_outstanding == 2'd2);

@@ -34,17 +34,27 @@ module bsk_xlate_inv
 
   localparam int unsigned REPLAY_HOLD_W = $clog2(REPLAY_HOLD + 1);
 
+  typedef struct packed {
+    logic                   all;
+    logic                   none;
+    logic [LINE_ADDR_W-1:0] first;
+    logic [  LINE_ADDR_W:0] last;
+  } range_t;
+
   // ==========================================================================
-  // Pending command
+  // Commands not yet started
   // ==========================================================================
 
-  logic                     pend_valid;
-  logic                     pend_all;
-  logic                     pend_none;
-  logic [  LINE_ADDR_W-1:0] pend_first;
-  logic [    LINE_ADDR_W:0] pend_last;
+  // The register file passes at most two commands that have not completed.
+  // The running one can complete while the next is still held by the replay
+  // gate below, so two commands can wait with none running.
+  logic [            1:0] queue_valid;
+  range_t                   queue_range [2];
+  range_t                   cmd_range;
+  logic                     push_slot;
   logic                     run_valid;
   logic                     run_drained;
+  logic                     replay_clear;
   logic [REPLAY_HOLD_W-1:0] replay_hold;
 
   // Last byte of the range, one bit wider so a range that runs past the top
@@ -55,29 +65,39 @@ module bsk_xlate_inv
 
   assign cmd_end = (ADDR_W + 1)'(cmd_base) + (ADDR_W + 1)'({cmd_count, 2'b00}) - (ADDR_W + 1)'(1);
 
+  assign cmd_range.all   = cmd_all;
+  assign cmd_range.none  = !cmd_all && (cmd_count == '0);
+  assign cmd_range.first = cmd_base[ADDR_W-1:6];
+  assign cmd_range.last  = cmd_end[ADDR_W:6];
+
+  // ==========================================================================
+  // Drain and start
+  // ==========================================================================
+
   // The old epoch is drained once its count is zero. The count is complete
   // only from the cycle after the flip, and run_valid rises at that edge.
-  // The lookups that the flip replayed must also have been answered, or a
-  // pending invalidate would make their new fills stale in turn. The drain
-  // then holds for REPLAY_HOLD cycles more, because the scheduler gives back
-  // a translation that is still of the old epoch when it reaches AR issue,
-  // and a replayed run needs that long to issue its read.
-  assign run_drained = run_valid && (epoch_count[!epoch] == '0) && !replay_wait
-                    && (replay_hold == '0);
-  assign flip = pend_valid && (!run_valid || run_drained);
-  assign drop_all = pend_all;
-  assign drop_none = pend_none;
-  assign drop_first = pend_first;
-  assign drop_last = pend_last;
-  assign busy = run_valid || pend_valid || cmd_valid;
+  assign run_drained = run_valid && (epoch_count[!epoch] == '0);
+
+  // A start waits until the lookups that the last flip replayed have been
+  // answered, or it would make their new fills stale in turn. It then waits
+  // REPLAY_HOLD cycles more, because the scheduler gives back a translation
+  // that is still of the old epoch when it reaches AR issue, and a replayed
+  // run needs that long to issue its read. Only the start waits, so the
+  // running invalidate never waits on a fill of the new epoch.
+  assign replay_clear = !replay_wait && (replay_hold == '0);
+
+  assign flip       = queue_valid[0] && (!run_valid || run_drained) && replay_clear;
+  assign drop_all   = queue_range[0].all;
+  assign drop_none  = queue_range[0].none;
+  assign drop_first = queue_range[0].first;
+  assign drop_last  = queue_range[0].last;
+  assign busy       = run_valid || (|queue_valid) || cmd_valid;
+  assign push_slot  = flip ? queue_valid[1] : queue_valid[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend_valid  <= 1'b0;
-      pend_all    <= 1'b0;
-      pend_none   <= 1'b0;
-      pend_first  <= '0;
-      pend_last   <= '0;
+      queue_valid <= '0;
+      queue_range <= '{default: '0};
       run_valid   <= 1'b0;
       done        <= 1'b0;
       replay_hold <= '0;
@@ -91,18 +111,20 @@ module bsk_xlate_inv
       end
 
       if (flip) begin
-        pend_valid <= 1'b0;
-        run_valid  <= 1'b1;
+        run_valid <= 1'b1;
       end else if (run_drained) begin
         run_valid <= 1'b0;
       end
 
+      if (flip) begin
+        queue_valid[0] <= queue_valid[1];
+        queue_range[0] <= queue_range[1];
+        queue_valid[1] <= 1'b0;
+      end
+
       if (cmd_valid) begin
-        pend_valid <= 1'b1;
-        pend_all   <= cmd_all;
-        pend_none  <= !cmd_all && (cmd_count == '0);
-        pend_first <= cmd_base[ADDR_W-1:6];
-        pend_last  <= cmd_end[ADDR_W:6];
+        queue_valid[push_slot] <= 1'b1;
+        queue_range[push_slot] <= cmd_range;
       end
     end
   end
