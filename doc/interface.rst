@@ -911,19 +911,19 @@ Bit     Field           Access  Meaning
 
 One invalidate runs and one more may wait. A start written while one is
 pending is ignored. A start written in the cycle where the running invalidate
-completes is taken, because the pending one starts in that cycle. A write with
+completes is taken, because that completion frees its place. A write with
 both start bits set starts one invalidate of every entry. Every invalidate
 completes once and sets IRQ_CAUSE.invalidate_done, and the guarantees are
 given in section "Invalidate and Lookups".
 
 A start makes the fills in flight stale and replays the lookups that wait on
-them (section "Invalidate and Lookups", rule 5). An invalidate completes only
-after the answer to every lookup that its start replayed has been taken by
-its client, and 32 cycles after the last of them, so the next invalidate can
-neither make the new fill of such a lookup stale nor flip the epoch before
-its read can be issued. A job therefore keeps making progress while
-the host invalidates back to back. The fill of a replayed lookup counts as
-an affected read for the completion bound.
+them (section "Invalidate and Lookups", rule 5). The replayed lookups issue
+their fills in the new epoch, so they never hold the invalidate's completion.
+The next invalidate starts only after the answer to every lookup that the
+previous start replayed has been taken by its client, and 32 cycles after the
+last of them, so it can neither make the new fill of such a lookup stale nor
+flip the epoch before that lookup's read can be issued. A job therefore keeps
+making progress while the host invalidates back to back.
 
 The block drops whole 64-byte lines of 16 entries, so it drops every cached
 translation of a line that holds an entry of the range. A range invalidate
@@ -932,9 +932,9 @@ the same rule as any other.
 
 INV_CMD.busy is set from the cycle after the write that starts an invalidate
 until the last one completes, and it clears one cycle before
-IRQ_CAUSE.invalidate_done is set. INV_CMD.pending is set while a second
-invalidate waits behind the running one, and it clears in the cycle the
-interrupt cause is set.
+IRQ_CAUSE.invalidate_done is set. INV_CMD.pending is set while two accepted
+invalidates have not completed, and it clears in the cycle the interrupt
+cause is set.
 
 Cluster Fence
 -------------
@@ -1187,16 +1187,15 @@ An invalidate obeys the following rules.
 
 8. An invalidate covers every block-table rewrite made before it actually
    starts. A pending invalidate starts at the clock edge where the running one
-   completes.
+   completes, or later, once the lookups that the last start replayed have
+   been answered and 32 cycles have passed (section "Invalidate").
 9. When it starts, the invalidate drops the matching cached translations,
    marks the fills in flight as stale and flips the epoch. In that cycle the
    drop wins over a fill install, and a fill returning in that cycle counts
    as old.
 10. The drain check never runs in the flip cycle. From the cycle after, the
     invalidate waits until every lookup, fill, read and append write counted
-    in the old epoch has returned or been dropped and the answers to the
-    lookups it replayed have been taken (section "Invalidate"), and it then
-    completes.
+    in the old epoch has returned or been dropped, and it then completes.
 11. Aborts, quiesces and fences remove their job's waiting lookups. A lookup
     whose fill returned a fault before the stop is not removed. It is
     answered with that fault, which produces its fault record.

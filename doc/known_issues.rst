@@ -458,10 +458,10 @@ part of CI.
   the landed fill. The port's request is not matched against the fill
   table, because the entry address is formed only at the accept edge. No
   case reaches it.
-- An invalidate completes only after the lookups that it replayed are
-  answered and a hold of 32 cycles (``REPLAY_HOLD``) has passed, which
-  assumes that a replayed lookup is presented again within that hold. The
-  Murphi models of the translator do not hold it.
+- The next invalidate starts only after the lookups that the last start
+  replayed are answered and a hold of 32 cycles (``REPLAY_HOLD``) has
+  passed, which assumes that a replayed lookup's run reaches AR issue within
+  that hold. The Murphi models of the translator do not hold it.
 - A unit port that gains a combinational term becomes a feed-through that
   its constraint fragment may not budget, and nothing checks the
   feed-through list of synthesis against the fragments. Such a path shows
