@@ -264,7 +264,7 @@ layout took. Every unit is laid out on its final RTL.
 
 | Unit | RTL commit | Cells | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
-| Translator (`bsk_bt_xlate`) | 3948a8c | 41,591 | 51,730 | 0 | 0 | 160.1 | 30.1 | 334.3 | 20.3 | pass | 2 | 2.6 | 0.9 |
+| Translator (`bsk_bt_xlate`) | e6cf360 | 42,980 | 52,588 | 0 | 0 | 164.8 | 21.0 | 354.3 | 20.7 | pass | 2 | 2.0 | 0.9 |
 | Softmax (`bsk_softmax`) | 20c54bd | 26,728 | 32,098 | 0 | 0 | 315.0 | 37.3 | 396.0 | 17.5 | pass | 2 | 1.6 | 0.6 |
 | Command processor (`bsk_cmd_proc`) | 6344265 | 39,807 | 57,935 | 0 | 0 | 229.4 | 34.3 | 257.9 | 14.5 | pass | 2 | 1.7 | 0.9 |
 | Scoreboard (`bsk_scoreboard`) | 20c54bd | 36,046 | 82,295 | 0 | 0 | 25.2 | 21.6 | 392.2 | 19.1 | pass | 2 | 5.1 | 1.5 |
@@ -297,7 +297,7 @@ read ports (Known Issues, section 2).
 
 | Unit | Parameters | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
 |---|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
-| Translator (`bsk_bt_xlate`) | `CLUSTERS=4 RD_PORTS=2` | 3948a8c | 48,563 | 0 | 62,180 | 0 | 0 | 114.1 | 26.7 | 328.7 | 20.3 | pass | 2 | 4.3 | 1.0 |
+| Translator (`bsk_bt_xlate`) | `CLUSTERS=4 RD_PORTS=2` | e6cf360 | 52,099 | 0 | 65,046 | 0 | 0 | 64.3 | 29.3 | 335.8 | 20.0 | pass | 2 | 2.3 | 1.0 |
 | Softmax (`bsk_softmax`) | `GROUP=16` | 07b4288 | 29,358 | 0 | 36,800 | 0 | 0 | 183.8 | 32.2 | 337.0 | 18.8 | pass | 3 | 1.0 | 0.6 |
 | Command processor (`bsk_cmd_proc`) | `CLUSTERS=4 RD_PORTS=2 BUILD=1` | 07b4288 | 52,121 | 12 | 79,592 | 0 | 0 | 210.1 | 40.9 | 250.1 | 17.6 | pass | 3 | 1.6 | 1.2 |
 | Scoreboard (`bsk_scoreboard`) | `GROUP=16` | c81071d | 44,682 | 64 | 106,595 | 0 | 0 | 85.6 | 7.9 | 421.6 | 5.7 | pass | 2 | 4.6 | 1.6 |
@@ -315,9 +315,12 @@ ports into registers. The rows give their second layouts, after which a
 second repair with a higher cap runs where hold still misses
 (`pnr/hold_repair.tcl`). The units laid out earlier met hold without it.
 The glue's first layout also missed setup by 680.2 ps on the merge of the
-four clusters' value stalls, which its fragment did not yet budget. No
-equivalence reference of the large build holds x, so every check ran
-without the x allowance. A run took 1.5 minutes (softmax) to 20 minutes
+four clusters' value stalls, which its fragment did not yet budget. The
+equivalence references of the large translator and fetch scheduler report
+x, so their checks ran with the x allowance. The translator's comes from a
+read of `share_next` indexed by the install owner, whose three bits can
+name more than the five owners, and the fetch scheduler's source was not
+traced. The other eight ran without it. A run took 1.5 minutes (softmax) to 20 minutes
 (V unit, glue unit) from synthesis to the end of the equivalence check on
 the shared machine, and the fetch scheduler's layout about 52 minutes.
 
