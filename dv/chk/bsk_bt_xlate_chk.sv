@@ -41,6 +41,7 @@ module bsk_bt_xlate_chk
     input logic                      inv_replay_wait,
     input logic [               5:0] inv_replay_hold,
     input logic                      inv_done,
+    input logic [               1:0] inv_queue_valid,
     input logic [  RD_PORTS:0]       release_valid,
     input logic [  RD_PORTS:0]       release_epoch,
     input logic [         3:0]       fill_valid,
@@ -279,12 +280,10 @@ module bsk_bt_xlate_chk
 
   // Drain bound: a running drain ends at most two cycles after the first
   // cycle in which it waits neither on memory for a fill of the old epoch,
-  // nor on a client for a translation of it, nor on the fault sink. While a
-  // lookup that the flip replayed or its answer is still in the translator,
-  // the drain also waits on memory for any fill and on a client for any
-  // response, and the hold that follows counts as a wait. The second cycle
-  // is the one in which a replayed lookup leaves or asks for its fill. A
-  // flip that ends one drain starts the next, so the count restarts there.
+  // nor on a client for a translation of it, nor on the fault sink. Lookups
+  // that the flip replayed, their new fills and the hold after them are of
+  // the current epoch and are not drain waits. A flip that ends one drain
+  // starts the next, so the count restarts there.
   logic       drain_waits;
   logic [1:0] drain_idle;
 
@@ -295,14 +294,6 @@ module bsk_bt_xlate_chk
     end
     for (int p = 0; p < PORTS; p++) begin
       drain_waits = drain_waits || (rsp_valid[p] && !rsp_ready[p] && (rsp_epoch[p] == old_epoch));
-    end
-    if (inv_replay_wait) begin
-      drain_waits = drain_waits || fill_req_valid || (fill_valid != '0);
-      for (int p = 0; p < PORTS; p++) begin
-        drain_waits = drain_waits || rsp_valid[p];
-      end
-    end else if (inv_replay_hold != '0) begin
-      drain_waits = 1'b1;
     end
   end
 
@@ -326,9 +317,50 @@ module bsk_bt_xlate_chk
   assert property (@(posedge clk) disable iff (!checking) running |-> drain_idle < 2'd3)
   else $error("invalidate drain still running three cycles after its last wait");
 
+  // Current-epoch work left with the old epoch drained: a fill of the
+  // current epoch requested or in flight, a response of it not taken, or a
+  // replayed lookup not yet answered. None of it may hold the completion.
+  logic       current_waits;
+  logic [1:0] current_idle;
+
+  always_comb begin
+    current_waits = fill_req_valid || inv_replay_wait || (inv_replay_hold != '0);
+    for (int f = 0; f < FILLS; f++) begin
+      current_waits = current_waits || (fill_valid[f] && (fill_epoch[f] == epoch));
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      current_waits = current_waits || (rsp_valid[p] && (rsp_epoch[p] == epoch));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running || drain_waits || !current_waits || inv_flip) begin
+      current_idle <= '0;
+    end else if (current_idle != '1) begin
+      current_idle <= current_idle + 2'd1;
+    end
+  end
+
+  a_done_not_current :
+  assert property (@(posedge clk) disable iff (!checking) running |-> current_idle < 2'd3)
+  else $error("invalidate completion waits on a fill or response of the current epoch");
+
+  // Commands not yet started: two at most, and never one arriving with both
+  // places taken unless a flip frees one in the same cycle
+  a_inv_queue_room :
+  assert property (@(posedge clk) disable iff (!checking)
+    inv_start |-> (inv_queue_valid != 2'b11) || inv_flip)
+  else $error("invalidate command arrived with both queue places taken");
+
+  a_inv_queue_order :
+  assert property (@(posedge clk) disable iff (!checking) inv_queue_valid[1] |-> inv_queue_valid[0]);
+
   // A flip never makes the fill of a lookup that the last flip replayed stale
   a_flip_after_replays :
   assert property (@(posedge clk) disable iff (!checking) inv_flip |-> !inv_replay_wait);
+
+  a_flip_after_hold :
+  assert property (@(posedge clk) disable iff (!checking) inv_flip |-> inv_replay_hold == '0);
 
   a_drained_running :
   assert property (@(posedge clk) disable iff (!checking) inv_drained |-> running);
@@ -507,6 +539,7 @@ bind bsk_bt_xlate bsk_bt_xlate_chk #(
     .inv_replay_wait(inv_replay_wait),
     .inv_replay_hold(6'(u_inv.replay_hold)),
     .inv_done      (inv_done),
+    .inv_queue_valid(u_inv.queue_valid),
     .release_valid (release_valid),
     .release_epoch (release_epoch),
     .fill_valid    (fill_valid),
