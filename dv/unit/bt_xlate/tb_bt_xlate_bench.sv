@@ -20,7 +20,10 @@ module tb_bt_xlate_bench
   localparam int unsigned TABLE_ENTRIES = 40;
   localparam longint TABLE_BASE = 64'h0000_0040_1000_0000;
   localparam longint TABLE_STRIDE = 64'h400;
-  localparam int unsigned DONE_LIMIT = 40;
+  localparam int unsigned DONE_LIMIT = 8;
+  localparam int unsigned REPLAY_HOLD = 32;
+  localparam int unsigned START_LIMIT = 4;
+  localparam int unsigned STALE_DONE_LIMIT = 4;
 
   // ==========================================================================
   // Design under test
@@ -768,15 +771,23 @@ module tb_bt_xlate_bench
 
   logic   epoch_seen;
   longint old_holders_gone;
+  longint replay_seen;
+  longint start_ready;
+  int     done_pulses;
+  int     held_starts;
 
   // A lookup taken up to the flip and not yet taken back may have been
-  // replayed by it, and the invalidate then waits until its answer is taken
-  // and for the hold of 32 cycles after that
+  // replayed by it. The next start waits until its answer is taken and for
+  // REPLAY_HOLD cycles after that.
   function automatic bit replay_left(longint flip);
     for (int p = 0; p < PORTS; p++) begin
       foreach (issued[p][i]) if (issued[p][i].taken <= flip + 1) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic bit replay_gate_open();
+    return (replay_seen < 0) || (now - replay_seen > REPLAY_HOLD + 2);
   endfunction
 
   function automatic bit old_translation_left(logic old);
@@ -789,9 +800,30 @@ module tb_bt_xlate_bench
     return 1'b0;
   endfunction
 
+  // Responses leave in order, so an old answer in the second register sits
+  // behind one at the port
+  function automatic bit old_response_left(logic old);
+    for (int p = 0; p < PORTS; p++) if (rsp_valid[p] && rsp_epoch[p] == old) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic int running_index();
     foreach (inv_queue[i]) if (inv_queue[i].started >= 0 && inv_queue[i].finished < 0) return i;
     return -1;
+  endfunction
+
+  function automatic int waiting_index();
+    foreach (inv_queue[i]) if (inv_queue[i].started < 0) return i;
+    return -1;
+  endfunction
+
+  // Lines dropped by a start, as the command gave them
+  function automatic bit drop_matches(inv_t command);
+    if (command.all) return u_dut.inv_drop_all;
+    if (u_dut.inv_drop_all) return 1'b0;
+    if (command.last < command.first) return u_dut.inv_drop_none;
+    return !u_dut.inv_drop_none && (longint'(u_dut.inv_drop_first) == (command.first >> 6))
+        && (longint'(u_dut.inv_drop_last) == (command.last >> 6));
   endfunction
 
   always @(posedge clk) begin
@@ -799,10 +831,15 @@ module tb_bt_xlate_bench
       epoch_seen       <= 1'b0;
       old_holders_gone = -1;
       last_flip        = -1;
+      replay_seen      = -1;
+      start_ready      = -1;
+      done_pulses      = 0;
+      held_starts      = 0;
     end else begin
       // Completion: nothing of the old epoch remains
       if (inv_done) begin
         int index;
+        done_pulses++;
         index = running_index();
         if (index < 0) begin
           fail("invalidate done with none running");
@@ -813,15 +850,17 @@ module tb_bt_xlate_bench
           inv_finished++;
           if (old_translation_left(old))
             fail("invalidate done while a translation or fill of its old epoch is outstanding");
-          for (int p = 0; p < PORTS; p++) begin
-            if (rsp_valid[p] && rsp_epoch[p] == old)
-              fail("invalidate done while a response of its old epoch waits");
-          end
-          // A command pending at completion starts at the same edge
+          if (old_response_left(old))
+            fail("invalidate done while a response of its old epoch waits");
+          // A command waiting at completion starts at the same edge, unless
+          // the lookups that the last flip replayed still hold it
           if (index + 1 < inv_queue.size() && inv_queue[index+1].issued <= now - 2) begin
             pending_starts++;
-            if (epoch == epoch_seen)
-              fail("pending invalidate did not start at the completion of the running one");
+            if (epoch == epoch_seen) begin
+              held_starts++;
+              if (replay_gate_open())
+                fail("pending invalidate did not start at the completion of the running one");
+            end
           end
         end
       end
@@ -829,8 +868,7 @@ module tb_bt_xlate_bench
       // Flip: the oldest command that has not started started at the last edge
       if (epoch != epoch_seen) begin
         int index;
-        index = -1;
-        foreach (inv_queue[i]) if (index < 0 && inv_queue[i].started < 0) index = i;
+        index = waiting_index();
         if (index < 0) begin
           fail("epoch flipped with no invalidate command");
         end else begin
@@ -844,14 +882,37 @@ module tb_bt_xlate_bench
       end
       epoch_seen <= epoch;
 
-      // Completion follows the last old-epoch holder within a bound
+      // Start: the oldest waiting command drops its own range. The flip of
+      // the last cycle is already booked.
+      if (u_dut.inv_flip) begin
+        int index;
+        index = waiting_index();
+        if (index >= 0 && !drop_matches(inv_queue[index]))
+          fail($sformatf("invalidate %0d started with another command's range", index));
+      end
+
+      // Completion follows the last old-epoch holder within a bound. Lookups
+      // replayed into the new epoch do not count.
       if (running_index() >= 0 && !old_translation_left(inv_queue[running_index()].old_epoch)
-          && !replay_left(inv_queue[running_index()].started)) begin
+          && !old_response_left(inv_queue[running_index()].old_epoch)) begin
         if (old_holders_gone < 0) old_holders_gone = now;
         if (now - old_holders_gone == DONE_LIMIT)
           fail($sformatf("invalidate not done %0d cycles after its old epoch drained", DONE_LIMIT));
       end else begin
         old_holders_gone = -1;
+      end
+
+      // A waiting command starts once none runs and the replayed lookups
+      // have been answered and held for
+      if (last_flip >= 0 && replay_left(last_flip)) replay_seen = now;
+      if (running_index() < 0 && waiting_index() >= 0 && inv_queue[waiting_index()].issued <= now - 2
+          && replay_gate_open()) begin
+        if (start_ready < 0) start_ready = now;
+        if (now - start_ready == START_LIMIT)
+          fail($sformatf("invalidate not started %0d cycles after the replayed lookups were answered",
+                         START_LIMIT));
+      end else begin
+        start_ready = -1;
       end
     end
   end
@@ -1200,7 +1261,7 @@ module tb_bt_xlate_bench
   endtask
 
   // A second command waits for the first, keeps its own range and starts
-  // at the first one's completion
+  // once the first has completed and the lookups it replayed are answered
   task automatic test_pending_invalidate();
     longint first_addr;
     longint second_addr;
@@ -1223,6 +1284,145 @@ module tb_bt_xlate_bench
     for (int n = 0; n < 4; n++) lookup(n % PORTS, 0, 2, 33);
     wait_drained("pending reread");
     check_records("pending");
+  endtask
+
+  // Stale fill returned by the last flip's drain, and the first of its
+  // lookups that has not been answered
+  function automatic longint stale_return(longint flip);
+    longint returned;
+    returned = -1;
+    foreach (fills_done[f]) if (fills_done[f].accepted <= flip) returned = fills_done[f].returned;
+    return returned;
+  endfunction
+
+  task automatic wait_finished(int index, string what);
+    int waited;
+    waited = 0;
+    while ((inv_queue[index].finished < 0) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 5000) fail($sformatf("%s: invalidate %0d not done", what, index));
+  endtask
+
+  // A lookup waits on a fill when an invalidate of every entry starts. The
+  // fill returns stale and the replayed lookup's new fill is answered 1,500
+  // cycles later. The invalidate must be done a few cycles after the stale
+  // fill's return, with the replayed lookup still waiting.
+  task automatic test_replay_completion();
+    longint addr;
+    longint returned;
+    int     index;
+    $display("[%s %0d] test_replay_completion", NAME, now);
+    set_traffic(100, 0, 3, 60, 60, 0);
+    fill_ready_pct = 100;
+    addr = table_base(4) + 4 * 5;
+    host_write(addr, make_entry(1, table_tenant(4), 800));
+    invalidate(1'b1, 0, 0);
+    wait_drained("replay completion setup");
+    new_jobs();
+    lookup(0, 0, 4, 5, 16);
+    while (fills_open.size() == 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    host_write(addr, make_entry(1, table_tenant(4), 801));
+    fill_latency_min = 1500;
+    fill_latency_max = 1500;
+    index = inv_queue.size();
+    invalidate(1'b1, 0, 0);
+    wait_finished(index, "replay completion");
+    returned = stale_return(inv_queue[index].started);
+    $display("[%s %0d] replay completion: started %0d, stale fill returned %0d, done %0d", NAME, now,
+             inv_queue[index].started, returned, inv_queue[index].finished);
+    if (returned < 0 || returned < inv_queue[index].started)
+      fail("replay completion: no fill returned stale");
+    else if (inv_queue[index].finished - returned > STALE_DONE_LIMIT)
+      fail($sformatf("replay completion: done %0d cycles after the stale fill returned, limit %0d",
+                     inv_queue[index].finished - returned, STALE_DONE_LIMIT));
+    if (issued[0].size() == 0 || fills_open.size() == 0)
+      fail("replay completion: the replayed lookup was answered before the completion");
+    fill_latency_min = 20;
+    fill_latency_max = 20;
+    wait_drained("replay completion");
+    check_records("replay completion");
+  endtask
+
+  // The running command completes while the lookup its start replayed waits
+  // 1,500 cycles for its fill. The command written during its run is held
+  // until that lookup is answered, and a third is written meanwhile. Both
+  // start in order, each drops its own lines, and each completes.
+  task automatic test_held_invalidates();
+    longint replay_addr;
+    longint second_addr;
+    longint third_addr;
+    longint kept_line;
+    int     first;
+    int     pulses_before;
+    $display("[%s %0d] test_held_invalidates", NAME, now);
+    set_traffic(100, 0, 3, 20, 20, 0);
+    fill_ready_pct = 100;
+    invalidate(1'b1, 0, 0);
+    wait_drained("held invalidates setup");
+    new_jobs();
+
+    // Quarter 3 of line 0 of tables 1 to 3, cached by clusters other than
+    // the replayed lookup's where there are any
+    for (int t = 1; t <= 3; t++) lookup((t % CLUSTERS) % RD_PORTS, t % CLUSTERS, t, 12, 16);
+    wait_drained("held invalidates warm");
+    replay_addr = table_base(4) + 4 * 5;
+    second_addr = table_base(1) + 4 * 12;
+    third_addr  = table_base(2) + 4 * 12;
+    kept_line   = table_base(3) >> 6;
+    host_write(replay_addr, make_entry(1, table_tenant(4), 810));
+    host_write(second_addr, make_entry(1, table_tenant(1), 811));
+    host_write(third_addr, make_entry(1, table_tenant(2), 812));
+    host_write(table_base(3) + 4 * 12, make_entry(1, table_tenant(3), 813));
+    line_reads.delete();
+
+    set_traffic(100, 0, 3, 60, 60, 0);
+    fill_ready_pct = 100;
+    lookup(0, 0, 4, 5, 16);
+    while (fills_open.size() == 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    fill_latency_min = 1500;
+    fill_latency_max = 1500;
+    first = inv_queue.size();
+    invalidate(1'b0, replay_addr, 1);
+    while (inv_queue[first].started < 0) @(posedge clk);
+    invalidate(1'b0, second_addr, 1);
+    wait_finished(first, "held invalidates");
+    pulses_before = done_pulses;
+    if (inv_queue[first].finished - stale_return(inv_queue[first].started) > STALE_DONE_LIMIT)
+      fail("held invalidates: first command not done at its stale fill's return");
+    repeat (10) @(posedge clk);
+    if (inv_queue[first + 1].started >= 0)
+      fail("held invalidates: second command started before the replayed lookup was answered");
+    if (inv_queue.size() - inv_finished >= 2)
+      fail("held invalidates: no room for a third command");
+    invalidate(1'b0, third_addr, 1);
+    repeat (3) @(posedge clk);
+    if (inv_started != inv_finished || inv_queue.size() - inv_started != 2)
+      fail("held invalidates: two commands not waiting with none running");
+    fill_latency_min = 20;
+    fill_latency_max = 20;
+    wait_drained("held invalidates");
+    $display("[%s %0d] held invalidates: done %0d, started %0d and %0d, done %0d and %0d", NAME, now,
+             inv_queue[first].finished, inv_queue[first + 1].started, inv_queue[first + 2].started,
+             inv_queue[first + 1].finished, inv_queue[first + 2].finished);
+    if (done_pulses - pulses_before != 2)
+      fail($sformatf("held invalidates: %0d done pulses for two commands", done_pulses - pulses_before));
+    if (!(inv_queue[first + 1].started < inv_queue[first + 2].started
+          && inv_queue[first + 1].finished < inv_queue[first + 2].finished))
+      fail("held invalidates: commands not started and done in order");
+
+    // Covered entries are read again and give their new value, the line
+    // left out stays cached
+    for (int t = 1; t <= 3; t++) lookup((t % CLUSTERS) % RD_PORTS, t % CLUSTERS, t, 12, 16);
+    wait_drained("held invalidates reread");
+    if (!line_reads.exists(second_addr >> 6) || !line_reads.exists(third_addr >> 6))
+      fail("held invalidates: a covered line was not read again");
+    if (line_reads.exists(kept_line))
+      fail("held invalidates: a line outside both ranges was read again");
+    check_records("held invalidates");
   endtask
 
   // Invalid entries fault and are read again on every lookup
@@ -1564,6 +1764,8 @@ module tb_bt_xlate_bench
     test_token_order();
     test_append_share();
     test_pending_invalidate();
+    test_replay_completion();
+    test_held_invalidates();
     test_invalid_reread();
     test_fill_errors();
     test_faults();
@@ -1580,8 +1782,9 @@ module tb_bt_xlate_bench
                      removed_seen, fill_errors_seen, stale_returns, pending_starts, append_served));
     $display("[%s %0d] %0d lookups answered, %0d fills, %0d invalidates, counts compared in %0d busy cycles",
              NAME, now, responses, fills_accepted, inv_finished, ledger_checks);
-    $display("[%s %0d] %0d removed, %0d fill errors, %0d stale fills, %0d pending starts, %0d append lookups",
-             NAME, now, removed_seen, fill_errors_seen, stale_returns, pending_starts, append_served);
+    $display("[%s %0d] %0d removed, %0d fill errors, %0d stale fills, %0d pending starts (%0d held), %0d append lookups",
+             NAME, now, removed_seen, fill_errors_seen, stale_returns, pending_starts, held_starts,
+             append_served);
     done = 1'b1;
   end
 
