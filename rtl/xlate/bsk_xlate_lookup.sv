@@ -301,9 +301,9 @@ module bsk_xlate_lookup
   assign count_enter = s1_advance;
   assign count_move = s2_valid && (s2_epoch != epoch);
 
-  // A lookup replayed by the running invalidate holds its completion until
-  // its client has taken the answer, so that the next invalidate cannot
-  // make its fill stale
+  // A lookup replayed by a flip holds the next invalidate's start until its
+  // client has taken the answer, so that the next flip cannot make its fill
+  // stale
   assign replayed = s2_replayed || count_move || (r_valid && r_replayed)
                  || (second_valid && second_replayed);
 
