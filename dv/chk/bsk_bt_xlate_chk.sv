@@ -278,7 +278,7 @@ module bsk_bt_xlate_chk
       release_valid[p] |-> held[release_epoch[p]] != '0);
   end
 
-  // Drain bound: a running drain ends at most two cycles after the first
+  // Drain bound: a running drain ends at most one cycle after the first
   // cycle in which it waits neither on memory for a fill of the old epoch,
   // nor on a client for a translation of it, nor on the fault sink. Lookups
   // that the flip replayed, their new fills and the hold after them are of
@@ -314,8 +314,8 @@ module bsk_bt_xlate_chk
   end
 
   a_drain_bound :
-  assert property (@(posedge clk) disable iff (!checking) running |-> drain_idle < 2'd3)
-  else $error("invalidate drain still running three cycles after its last wait");
+  assert property (@(posedge clk) disable iff (!checking) running |-> drain_idle < 2'd2)
+  else $error("invalidate drain still running two cycles after its last wait");
 
   // Current-epoch work left with the old epoch drained: a fill of the
   // current epoch requested or in flight, a response of it not taken, or a
@@ -342,7 +342,7 @@ module bsk_bt_xlate_chk
   end
 
   a_done_not_current :
-  assert property (@(posedge clk) disable iff (!checking) running |-> current_idle < 2'd3)
+  assert property (@(posedge clk) disable iff (!checking) running |-> current_idle < 2'd2)
   else $error("invalidate completion waits on a fill or response of the current epoch");
 
   // Commands not yet started: two at most, and never one arriving with both
