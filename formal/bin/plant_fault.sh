@@ -85,8 +85,8 @@ case "$fault" in
     source=rtl/xlate/bsk_xlate_inv.sv
     proof=invalidate
     tasks="drain drain_induction"
-    old="(epoch_count[!epoch] == '0) && !replay_wait"
-    new="(epoch_count[!epoch] == '0) && (epoch_count[epoch] == '0) && !replay_wait"
+    old="assign run_drained = run_valid && (epoch_count[!epoch] == '0);"
+    new="assign run_drained = run_valid && (epoch_count[!epoch] == '0) && (epoch_count[epoch] == '0);"
     ;;
   stale_fill)
     # A fill made stale by a flip still serves and installs its line

@@ -9,7 +9,7 @@ module bsk_invalidate_fv
     parameter int unsigned FILLS     = 2,
     parameter int unsigned HOLD      = 2,
     parameter bit          DRAIN     = 1'b0,
-    parameter int unsigned DRAIN_MAX = 3,
+    parameter int unsigned DRAIN_MAX = 2,
     parameter bit          INVARIANTS = 1'b0
 ) (
     input logic clk,
@@ -421,6 +421,7 @@ module bsk_invalidate_fv
       cover (rsp_valid[0] && !rsp_fault[0] && (rsp_lpage[0] == watch) && (floor != '0));
       cover (u_xlate.g_port[0].g_sched.u_lookup.s2_late_fault);
       cover (u_xlate.g_port[0].g_sched.u_lookup.s1_catch);
+      cover (u_xlate.u_inv.queue_valid == 2'b11);
     end
   end
 
@@ -430,10 +431,9 @@ module bsk_invalidate_fv
 
   // The drain of the old epoch waits on memory for its fills, on the clients
   // for the translations they hold or have not taken, and on the fault sink.
-  // While a lookup that the flip replayed or its answer is still in the
-  // translator, it also waits on memory for any fill and on the clients for
-  // any response, and the hold that follows counts as a wait. Cycles of a
-  // running drain with none of these open are counted.
+  // Lookups that the flip replayed belong to the new epoch and hold only the
+  // next start. Cycles of a running drain with none of these open are
+  // counted.
   logic                       drain_running;
   logic                       drain_waits;
   logic [$clog2(DRAIN_MAX):0] drain_idle;
@@ -451,18 +451,10 @@ module bsk_invalidate_fv
         drain_waits = drain_waits || (held[p][s] && (held_epoch[p][s] != epoch));
       end
     end
-    if (u_xlate.inv_replay_wait) begin
-      drain_waits = drain_waits || fill_rd.req_valid || (fill_count != '0);
-      for (int p = 0; p < PORTS; p++) begin
-        drain_waits = drain_waits || rsp_valid[p];
-      end
-    end else if (u_xlate.u_inv.replay_hold != '0) begin
-      drain_waits = 1'b1;
-    end
   end
 
-  // The hold counts down from its length without stopping, so it adds a
-  // fixed delay to the bound. The harness shortens it to HOLD cycles.
+  // The hold counts down from its length without stopping, and no start
+  // happens before it has run out. The harness shortens it to HOLD cycles.
   logic [5:0] hold_q;
   logic       hold_known;
 
@@ -477,6 +469,7 @@ module bsk_invalidate_fv
       if (hold_known && (hold_q != '0)) begin
         assert (6'(u_xlate.u_inv.replay_hold) == hold_q - 6'd1);
       end
+      assert (!u_xlate.u_inv.flip || (!u_xlate.inv_replay_wait && (u_xlate.u_inv.replay_hold == '0)));
     end
   end
 
@@ -504,7 +497,6 @@ module bsk_invalidate_fv
       assert (!drain_running || (drain_idle < DRAIN_MAX));
       cover (drain_running && (drain_idle == DRAIN_MAX - 1));
       cover (u_xlate.u_inv.run_drained && drain_waited);
-      cover (u_xlate.u_inv.run_drained && $past(u_xlate.u_inv.replay_hold == 1));
     end
   end
 
@@ -520,6 +512,8 @@ module bsk_invalidate_fv
   logic [PORTS-1:0] release_pending;
   logic [PORTS-1:0] release_pending_epoch;
   logic [PORTS-1:0] stage_replayed;
+  logic [PORTS-1:0] rsp_replayed;
+  logic [PORTS-1:0] second_replayed;
   logic [PORTS-1:0] stage_kept;
   logic [PORTS-1:0] stage_kept_fault;
   logic [PORTS-1:0] accept_valid;
@@ -539,6 +533,10 @@ module bsk_invalidate_fv
   assign stage_kept[0]     = u_xlate.g_port[0].g_sched.u_lookup.s2_kept;
   assign stage_replayed[1] = u_xlate.g_port[1].g_append.u_lookup.s2_replayed;
   assign stage_kept[1]     = u_xlate.g_port[1].g_append.u_lookup.s2_kept;
+  assign rsp_replayed[0]    = u_xlate.g_port[0].g_sched.u_lookup.r_replayed;
+  assign second_replayed[0] = u_xlate.g_port[0].g_sched.u_lookup.second_replayed;
+  assign rsp_replayed[1]    = u_xlate.g_port[1].g_append.u_lookup.r_replayed;
+  assign second_replayed[1] = u_xlate.g_port[1].g_append.u_lookup.second_replayed;
   assign stage_kept_fault[0] = u_xlate.g_port[0].g_sched.u_lookup.s2_cause != FC_NONE;
   assign stage_kept_fault[1] = u_xlate.g_port[1].g_append.u_lookup.s2_cause != FC_NONE;
   assign accept_held[0]      = u_xlate.g_port[0].g_sched.u_lookup.s1_held;
@@ -625,15 +623,16 @@ module bsk_invalidate_fv
         assert (!(second_valid[p] && (second_epoch[p] != epoch) && (rsp_epoch[p] == epoch)));
       end
 
-      // A replayed or kept lookup sits in the cache stage, a replayed one
-      // only while the invalidate that replayed it runs, and a kept one
-      // holds a fault. The responses ahead of a replayed lookup were formed
-      // before the flip.
+      // A replayed or kept lookup sits in the cache stage, a replayed one in
+      // the current epoch, since no flip happens before it is answered, and
+      // a kept one holds a fault. A replayed answer is of the current epoch
+      // too. The responses ahead of a replayed lookup were formed before the
+      // flip.
       for (int p = 0; p < PORTS; p++) begin
         assert (!stage_replayed[p] || stage_valid[p]);
-        assert (!stage_replayed[p] || u_xlate.u_inv.run_valid);
-        assert (!(stage_replayed[p] || u_xlate.inv_replay_wait || (u_xlate.u_inv.replay_hold != '0))
-                || u_xlate.u_inv.run_valid);
+        assert (!stage_replayed[p] || (stage_epoch[p] == epoch));
+        assert (!(rsp_valid[p] && rsp_replayed[p]) || (rsp_epoch[p] == epoch));
+        assert (!(second_valid[p] && second_replayed[p]) || (second_epoch[p] == epoch));
         assert (!stage_kept[p] || stage_valid[p]);
         assert (!stage_kept[p] || stage_kept_fault[p]);
         assert (!accept_held[p] || accept_valid[p]);
@@ -644,18 +643,22 @@ module bsk_invalidate_fv
       end
 
       // A lookup of the old epoch sits in the cache stage only in the cycle
-      // after a flip, where the drain has counted nothing yet. A replayed
-      // lookup leaves at most two cycles after the drain's last wait.
+      // after a flip, where the drain has counted nothing yet
       if (DRAIN) begin
         for (int p = 0; p < PORTS; p++) begin
           if (stage_valid[p] && (stage_epoch[p] != epoch)) begin
             assert (drain_idle == '0);
           end
-          if (stage_replayed[p]) begin
-            assert (drain_idle <= 2);
-          end
         end
       end
+    end
+  end
+
+  // A drain that ends while a lookup that its flip replayed still waits for
+  // its new fill
+  always @(posedge clk) begin
+    if (DRAIN && rst_n) begin
+      cover (u_xlate.u_inv.run_drained && (stage_replayed != '0));
     end
   end
 
@@ -709,24 +712,34 @@ module bsk_invalidate_fv
 
   logic [VERSION_W-1:0] floor_next;
   logic                 run_valid;
-  logic                 pend_valid;
-  logic                 pend_covers_watch;
+  logic [1:0]           waiting;
+  logic [1:0]           waiting_covers_watch;
+  logic [1:0]           waiting_first;
 
   assign run_valid  = u_xlate.u_inv.run_valid;
-  assign pend_valid = u_xlate.u_inv.pend_valid;
+  assign waiting    = u_xlate.u_inv.queue_valid;
   assign floor_next = (inv_done && queue_covers[0] && (queue_version[0] > floor))
                     ? queue_version[0] : floor;
-  assign pend_covers_watch = u_xlate.u_inv.pend_all
-      || (!u_xlate.u_inv.pend_none
-          && (u_xlate.u_inv.pend_first <= (ADDR_W - 6)'(watch[4]))
-          && ((ADDR_W - 5)'(watch[4]) <= u_xlate.u_inv.pend_last));
+
+  // Place in the harness queue of the first waiting command, behind the one
+  // completing and the one running
+  assign waiting_first = 2'(inv_done) + 2'(run_valid);
+
+  for (genvar w = 0; w < 2; w++) begin : g_waiting
+    assign waiting_covers_watch[w] = u_xlate.u_inv.queue_range[w].all
+        || (!u_xlate.u_inv.queue_range[w].none
+            && (u_xlate.u_inv.queue_range[w].first <= (ADDR_W - 6)'(watch[4]))
+            && ((ADDR_W - 5)'(watch[4]) <= u_xlate.u_inv.queue_range[w].last));
+  end
 
   always_comb begin
     if (INVARIANTS && !DRAIN && rst_n) begin
 
-      // Commands: the one done, the one running, the one waiting
+      // Commands: the one done, the one running, those waiting
       assert (commands == queue_count);
-      assert (queue_count == 2'(pend_valid) + 2'(run_valid) + 2'(inv_done));
+      assert (queue_count <= 2'd2);
+      assert (queue_count == 2'(waiting[0]) + 2'(waiting[1]) + 2'(run_valid) + 2'(inv_done));
+      assert (!waiting[1] || waiting[0]);
       if (inv_done) begin
         assert (queue_started[0]);
         assert (queue_started[1] == run_valid);
@@ -734,8 +747,10 @@ module bsk_invalidate_fv
         assert (queue_started[0] == run_valid);
         assert (!queue_started[1]);
       end
-      if (pend_valid && (queue_covers[queue_count - 2'd1])) begin
-        assert (pend_covers_watch);
+      for (int w = 0; w < 2; w++) begin
+        if (waiting[w] && queue_covers[waiting_first + 2'(w)]) begin
+          assert (waiting_covers_watch[w]);
+        end
       end
 
       // Bounds and floor
