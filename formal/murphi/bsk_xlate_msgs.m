@@ -102,7 +102,7 @@ var
 
   inv_busy     : boolean;
   inv_target   : target_t;
-  inv_pending  : target_t;
+  inv_waiting  : array [0..1] of target_t;
   inv_kills    : array [entry_t] of array [page_t] of boolean;
 
   runs         : array [run_t] of run_rec_t;
@@ -266,7 +266,7 @@ end;
 
 function quiescent() : boolean;
 begin
-  return !inv_busy & inv_pending = TARGET_NONE
+  return !inv_busy & inv_waiting[0] = TARGET_NONE
     & (forall r : run_t do runs[r].state = RUN_IDLE endforall)
     & (forall p : packet_t do
          packets[p].state = PKT_UNSENT | packets[p].state = PKT_DONE
@@ -315,7 +315,8 @@ ruleset start_scenario : scenario_t; initial_a : 0..1 do
 
     inv_busy := false;
     inv_target := TARGET_NONE;
-    inv_pending := TARGET_NONE;
+    inv_waiting[0] := TARGET_NONE;
+    inv_waiting[1] := TARGET_NONE;
 
     for r : run_t do
       runs[r].state := RUN_IDLE;
@@ -368,12 +369,24 @@ ruleset target : target_t do
   ==>
   begin
     inv_starts := inv_starts + 1;
-    if !inv_busy then
-      start_invalidate(target);
-    elsif inv_pending = TARGET_NONE then
-      inv_pending := target;
+    if inv_waiting[0] = TARGET_NONE then
+      inv_waiting[0] := target;
+    elsif !inv_busy & inv_waiting[1] = TARGET_NONE then
+      inv_waiting[1] := target;
     endif;
   end;
+end;
+
+-- The oldest waiting command starts once none runs and the lookups that
+-- the last flip replayed have been answered
+rule "invalidate starts"
+  inv_waiting[0] != TARGET_NONE & !inv_busy
+  & !(exists c : client_t do clients[c].replayed endexists)
+==>
+begin
+  start_invalidate(inv_waiting[0]);
+  inv_waiting[0] := inv_waiting[1];
+  inv_waiting[1] := TARGET_NONE;
 end;
 
 -- A rewritten entry is invalidated before a packet goes through it.
@@ -538,10 +551,9 @@ ruleset f : fill_t do
   end;
 end;
 
--- The lookups that the invalidate replayed are answered before it completes
+-- The running invalidate completes once its old epoch's count is zero
 rule "invalidate completes"
   inv_busy & epoch_count[1 - epoch] = 0
-  & !(exists c : client_t do clients[c].replayed endexists)
 ==>
 begin
   for e : entry_t do
@@ -552,11 +564,6 @@ begin
   endfor;
   inv_busy := false;
   inv_target := TARGET_NONE;
-
-  if inv_pending != TARGET_NONE then
-    start_invalidate(inv_pending);
-    inv_pending := TARGET_NONE;
-  endif;
 end;
 
 -- ----------------------------------------------------------------------------

@@ -11,7 +11,7 @@ const
   FILL_SLOTS    : 2;
   REQUEST_LIMIT : 3;
   REMAP_LIMIT   : 1;
-  INV_LIMIT     : 2;
+  INV_LIMIT     : 3;
   COUNT_MAX     : 5;
 
 type
@@ -72,7 +72,7 @@ var
   clients     : array [client_t] of client_rec_t;
 
   inv_busy    : boolean;
-  inv_pending : boolean;
+  inv_waiting : 0..2;
   inv_kill    : boolean;
 
   requests    : 0..REQUEST_LIMIT;
@@ -133,7 +133,7 @@ end;
 
 function quiescent() : boolean;
 begin
-  return !inv_busy & !inv_pending & !lookup.valid
+  return !inv_busy & inv_waiting = 0 & !lookup.valid
     & (forall c : client_t do clients[c].state = C_IDLE endforall)
     & (forall f : fill_t do fills[f].state = FILL_FREE endforall);
 end;
@@ -162,7 +162,7 @@ begin
     clear_client(c);
   endfor;
   inv_busy := false;
-  inv_pending := false;
+  inv_waiting := 0;
   inv_kill := false;
   requests := 0;
   remaps := 0;
@@ -217,24 +217,28 @@ ruleset new_request : client_pick_t; serve : fill_pick_t; ret : fill_pick_t;
       fills[serve].value := block_table;
     endif;
 
-    -- Invalidate start and drain check
-    start_inv := false;
-    if host = HOST_INVALIDATE then
-      inv_starts := inv_starts + 1;
-      if !inv_busy then
-        start_inv := true;
-      elsif !inv_pending then
-        inv_pending := true;
-      endif;
-    elsif inv_busy & epoch_count[1 - epoch] = 0 & !replay_waiting() then
-      -- the drain check never runs in the flip cycle, and it waits for the
-      -- lookups that the flip replayed to be answered
+    -- Drain check. It never runs in the flip cycle, because inv_busy
+    -- rises at the flip edge.
+    if inv_busy & epoch_count[1 - epoch] = 0 then
       inv_busy := false;
       revoked := revoked | inv_kill;
       inv_kill := false;
-      if inv_pending then
-        inv_pending := false;
-        start_inv := true;
+    endif;
+
+    -- Start of the oldest waiting command, once none runs and the lookups
+    -- that the last flip replayed have been answered
+    start_inv := false;
+    if inv_waiting > 0 & !inv_busy & !replay_waiting() then
+      inv_waiting := inv_waiting - 1;
+      start_inv := true;
+    endif;
+
+    -- Command. At most two are outstanding, and a completion frees its
+    -- place in the same cycle.
+    if host = HOST_INVALIDATE then
+      inv_starts := inv_starts + 1;
+      if inv_waiting + (inv_busy | start_inv ? 1 : 0) < 2 then
+        inv_waiting := inv_waiting + 1;
       endif;
     endif;
 
