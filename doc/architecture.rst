@@ -563,28 +563,33 @@ is seen at the next lookup without an invalidate.
 
 The command processor passes each accepted INV_CMD write as a one-cycle start
 with the range it captured at the write. The invalidate queue (bsk_xlate_inv)
-holds the command for one cycle, in which it forms the first and last line of
-the range, and starts it when no invalidate runs or in the cycle where the
-running one completes. The start drops every cached quarter whose line holds
-an entry of the range, marks every fill in flight stale and flips the epoch. A fill
-sent or returning in that cycle counts as old, and the drop wins over its
-install. The running invalidate completes in the first cycle after the flip in
-which the old epoch's count is zero, no lookup that the flip replayed or its
-answer is still in the translator, and a hold of 32 cycles after the last
-such answer was taken has run out. ``inv_done`` is a registered pulse one
-cycle later. Without the wait for the replayed lookups, starts written faster
-than a fill returns made each replayed fill stale in turn, and a job's
-lookups were never answered. Without the hold, the pending invalidate flipped
-the epoch just after the answer, and the scheduler, which gives back a
-translation that is of the old epoch when its run reaches AR issue, retried
-the run before it read anything. The command processor counts accepted
-commands, so it passes at most two, and reports the second as pending.
+keeps the commands that have not started, in order, with the first and last
+line of each range formed as the command is taken. A start drops every cached
+quarter whose line holds an entry of the range, marks every fill in flight
+stale and flips the epoch. A fill sent or returning in that cycle counts as
+old, and the drop wins over its install. The running invalidate completes in
+the first cycle after the flip in which the old epoch's count is zero, and
+``inv_done`` is a registered pulse one cycle later. Lookups that the flip
+replayed belong to the new epoch and do not hold the completion.
+
+The oldest waiting command starts when no invalidate runs, or in the cycle
+where the running one completes, once no lookup that the last flip replayed
+is still in the translator with its answer not taken, and a hold of 32 cycles
+after the last such answer was taken has run out. The wait for the replayed
+lookups keeps starts written faster than a fill returns from making each
+replayed fill stale in turn, which would leave a job's lookups unanswered.
+The hold is needed because the scheduler gives back a translation that is of
+the old epoch when its run reaches AR issue, and a replayed run needs that
+long to issue its read. The command processor counts the commands that have
+not completed, passes at most two and reports the second as pending. Since
+the running invalidate can complete while the next one is held, both can be
+waiting with none running, so the queue has two places.
 
 A stale fill installs nothing and answers no lookup, but it stays counted in
 its epoch until it returns. A lookup waiting in the second stage when the
 epoch flips moves its count to the current epoch and reads the cache again in
 the next cycle. It is marked replayed from then until its client takes its
-answer, and ``replayed`` of each pipeline holds the invalidate's completion.
+answer, and ``replayed`` of each pipeline holds the next invalidate's start.
 Its line was dropped or is cached with the new content, so it either hits a
 line installed after the flip or issues its own fill, because only fills
 that are not stale can be joined. A fill read error faults only the
