@@ -218,7 +218,7 @@ Jobs in flight per cluster          1
 Open tiles per cluster              16             Each 256 tokens
 Scoreboard slots per cluster        256
 Append packets in flight            8              The stream is backpressured when full
-Invalidate commands                 2              One running and one pending
+Invalidate commands                 2              Accepted and not yet completed
 =================================== ============== =============================================
 
 =================
@@ -918,7 +918,8 @@ given in section "Invalidate and Lookups".
 
 A start makes the fills in flight stale and replays the lookups that wait on
 them (section "Invalidate and Lookups", rule 5). The replayed lookups issue
-their fills in the new epoch, so they never hold the invalidate's completion.
+their fills in the new epoch, so they never hold the invalidate's completion,
+and such a fill counts as an affected read of the next invalidate.
 The next invalidate starts only after the answer to every lookup that the
 previous start replayed has been taken by its client, and 32 cycles after the
 last of them, so it can neither make the new fill of such a lookup stale nor
