@@ -462,6 +462,18 @@ part of CI.
   replayed are answered and a hold of 32 cycles (``REPLAY_HOLD``) has
   passed, which assumes that a replayed lookup's run reaches AR issue within
   that hold. The Murphi models of the translator do not hold it.
+- Because the next invalidate waits for the answers to the lookups that
+  the last start replayed, a start written while such a lookup waits on a
+  slow fill begins only when that fill has returned and 32 cycles more
+  have passed (about 1,530 cycles after the write with a 1,500-cycle
+  fill). A client that never takes a replayed answer holds the next start
+  for ever, as it held the running invalidate's completion before.
+- The translator bench skips its check that a waiting invalidate starts
+  on time while any lookup taken before the last flip is unanswered,
+  because its model of the start gate is coarser than the RTL's. The
+  Murphi message model runs with two invalidate commands in ``make
+  model``. A copy with three found no error but took 434 s on two
+  threads, past the five-minute limit.
 - A unit port that gains a combinational term becomes a feed-through that
   its constraint fragment may not budget, and nothing checks the
   feed-through list of synthesis against the fragments. Such a path shows
