@@ -195,6 +195,9 @@ hexadecimal, counts and responses decimal.
        cycles, or until released when 0
    * - ``RELEASE_RD``, ``RELEASE_WR``
      - release every hold and remove the hold regions
+   * - ``UNHOLD_RD``
+     - remove the read hold regions, while bursts already held keep their
+       hold
    * - ``FORBID_RD addr bytes``, ``FORBID_WR addr bytes``, ``ALLOW``
      - any read or write address touching the region is an error, until
        ``ALLOW``
@@ -217,6 +220,10 @@ hexadecimal, counts and responses decimal.
    * - ``INV_STORM cmd period cycles``
      - write INV_CMD with ``cmd`` every ``period`` cycles for the given
        cycles, and clear invalidate_done whenever ``irq`` is high
+   * - ``INV_WAIT cycles``
+     - read INV_CMD until busy and pending are clear, error after the limit.
+       Before each read, invalidate_done is cleared while ``irq`` is high.
+       ``RDRAIN`` takes its done cycle as after ``POLL``
    * - ``STALE addr bytes``
      - with only invalidate_done enabled, any read touching the region is an
        error once ``irq`` has risen twice after this command

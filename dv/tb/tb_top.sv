@@ -867,6 +867,8 @@ module tb_top #(
         tb_pkg::rd_hold_generation++;
       end
 
+      "UNHOLD_RD": tb_pkg::rd_hold.delete();
+
       "RELEASE_WR": begin
         tb_pkg::wr_hold.delete();
         tb_pkg::wr_hold_generation++;
@@ -1618,6 +1620,36 @@ module tb_top #(
              cycles, inv_done_seen - seen);
   endtask
 
+  // Polls INV_CMD until busy and pending are clear, as POLL does. Whenever
+  // irq is high invalidate_done is cleared first, so each later completion
+  // raises irq again and STALE can count it.
+  task automatic inv_wait(input longint unsigned limit);
+    logic [31:0] data;
+    logic [1:0]  resp;
+    longint unsigned start;
+    longint unsigned seen;
+    start = cycle;
+    seen  = inv_done_seen;
+    forever begin
+      if (irq) reg_write(REG_IRQ_CAUSE, 32'(1) << IRQ_INVALIDATE, 4'hF, 2'b00);
+      reg_read(REG_INV_CMD, data, resp);
+      if (resp == 2'b00 && data[1:0] == 2'b00) begin
+        poll_hit_cycle     = cycle;
+        poll_hit_read_beat = last_read_beat;
+        poll_hit_affected  = last_affected;
+        break;
+      end
+      if (cycle - start > limit) begin
+        fail($sformatf("INV_WAIT: INV_CMD %h resp %0d after %0d cycles", data, resp, limit));
+        break;
+      end
+      repeat (4) @(posedge clk);
+    end
+    checks++;
+    $display("INV_WAIT idle after %0d cycles, %0d completions seen", cycle - start,
+             inv_done_seen - seen);
+  endtask
+
   task automatic run_race_command(input string op, inout string text, output bit known);
     known = 1;
     case (op)
@@ -1649,6 +1681,8 @@ module tb_top #(
         period  = dec_word(text);
         inv_storm(command[31:0], period, dec_word(text));
       end
+
+      "INV_WAIT": inv_wait(dec_word(text));
 
       "STALE": begin
         stale_page_t page;
