@@ -754,6 +754,24 @@ top_inv_cmd_fields          A start with the start byte unstrobed starts nothing
 top_inv_then_append         A cached entry is moved and invalidated, then a packet
                             through it writes the new page, and neither reads nor
                             writes reach the old one.
+top_inv_slow_refill         A 192-token decode job at H = 64 with read latency of 1
+                            to 4 cycles. Its first table fill is held while every
+                            entry is invalidated and returns 30 cycles after the
+                            command, and the refill of the replayed lookup is
+                            answered 1,500 cycles after its address. The
+                            invalidate must complete within the drain target of
+                            the held fill's return, which the refill of the new
+                            epoch does not extend, and the job matches the model.
+                            Also run on the large build.
+top_inv_held_start          The same hold under a range invalidate A of the job's
+                            six entries with an all invalidate B pending. A
+                            completes within the drain target while the refill is
+                            still out and B waits for it. INV_CMD then reads busy
+                            alone, and a range start C of a moved entry is taken
+                            as pending. B and C complete and INV_CMD clears, no
+                            read reaches the moved page's old copy once C has
+                            completed, the job reads the new copy and matches the
+                            model. Also run on the large build.
 top_quiesce_final_plane     A quiesce while the final key plane is held in flight,
                             the job run again to the model, then an abort with
                             SLVERR on a final-plane read that returns in the drain.
@@ -1489,6 +1507,8 @@ in-flight table full                            top_append_full_table
 stream beat in the first cycle after reset      top_append_reset
 invalidate pending behind a running one         top_epoch_replay,
                                                 top_inv_back_to_back
+invalidate done before a slow replayed refill   top_inv_slow_refill,
+                                                top_inv_held_start
 invalidate waiting on fills and append writes   top_fill_epoch_count,
                                                 top_inv_append_outstanding
 quiesce and abort during the final plane        top_quiesce_final_plane

@@ -1196,6 +1196,111 @@ def case_inv_cmd_fields(case):
     gc.finish(case)
 
 
+FILL_WAIT     = 50
+STALE_RETURN  = 30
+SLOW_REFILL   = 1500
+
+
+def held_first_fill(case, sequence, queue):
+    """The job's first table fill is held until about STALE_RETURN cycles
+    after the command that follows FILL_WAIT, and every later fill of the
+    line is answered SLOW_REFILL cycles after its address."""
+    table = sequence.bt_base
+    case.cmd(f"RD_WINDOW {table:x} 64")
+    # the command is accepted about four cycles after the wait ends
+    case.cmd(f"HOLD_RD {table:x} 64 {FILL_WAIT + 4 + STALE_RETURN}")
+    case.doorbell(queue)
+    case.cmd(f"WAIT_AR {table:x} 64 20000")
+    case.cmd("UNHOLD_RD")
+    case.cmd(f"HOLD_RD {table:x} 64 {SLOW_REFILL}")
+    case.cmd(f"WAIT {FILL_WAIT}")
+
+
+def stale_return(case):
+    """The held fill returns after the command. Refills are of the new epoch,
+    so the drain counts from this return alone."""
+    case.cmd("RD_CHECK 0")
+    case.cmd("WAIT_RD 1 200")
+    drained(case, [])
+
+
+def case_inv_slow_refill(case):
+    """A 192-token decode job's first table fill is held while every entry is
+    invalidated. The fill returns 30 cycles after the command, and the
+    replayed lookup's refill takes 1,500 cycles. The invalidate must complete
+    within the drain target of the held fill's return."""
+    gc.start(case, latency=4)
+    case.fault_ring(8)
+    case.cmd("LATENCY_RANGE 1 4")
+    queue = case.add_queue(0)
+    case.program_queue(queue)
+    sequence = Sequence(case, 64, 3)
+    sequence.place(case, queue, sequence.job(case, 3 * 64, bits=10))
+    held_first_fill(case, sequence, queue)
+    invalidate(case, every=True)
+    stale_return(case)
+    wait_invalidate(case, 3000)
+    case.cmd(f"RDRAIN invalidate {DRAIN_LIMIT}")
+    case.read(gc.REG_IRQ_CAUSE, IRQ_INVALIDATE, IRQ_INVALIDATE)
+    case.cmd(f"SHOW {gc.REG_PERF_BASE + 4 * 8:03x} DRAIN_CYCLES")
+    case.wait_records(queue)
+    case.read(gc.REG_FAULT_TAIL, 0)
+    finalize(case, sequence)
+    gc.finish(case)
+
+
+def case_inv_held_start(case):
+    """Invalidate A of the job's entries runs with B pending when the held
+    fill returns. A completes while B waits for the slow refill of A's
+    replayed lookup, and a start C of one moved entry is then taken. No read
+    reaches the moved page's old copy once C has completed."""
+    gc.start(case, latency=4)
+    case.fault_ring(8)
+    case.write(gc.REG_IRQ_ENABLE, IRQ_INVALIDATE)
+    case.cmd("LATENCY_RANGE 1 4")
+    queue = case.add_queue(0)
+    case.program_queue(queue)
+    sequence = Sequence(case, 64, 6)
+    sequence.place(case, queue, sequence.job(case, 6 * 64, bits=10))
+    moved = 4
+    ppn = unused_ppn(case, sequence)
+    entry = sequence.bt_base + 4 * moved
+    page, size = sequence.page(moved)
+
+    case.write(REG_INV_BASE_LO, sequence.bt_base)
+    case.write(REG_INV_BASE_HI, sequence.bt_base >> 32)
+    case.write(REG_INV_COUNT, 6)
+    held_first_fill(case, sequence, queue)
+    case.write(REG_INV_CMD, INV_RANGE)
+    invalidate(case, every=True)
+    case.read(REG_INV_CMD, INV_BUSY | INV_PENDING)
+    stale_return(case)
+    case.poll(gc.REG_IRQ_CAUSE, IRQ_INVALIDATE, IRQ_INVALIDATE, 3000)
+    case.cmd(f"RDRAIN invalidate {DRAIN_LIMIT}")
+    case.write(gc.REG_IRQ_CAUSE, IRQ_INVALIDATE)
+
+    # B is held, so one command is outstanding and one more start is taken
+    case.read(REG_INV_CMD, INV_BUSY)
+    case.cmd(f"MEMW {entry:x} {ba.entry_word(ppn, sequence.tenant):08x}")
+    case.cmd(f"STALE {page:x} {size}")
+    invalidate(case, entry, 1)
+    case.read(REG_INV_CMD, INV_BUSY | INV_PENDING)
+    # the refill of A's replayed lookup is still out, so B has not started
+    case.cmd("RD_CHECK 1")
+    case.cmd("INV_WAIT 20000")
+    case.cmd("STALE_REPORT")
+    case.cmd(f"FORBID_RD {page:x} {size}")
+    case.cmd(f"WAIT_AR {sequence.kv_base + ppn * size:x} {size} 20000")
+    case.wait_records(queue)
+    case.cmd("ALLOW")
+    case.read(gc.REG_FAULT_TAIL, 0)
+    finalize(case, sequence)
+    keys, values = sequence.initial
+    case.write_page(sequence.kv_base, ppn, 64, keys[64 * moved:64 * moved + 64],
+                    values[64 * moved:64 * moved + 64])
+    gc.finish(case)
+
+
 # ============================================================================
 # Quiesce and abort
 # ============================================================================
@@ -1572,6 +1677,10 @@ for _name, _function, _title in (
     ("top_inv_range_random", case_inv_range_random, "random ranges around moved entries"),
     ("top_inv_cmd_fields", case_inv_cmd_fields, "INV_CMD start bits, strobes and interrupt"),
     ("top_inv_then_append", case_inv_then_append, "append through a moved entry"),
+    ("top_inv_slow_refill", case_inv_slow_refill,
+     "invalidate completes while its replayed lookup's refill is slow"),
+    ("top_inv_held_start", case_inv_held_start,
+     "start taken while the next invalidate is held"),
     ("top_quiesce_final_plane", case_quiesce_final_plane,
      "quiesce and abort during the final plane"),
     ("top_quiesce_writeback", case_quiesce_writeback, "quiesce during a stalled writeback"),
