@@ -136,8 +136,8 @@ name it.
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | every element of every top-level case of both builds bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
 | RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.5% line (1,057 of 1,073), 99.1% branch (1,871 of 1,888), 77 of 77 cover points, on commit 1860cfc |
-| Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 13 cases | within 1,000 cycles | `make reconfig` | quiesce 85, abort 167, invalidate 452 cycles, on the release before this one |
-| Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs of 3 cases, on the release before this one |
+| Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 15 cases | within 1,000 cycles | `make reconfig` | quiesce 27, abort 190, invalidate 112 cycles, on 0c30cca |
+| Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs, on 0c30cca |
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal-long` | proved at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits by 1-induction in 21 tasks on the final RTL, with the read lists and read credits of the read port left out of the harness; not proved with two streams (see known issues) |
 | Pruning soundness proof, same sizes | proved | `make formal`, `make formal-long` | proved by lemmas: lane bounds and prune decisions, lower-bound maximum and slot report, threshold bound and query loader (several jobs, stops and read errors) by induction, margin by pdr; the scoreboard's final filter only by BMC to 16 cycles (see known issues) |
 | No job sees a mix of old and new settings | proved | `make formal` | proved by 1-induction with 2 clusters and 2 queues, and with 4 clusters and 8 queues |
@@ -264,7 +264,7 @@ layout took. Every unit is laid out on its final RTL.
 
 | Unit | RTL commit | Cells | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
-| Translator (`bsk_bt_xlate`) | e6cf360 | 42,980 | 52,588 | 0 | 0 | 164.8 | 21.0 | 354.3 | 20.7 | pass | 2 | 2.0 | 0.9 |
+| Translator (`bsk_bt_xlate`) | 0c30cca | 42,980 | 52,588 | 0 | 0 | 164.8 | 21.0 | 354.3 | 20.7 | pass | 2 | 1.6 | 0.9 |
 | Softmax (`bsk_softmax`) | 20c54bd | 26,728 | 32,098 | 0 | 0 | 315.0 | 37.3 | 396.0 | 17.5 | pass | 2 | 1.6 | 0.6 |
 | Command processor (`bsk_cmd_proc`) | 6344265 | 39,807 | 57,935 | 0 | 0 | 229.4 | 34.3 | 257.9 | 14.5 | pass | 2 | 1.7 | 0.9 |
 | Scoreboard (`bsk_scoreboard`) | 20c54bd | 36,046 | 82,295 | 0 | 0 | 25.2 | 21.6 | 392.2 | 19.1 | pass | 2 | 5.1 | 1.5 |
@@ -297,7 +297,7 @@ read ports (Known Issues, section 2).
 
 | Unit | Parameters | RTL commit | Cells | Macros | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
 |---|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
-| Translator (`bsk_bt_xlate`) | `CLUSTERS=4 RD_PORTS=2` | e6cf360 | 52,099 | 0 | 65,046 | 0 | 0 | 64.3 | 29.3 | 335.8 | 20.0 | pass | 2 | 2.3 | 1.0 |
+| Translator (`bsk_bt_xlate`) | `CLUSTERS=4 RD_PORTS=2` | 0c30cca | 52,099 | 0 | 65,046 | 0 | 0 | 64.3 | 29.3 | 335.8 | 20.0 | pass | 2 | 2.0 | 1.0 |
 | Softmax (`bsk_softmax`) | `GROUP=16` | 07b4288 | 29,358 | 0 | 36,800 | 0 | 0 | 183.8 | 32.2 | 337.0 | 18.8 | pass | 3 | 1.0 | 0.6 |
 | Command processor (`bsk_cmd_proc`) | `CLUSTERS=4 RD_PORTS=2 BUILD=1` | 07b4288 | 52,121 | 12 | 79,592 | 0 | 0 | 210.1 | 40.9 | 250.1 | 17.6 | pass | 3 | 1.6 | 1.2 |
 | Scoreboard (`bsk_scoreboard`) | `GROUP=16` | c81071d | 44,682 | 64 | 106,595 | 0 | 0 | 85.6 | 7.9 | 421.6 | 5.7 | pass | 2 | 4.6 | 1.6 |
