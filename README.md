@@ -260,7 +260,8 @@ budget, each by `make pnr-<unit> equiv-<unit>`, with slacks in ps. Cells
 count the synthesized netlist and then the routed one without fill cells,
 and the minutes and peak memory are those of the router with the threads
 given. The RTL column names the commit whose RTL and constraints the
-layout took. Every unit is laid out on its final RTL.
+layout took. Every unit is laid out on its final RTL. The command
+processor's source has changed since its layouts in one comment only.
 
 | Unit | RTL commit | Cells | Routed cells | Open nets | DRC | WNS WC | WHS WC | WNS BC | WHS BC | Equivalence | Threads | Minutes | Peak GiB |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---|---:|---:|---:|
