@@ -945,7 +945,9 @@ top_inv_storm               A 2,560-token decode job at H = 64 with a fixed
                             1,000-cycle window must carry at least eight read beats
                             of the job, the last invalidate must complete within the
                             drain target, and the job and packets end as the model
-                            says.
+                            says. It drives the pipeline model's counterexample of a
+                            start that does not wait for the replayed lookups
+                            (``make model``).
 top_quiesce_rounds          Twelve rounds of quiesce (QCTRL = 3) or abort
                             (QCTRL = 5) after 1 to 150 key beats of a 400-token job
                             with a small offset, then resume. Read latency is drawn
