@@ -149,15 +149,13 @@ failing the suite. Such tests are listed in section 3.
   seen, and no bound has been derived from the share rules.
 - ``make coverage-full``, over every small-build case, has not been run in
   this release.
-- ``.ci/run`` passed in 37.6 minutes on a clean clone of commit 1860cfc,
-  pinned to 6 of the 8 cores beside a layout. Pinned to 2 cores on commit
-  c81071d it took 85 minutes to the end of the coverage runs, where the
-  coverage report stopped on a full disk, and the rest (``make coverage``
-  judged again with its report, and ``make formal``) took 19.1 minutes on
-  the same cores, about 104 minutes in all. That is above the 45 minutes
-  aimed at and leaves 16 minutes of CI's 120-minute limit on a 2-core
-  machine. ``make test`` takes half of it (50 minutes on 2 cores). The
-  run on all 8 cores alone is timed by the CI run of this release.
+- ``.ci/run`` passed in 35.2 minutes on a clean clone of commit fb8116d,
+  pinned to 6 of the 8 cores, and in 93.0 minutes pinned to the other 2
+  cores at the same time. The 2-core figure is above the 45 minutes aimed
+  at and leaves 27 minutes of CI's 120-minute limit on a 2-core machine.
+  ``make test`` takes more than half of it (its two batches 20.5 and 31.0
+  minutes on 2 cores). The run on all 8 cores alone is timed by the CI run
+  of this release.
 
 2. Missed Targets
 -----------------

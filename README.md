@@ -101,17 +101,14 @@ each case by its own runs. `make top-NAME` alone builds the bench for its
 case. `.ci/run` installs the Debian and Python packages that the targets
 call, and passes with an empty HOME.
 
-On a clean clone of commit 1860cfc with an empty HOME, pinned to 6 of the
-8 cores beside a layout, `.ci/run` passed in 37.6 minutes (`make test`
-with its small-build batch in 8.0 minutes and its large-build batch in
-13.1, `make mutants`, `make coverage` and `make formal` in 1.1 minutes).
-Pinned to 2 cores on commit c81071d, it took 85 minutes to the end of the
-coverage runs (`make test` 50, `make elab` and `make mutants` 11), where
-the coverage report stopped because the disk had filled up. The coverage
-judgement and report and `make formal` then took 19.1 minutes on the same
-2 cores, so the 2-core run comes to about 104 minutes. That is inside the
-120 minutes that CI allows but above the 45 minutes aimed at (see
-`doc/known_issues.rst`).
+On a clean clone of commit fb8116d with an empty HOME, pinned to 6 of the
+8 cores beside a 2-core run of the same, `.ci/run` passed in 35.2 minutes
+(`make test` with its small-build batch in 7.2 minutes and its large-build
+batch in 10.4, and `make formal` in 1.3 minutes).
+Pinned to the other 2 cores at the same time, on the same commit, it
+passed in 93.0 minutes (`make test` with its batches in 20.5 and 31.0
+minutes, and `make formal` in 3.1). That is inside the 120 minutes that CI
+allows but above the 45 minutes aimed at (see `doc/known_issues.rst`).
 
 ## Measured results
 
@@ -135,7 +132,7 @@ name it.
 | Scores and survivor sets against the bit-exact model | exact | `make test` | exact on every top-level case |
 | Outputs against the bit-exact model | within 1 BF16 ulp | `make test` | every element of every top-level case of both builds bit-exact |
 | Outputs against float64 dense attention | within the analytic bound | `make test` | all within the bound of `doc/test_plan.rst` |
-| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.5% line (1,057 of 1,073), 99.1% branch (1,871 of 1,888), 77 of 77 cover points, on commit 1860cfc |
+| RTL line and branch coverage in Verilator over the unit benches and the CI set of top-level cases | 90% | `make coverage` | 98.5% line (1,057 of 1,073), 99.1% branch (1,875 of 1,892), 77 of 77 cover points, on commit fb8116d |
 | Quiesce, abort and invalidate, from the last affected read or append write response to done, worst over 15 cases | within 1,000 cycles | `make reconfig` | quiesce 27, abort 190, invalidate 112 cycles, on 0c30cca |
 | Other queues' output rows and completion records against the run without the disturbance | bit-identical | `make reconfig` | identical in 7 runs, on 0c30cca |
 | Fetch completeness proof, H = 4, 4-bit keys, 8 tokens | proved | `make formal-long` | proved at 1 stream, 2 read IDs, 16 reorder beats and 2 data bits by 1-induction in 21 tasks on the final RTL, with the read lists and read credits of the read port left out of the harness; not proved with two streams (see known issues) |
