@@ -904,14 +904,15 @@ The fields of INV_CMD are given in the following table.
 Bit     Field           Access  Meaning
 ======= =============== ======= ===========================================================
 0       start_range     W       Start an invalidate of the range
-0       busy            R       An invalidate is running
+0       busy            R       An accepted invalidate has not completed
 1       start_all       W       Start an invalidate of every entry
-1       pending         R       A second invalidate is waiting
+1       pending         R       Two accepted invalidates have not completed
 ======= =============== ======= ===========================================================
 
-One invalidate runs and one more may wait. A start written while one is
-pending is ignored. A start written in the cycle where the running invalidate
-completes is taken, because that completion frees its place. A write with
+At most two invalidates are accepted and not completed, and one runs at a
+time. A start written while one is pending is ignored. A start written in the
+cycle where the running invalidate completes is taken, because that
+completion frees its place. A write with
 both start bits set starts one invalidate of every entry. Every invalidate
 completes once and sets IRQ_CAUSE.invalidate_done, and the guarantees are
 given in section "Invalidate and Lookups".
